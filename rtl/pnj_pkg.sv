@@ -448,6 +448,47 @@ package pnj_pkg;
     logic perr;
   } acl_result_t;
 
+  // reorder buffer retirement into the next-hop resolver
+  typedef struct packed {
+    slot_kind_e kind;
+    tag_t tag;
+    family_e family;
+    hash_t hash;
+    trie_result_t trie;
+    host_result_t host;
+    acl_result_t acl;
+    maint_op_t op;
+  } reorder_out_t;
+
+  // memory depths in words; Small selects the reduced test configuration
+  localparam int unsigned VrfDepth = 2 * NumVrf;
+  localparam int unsigned GroupDepth = 1 << GroupWidth;
+
+  function automatic int unsigned alloc_depth(input int unsigned alloc, input bit small);
+    if (alloc == AllocRoot) begin
+      return small ? 64 : 8192;
+    end else if (alloc < AllocCompactBase) begin
+      if (small) return 512;
+      return (alloc <= AllocWideBase + 1) ? 32768 : (alloc <= AllocWideBase + 3) ? 16384 : 8192;
+    end else if (alloc < AllocResult) begin
+      if (small) return 2048;
+      case (alloc - AllocCompactBase)
+        0, 2: return 262144;
+        1: return 131072;
+        3: return 65536;
+        default: return 32768;
+      endcase
+    end else if (alloc == AllocResult) begin
+      return small ? 4096 : 131072;
+    end else begin
+      return small ? 512 : 10240;
+    end
+  endfunction
+
+  function automatic int unsigned host_buckets(input bit small);
+    return small ? 256 : 5120;
+  endfunction
+
   // stage offsets
   function automatic int unsigned stage_offset(input int unsigned depth);
     return (depth == 0) ? 0 : RootStride + Stride * (depth - 1);
