@@ -464,14 +464,14 @@ package pnj_pkg;
   localparam int unsigned VrfDepth = 2 * NumVrf;
   localparam int unsigned GroupDepth = 1 << GroupWidth;
 
-  function automatic int unsigned alloc_depth(input int unsigned alloc, input bit small);
+  function automatic int unsigned alloc_depth(input int unsigned alloc, input bit reduced);
     if (alloc == AllocRoot) begin
-      return small ? 64 : 8192;
+      return reduced ? 64 : 8192;
     end else if (alloc < AllocCompactBase) begin
-      if (small) return 512;
+      if (reduced) return 512;
       return (alloc <= AllocWideBase + 1) ? 32768 : (alloc <= AllocWideBase + 3) ? 16384 : 8192;
     end else if (alloc < AllocResult) begin
-      if (small) return 2048;
+      if (reduced) return 2048;
       case (alloc - AllocCompactBase)
         0, 2: return 262144;
         1: return 131072;
@@ -479,14 +479,14 @@ package pnj_pkg;
         default: return 32768;
       endcase
     end else if (alloc == AllocResult) begin
-      return small ? 4096 : 131072;
+      return reduced ? 4096 : 131072;
     end else begin
-      return small ? 512 : 10240;
+      return reduced ? 512 : 10240;
     end
   endfunction
 
-  function automatic int unsigned host_buckets(input bit small);
-    return small ? 256 : 5120;
+  function automatic int unsigned host_buckets(input bit reduced);
+    return reduced ? 256 : 5120;
   endfunction
 
   // stage offsets
