@@ -68,6 +68,14 @@ package pnj_pkg;
   localparam mem_id_t MemNone = 7'd127;
   localparam int unsigned NumMem = 77;
 
+  // return register sources, in the order of the return array
+  localparam int unsigned RetVrf = 0;
+  localparam int unsigned RetRoot = 1;
+  localparam int unsigned RetStageBase = 2;
+  localparam int unsigned RetResult = 12;
+  localparam int unsigned RetNexthop = 13;
+  localparam int unsigned NumRet = 14;
+
   // allocatable memories, in allocator order
   localparam int unsigned AllocRoot = 0;
   localparam int unsigned AllocWideBase = 1;
