@@ -706,10 +706,21 @@ Update rate
 
 The target is 500,000 route updates a second, one every 1,150 cycles, each
 using at most 128 maintenance slots. ``MAX_SLOTS`` reports the measured
-figure. Host-route updates and ECMP writes use at most 128 slots too. An ACL
-rule write shifts class boundaries and rewrites a rule column in every class,
-and uses up to about 2,200 slots, so ACL writes are not meant to run at the
-route update rate.
+figure. The worst cases derived in the architecture document are:
+
+===================== ===================================================
+Command               Maintenance slots, worst case (derived)
+===================== ===================================================
+route add or delete   134 (an IPv6 /127 added below a depth-1 node whose
+                      parent holds 64 children); 104 for any IPv4 update
+host add or delete    20
+ECMP write            46 for 64 members
+ACL write             about 10,900
+ACL delete            about 6,100
+===================== ===================================================
+
+The 134-slot case is over the 128-slot target. ACL writes are not meant to
+run at the route update rate.
 
 Capacity
 ~~~~~~~~

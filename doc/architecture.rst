@@ -1,0 +1,735 @@
+Architecture
+============
+
+The block is a pipeline of table lookups that never stalls once a slot has
+been admitted. Every position in it is a slot: a lookup, a maintenance slot of
+the update engine, or idle. The update engine changes the tables only through
+maintenance slots, which travel the pipeline in admission order with the
+lookups, so a lookup sees exactly the writes of the slots admitted ahead of
+it. Routes are kept in a tree bitmap trie with a stride-8 root and stride-6
+stages, changed by copy-on-write and committed by one in-place word write.
+Host routes, the ACL and ECMP resolution run beside the trie on the same slot.
+The ports, registers and every externally visible rule are defined in the
+interface specification; this document covers the inside.
+
+Units
+-----
+
+================== ===========================================================
+Unit               Function
+================== ===========================================================
+pnj_sched          input FIFO, slot issue, sequence numbers, reorder credits,
+                   ECMP hash, owed idle slots
+pnj_vrf_table      root pointer and default result per VRF and family
+pnj_trie_root      S0, the stride-8 root node
+pnj_recirc         merge of recirculations at S1, split at S10 exit
+pnj_trie_stage     S1 to S10, stride-6 nodes in a wide RAM and a compact RAM
+pnj_result_stage   result RAM read for the best trie match
+pnj_host_table     exact match of /32 and /128, two-way cuckoo with stash
+pnj_acl_classifier class of each ACL field
+pnj_acl_matcher    class vectors, rule-valid mask, first-match encoder, action
+pnj_reorder        trie results by sequence number, joined in order with
+                   host and ACL results
+pnj_nexthop        ECMP group and member reads, response output
+pnj_update_decode  command decode and checks, completions
+pnj_update_trie    route walk, build and commit
+pnj_update_slots   maintenance slot issue, write-data bus, return routing
+pnj_alloc          free-space manager of every allocatable memory
+pnj_regs           APB registers, counters, error capture, interrupt
+================== ===========================================================
+
+The host, ACL and ECMP updaters are further requesters of ``pnj_update_slots``
+with the same port shape as the trie updater.
+
+Pipeline
+--------
+
+A slot takes the cycles below from one unit's input to the next unit's
+input. The recirculation split at S10 exit is a demultiplexer on the S10
+output register and adds no cycle to a slot that goes on to the result stage.
+
+=============================== ============== ==========================
+Step                            Cycles         Lookup leaves at cycle
+=============================== ============== ==========================
+input FIFO and scheduler        2              2
+VRF table                       2              4
+S0 root                         3              7
+merge into S1                   1              8
+S1 to S10, pass 1               2 each, 20     28
+recirculation queue and merge   2              (30)
+S1 to S10, pass 2               20             (50)
+result stage                    2              30 (52)
+reorder and join                1              31 (53)
+next-hop resolver               5              36 (58)
+output register                 1              37 (59)
+=============================== ============== ==========================
+
+Figures in parentheses are for a recirculated lookup. A stride-6 stage spends
+one cycle on the RAM read and one on the bitmap count and address add. The
+masks below the lookup's position are decoded from its own address bits
+while the read is in flight, and the count reaches the adder in carry-save
+form. The root stage takes a third cycle for its 64-bit chunk count.
+
+The host table and the ACL read in parallel with the trie and hand their
+results to in-order FIFOs in ``pnj_reorder`` at most 24 cycles after
+admission, ahead of the trie result at cycle 28.
+
+Scheduler
+~~~~~~~~~
+
+Each cycle the scheduler issues one slot. An owed idle slot comes first, then
+a forced maintenance slot (see ``CTRL.MAINT_SHARE``), then the oldest waiting
+lookup, then a waiting maintenance slot, otherwise idle. A slot other than
+idle needs a reorder credit (128 in all, one returned per retired entry) and
+takes the next 7-bit sequence number, which is its reorder index. The ECMP
+hash is computed here and travels in ``admit_t``.
+
+Every recirculation that takes S1 makes the merge pulse ``bubble_o``, and the
+scheduler then owes one idle slot. The slot from S0 displaced by the
+recirculation waits in the merge FIFO, and the owed idle slot, which the
+merge drops instead of queueing, lets it catch up. The queue depths and the
+envelope within which no request stalls are given in the interface
+specification.
+
+Recirculation
+~~~~~~~~~~~~~
+
+At S10 exit a lookup or walk with ``pass2 = 0``, family IPv6 and a next node
+other than ``FmtNone`` goes to the recirculation queue with ``pass2 = 1``,
+carrying its sequence number, key, next node, best match and parity flag. It
+re-enters at S1, where depths 11 to 20 sit in the same stage memories as
+depths 1 to 10. It reaches the result stage once, at the end of pass 2. It
+keeps its reorder entry, so a full reorder buffer never blocks it.
+
+Trie
+----
+
+Geometry
+~~~~~~~~
+
+Let ``abit(k)`` be bit ``k`` of the address counted from its most significant
+bit (``addr[31-k]`` for IPv4, ``addr[127-k]`` for IPv6). Depth 0 is the root
+in S0 and uses ``abit(0..7)``. Depth ``d >= 1`` starts at offset
+``off(d) = 8 + 6(d-1)``, holds prefixes of lengths ``off(d)`` to
+``off(d)+5``, and indexes its children with the 6-bit chunk
+``abit(off(d) .. off(d)+5)``, the first bit being the chunk's most
+significant. Depth ``d`` sits in stage ``d`` for ``d <= 10`` and in stage
+``d - 10`` for ``d >= 11``.
+
+========== ============ =================== ===================================
+Family     Depths       Stages              Prefix lengths
+========== ============ =================== ===================================
+IPv4       0 to 5       S0 to S5            /1 to /32 (depth 5 holds only /32)
+IPv6       0 to 10      S0 to S10, pass 1   /1 to /67
+IPv6       11 to 20     S1 to S10, pass 2   /68 to /127
+========== ============ =================== ===================================
+
+The /0 route lives in the VRF entry. A prefix of length ``l`` within a stride
+(``l`` from 0 to 5, or 1 to 7 in the root) with value ``v``, the top ``l``
+bits of the chunk, has heap index ``h = (1 << l) + v``.
+
+Node formats
+~~~~~~~~~~~~
+
+Every allocatable word is stored as ``{parity, free_mark, data}``, with the
+data in the low bits, so a stored word is two bits wider than its format. The
+free mark is 0 in every word written by a build and 1 only in the boundary
+words of a free block (see `Allocator`_).
+
+Root node, 999 bits, in the S0 root pool:
+
+=================== ========== ==============================================
+Field               Bits       Content
+=================== ========== ==============================================
+child_map           998:743    bit ``p`` set when position ``p`` has a child
+compact_map         742:487    bit ``p`` set when that child is compact
+internal_map        486:232    bit ``h-1`` for heap index ``h`` (2 to 255);
+                               bit 0 unused
+wide_base[3]        231:213    wide-child base of chunk 3
+wide_base[2]        212:194
+wide_base[1]        193:175
+wide_base[0]        174:156
+compact_base[3]     155:137    compact-child base of chunk 3
+compact_base[2]     136:118
+compact_base[1]     117:99
+compact_base[0]     98:80
+result_base[3]      79:60      result index base of chunk 3
+result_base[2]      59:40
+result_base[1]      39:20
+result_base[0]      19:0
+=================== ========== ==============================================
+
+Positions ``p`` of the child maps run from 0 to 255, chunk ``c = p >> 6``.
+Heap index ``h`` belongs to chunk ``(h-1) >> 6``. Each chunk has its own
+arrays, so no root array holds more than 64 entries. Chunk 0 holds heap
+indices 2 to 64 (63 results) and chunk 3 holds 193 to 255 (63 results).
+Chunks 1 and 2 hold 64 each.
+
+Wide node, 249 bits, in the wide RAM of S1 to S10:
+
+=================== ========== ==============================================
+Field               Bits       Content
+=================== ========== ==============================================
+child_map           248:185    bit ``p`` set when chunk value ``p`` has a child
+compact_map         184:121    bit ``p`` set when that child is compact
+internal_map        120:58     bit ``h-1`` for heap index ``h`` (1 to 63)
+wide_base           57:39      address of the wide-child array, next stage
+compact_base        38:20      address of the compact-child array, next stage
+result_base         19:0       result index of the first result
+=================== ========== ==============================================
+
+Compact words are 49 bits, in the compact RAM of S1 to S10, with the kind in
+bits 48:47 (0 leaf, 1 chain, 2 tail).
+
+Leaf, two prefixes within the stride and no children:
+
+=========== ======= ==========================================
+Field       Bits    Content
+=========== ======= ==========================================
+kind        48:47   0
+pos0        46:41   heap index of the first prefix, 0 none
+result0     40:26   its result
+pos1        25:20   heap index of the second prefix, 0 none
+result1     19:5    its result
+pad         4:0     0
+=========== ======= ==========================================
+
+Chain, one child and at most one prefix within the stride:
+
+============= ======= ==================================================
+Field         Bits    Content
+============= ======= ==================================================
+kind          48:47   1
+child_pos     46:41   chunk value of the only child
+child_compact 40      child is in the next stage's compact RAM
+child_ptr     39:21   child address in the next stage
+pos           20:15   heap index of the prefix, 0 none
+result        14:0    its result
+============= ======= ==================================================
+
+Tail, the only prefix of its subtree:
+
+=========== ======= ==================================================
+Field       Bits    Content
+=========== ======= ==================================================
+kind        48:47   2
+tail_len    46:42   bits of the prefix past the node's offset, 0 to 24
+tail_bits   41:18   those bits, most significant first, from bit 41
+result      17:3    its result
+pad         2:0     0
+=========== ======= ==================================================
+
+A tail matches when ``abit(off .. off+tail_len-1)`` equals
+``tail_bits[23 -: tail_len]``, with match length ``off + tail_len``. A tail
+may reach past bit 67, so an IPv6 lookup can end in pass 1 on a prefix longer
+than /67. A tail ends the walk.
+
+Addressing
+~~~~~~~~~~
+
+In a wide node a child at position ``p`` is compact when
+``compact_map[p]`` is set. A compact child is at
+``compact_base + popcount(child_map & compact_map & ((1<<p)-1))`` in the next
+stage's compact RAM, and a wide child at
+``wide_base + popcount(child_map & ~compact_map & ((1<<p)-1))`` in its wide
+RAM. The prefix with heap index ``h`` has result index
+``result_base + popcount(internal_map & ((1<<(h-1))-1))``. In the root the
+counts run only over the bits of chunk ``c`` below the position, from the
+chunk's own bases.
+
+The next stage of S10 in pass 1 is S1 in pass 2. Depth-5 IPv4 nodes and
+depth-20 nodes have no children.
+
+A stage passes on the best match so far (``best_t``: length and either an
+inline result or a result index) and the next node. The longest matching
+prefix of a node wins over the best match from above.
+
+Canonical shape
+~~~~~~~~~~~~~~~
+
+For a node at depth ``d >= 1`` let ``P`` be the prefixes of its subtree of
+length at least ``off(d)``, ``I`` those inside its stride and ``C`` the child
+positions that hold prefixes:
+
+============================================ ================
+Condition                                    Format
+============================================ ================
+``P`` empty                                  no node
+``|P| = 1`` and length - ``off(d)`` <= 24    tail
+``|C| = 0`` and ``|I| = 2``                  leaf
+``|C| = 1`` and ``|I| <= 1``                 chain
+otherwise                                    wide
+============================================ ================
+
+A VRF and family with any prefix of length 1 or more has a root word. Every
+update leaves the nodes it rebuilds in canonical shape, with one exception: a
+route delete that would turn a wide node into a compact one, when the compact
+RAM of that stage has no room outside its reserve, leaves the node wide and
+rewrites only its bitmaps and arrays. A later update that rebuilds the node
+converts it. The walker in the testbench accepts a wide node in place of a
+compact one and counts such nodes.
+
+Result, VRF, group and member words
+-----------------------------------
+
+A result is 15 bits: ``ecmp`` in bit 14, then the next-hop index in 13:0, or
+the group in 9:0.
+
+The result RAM holds two results per word: result index ``i`` is in word
+``i >> 1``, even indices in bits 14:0 and odd in 29:15. Arrays start at an
+even index. Inserting or removing a result shifts the array by half a word,
+so result RAM writes take each half of the new word from a selectable
+source. Every result RAM write pops the write-data FIFO, whose entry is:
+
+=========== ======= =========================================================
+Field       Bits    Content
+=========== ======= =========================================================
+odd_src     35:33   source of bits 29:15
+even_src    32:30   source of bits 14:0
+data        29:0    new results
+=========== ======= =========================================================
+
+The sources are 0 the matching half of ``data``, 1 the even half of the
+newest copy word, 2 its odd half, 3 the even half of the second newest copy
+word and 4 its odd half. A plain copy uses ``WsrcCopyLast`` or
+``WsrcCopyPrev`` as in the node RAMs. The result RAM write-data FIFO is 16
+entries deep, because every word of a shifted copy passes through it.
+
+VRF entry, 31 bits, at index ``{vrf, family}``:
+
+=============== ======= ===================================================
+Field           Bits    Content
+=============== ======= ===================================================
+root_valid      30      a root word exists
+root_ptr        29:17   root pool address
+default_valid   16      the /0 route exists
+default_result  15:1    its result
+pad             0       0
+=============== ======= ===================================================
+
+The root pool needs 14 address bits in the default configuration (see
+`Memories`_), so ``root_ptr`` must grow into the pad bit, giving
+``root_ptr`` 29:16 and ``default_valid`` 15 down to ``default_result`` 14:0.
+
+ECMP group word, 23 bits: ``valid`` 22, ``count`` 21:15 (1 to 64), member
+``base`` 14:0. ``valid = 0`` is an empty group. Member ``i`` of a group is at
+member index ``base + i``, word ``(base + i) >> 1``, even in bits 13:0 and odd
+in 27:14. Member blocks start at an even index.
+
+Host table
+----------
+
+Each of the two ways is a RAM of 5,120 buckets of two entries. An entry is
+157 bits: ``valid`` 156, ``family`` 155, ``vrf`` 154:143, ``address``
+142:15 and ``result`` 14:0. Entry 0 of a bucket is in bits 156:0 and entry 1
+in 313:157. An eight-entry stash in flops is compared in parallel.
+
+The bucket of way ``w`` is ``(crc_w * 5120) >> 16``, where ``crc_w`` is a
+CRC-16 without reflection or final XOR, initial value 0xFFFF, over the 19
+bytes ``{4'b0, vrf[11:8]}``, ``vrf[7:0]``, ``{7'b0, family}`` and the 16
+address bytes, most significant first. Way 0 uses polynomial 0x1021 and way 1
+polynomial 0x8BB7.
+
+An add of a new key reads both buckets and, with no free entry, searches for
+a displacement path of at most eight moves by reads. It then moves entries
+from the free end of the path backward, so that each key stays findable in at
+least one place throughout. Without a path the key goes to the stash, and with
+the stash full the command completes TABLE_FULL unchanged. Each write of a
+bucket is one slot, and the last write that makes the new key findable is the
+commit.
+
+ACL
+---
+
+Classifier
+~~~~~~~~~~
+
+Addresses are classified as 128-bit values, IPv4 mapped into
+``::ffff:0:0/96``. Each address and port field keeps up to 511 sorted
+boundaries. A value belongs to the class stored with the largest boundary at
+or below it, or to the field's base class when there is none. The boundary of
+rank ``r`` (1 to 511) is stored in level ``8 - ctz(r)`` at index
+``r >> (ctz(r) + 1)``, which turns the sorted array into a nine-level search
+tree with one RAM per level. Unused ranks hold a word with ``unused`` set,
+which compares above every value. A 128-bit compare takes two cycles.
+
+Boundary word:
+
+=========== ============= ============== =====================================
+Field       Address bits  Port bits      Content
+=========== ============= ============== =====================================
+unused      148           36             rank not in use
+refcount    147:137       35:25          rule edges that use this boundary
+class       136:128       24:16          class of the interval starting here
+value       127:0         15:0           boundary value
+=========== ============= ============== =====================================
+
+Protocol and DSCP map through direct tables (256 and 64 entries, 9-bit class)
+to a class, one class per value in the default configuration.
+
+Matcher
+~~~~~~~
+
+Each field has a class-vector RAM of 1,024-bit words, bit ``r`` set when rule
+``r`` matches the class. The six vectors are ANDed with the rule-valid
+vector in flops, and a pipelined encoder picks the lowest set bit. The action
+RAM holds the 8-bit action of each rule.
+
+Rule write and delete
+~~~~~~~~~~~~~~~~~~~~~
+
+A rule write first reads every boundary and vector word it will use and
+checks their parity. Any error completes PARITY before anything is written.
+Then, per field, each new boundary gets a free class, the vector of the class
+it splits is copied into that class, and the boundary is inserted by moving
+the ranks above it up by one, from the top down, so that every intermediate
+state holds one duplicate boundary and classifies exactly as before. The
+last write makes the boundary live. The rule's column is then written in every
+class of every field by read-modify-write, with its valid bit still clear,
+and setting the valid bit is the commit. If a read still fails after the
+check, the moved boundaries are moved back before the command completes
+PARITY.
+
+A delete reads and checks every word it will use, clears the valid bit (the
+commit), then releases boundaries whose reference count reaches zero by moving
+the ranks above down and returning the class. A parity error after the commit
+is handled as stated in the interface specification.
+
+Slot cost of a rule write, derived: the check reads at most 4 x 511 boundary
+words and 2,368 vector words, the inserts move at most 4 x 2 x 511 boundaries
+at one slot each, and the column pass reads and writes 2,368 vector words, a
+read of one field paired with a write of another in each slot. That is at most
+about 10,900 slots. A delete checks at most 4 x 511 boundary words and moves
+at most 4 x 2 x 511, about 6,100 slots with the commit and the reference
+count writes.
+
+Next-hop resolver
+-----------------
+
+A direct result passes through. An ECMP result reads the group word, picks
+member ``(hash * count) >> 16`` and reads its member word. An empty group
+gives a route miss. The resolver is the last unit that reads a table, and
+every maintenance slot leaving it is reported on ``mretire_o``.
+
+Maintenance slots
+-----------------
+
+A maintenance slot carries one ``maint_op_t``: at most one read and one write,
+each naming a memory and a word address (bank = address bit 0), or
+``walk = 1``. A walk follows its key exactly as a lookup does, recirculation
+included, and every memory it reads returns the word. A unit acts only on
+ops that name its own memories. A two-bank memory reads one bank and writes
+the other in the same slot, and never reads and writes one bank in a slot.
+
+Write data
+~~~~~~~~~~
+
+Write data does not travel with the slot. The update engine pushes it onto
+the broadcast write-data bus when it issues the slot, into the FIFO of the
+named memory, and the write slot pops that FIFO as it passes the memory.
+Slots reach every memory in issue order, so data and slot pair up without
+the engine knowing when the slot arrives. The engine holds one credit per FIFO
+entry. FIFOs are four entries deep except the result RAM's.
+
+Copy register
+~~~~~~~~~~~~~
+
+Each stage and the result stage keep the last two words returned by copy
+reads (``rd_copy = 1``), with their parity state. ``WsrcCopyLast`` and
+``WsrcCopyPrev`` write one of them, and a word read with bad parity is
+written back with bad parity. An array copy keeps the new array at the bank
+parity of the old one. Before an inserted or removed entry the read runs one
+word ahead of the write, after it two words, and the inserted word comes from
+the FIFO in the slot that opens the gap. Banks then alternate throughout, and
+a copy into an ``n``-word array takes at most ``n + 2`` slots.
+
+Returns
+~~~~~~~
+
+Every unit with RAMs has one registered ``mret_t`` output, valid for one
+cycle per maintenance read or walk read, with the tag, memory, address,
+parity state, pass, node format and the word. Requesters pick their returns
+by the tag's top bit.
+
+Commit and deferred free
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+An update builds every new node, child array and result array in freshly
+allocated blocks, then waits until every read it issued has returned, and
+commits only if none met bad parity. The commit is one in-place write of the
+word above the new blocks: a node word, a root word, a VRF entry, a group word
+or a rule-valid bit. A change that fits one word (a result replaced, a
+default) is its own commit. Nothing reachable is written except by the commit.
+
+Blocks unlinked by the commit go to the deferred-free queue (64 entries),
+tagged with the commit slot's tag. They are released when that slot leaves the
+next-hop resolver. By then every older slot, recirculated lookups included,
+has retired, because the reorder buffer retires in sequence order. An update
+that fails returns its blocks to their lists at once and drops its frees.
+
+Update engine
+-------------
+
+``pnj_update_decode`` checks a command beat by beat and hands valid ones to
+the updater for its kind. Commands are executed one at a time, because each
+walks the table the previous one left. A route update runs in five steps:
+
+#. Walk: one walk slot per pass along the prefix, returning the VRF entry and
+   every node on the path.
+#. Plan: the new canonical shape of the path and the blocks it needs, which
+   are requested from the allocator before the first build write.
+#. Build: array copies and new words, bottom up, in the new blocks.
+#. Barrier and commit: the commit once every read has returned with good
+   parity.
+#. Free: the unlinked blocks go to the deferred-free queue.
+
+Only one node on the path changes format in an add (the deepest existing one,
+``Nk``); the nodes below it are new and those above it change only pointers.
+When ``Nk`` moves between the compact and wide arrays of its parent, both of
+the parent's arrays are copied and the parent's word is the commit.
+Otherwise the copy is confined to ``Nk``'s own arrays and ``Nk``'s word is
+the commit. Deletes are the mirror image, with the highest node whose subtree
+keeps a single prefix collapsing to a tail.
+
+Slot cost of a route update
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Slots are counted per requester, one op per slot, as ``pnj_update_slots``
+issues them:
+
+================================== =======================================
+Item                               Slots
+================================== =======================================
+walk                               1 per pass
+copy into an ``n``-word array      ``n + 2``
+new word or array from the FIFO    1 per word
+commit                             1
+allocation from a list             1 (refill read of the next block)
+allocation from a bump pointer     0
+allocation by split                3 (refill read, remainder head and tail
+                                   tags, push of the remainder)
+release of a one-word block        1
+release of a multi-word block      up to 9 (two neighbour reads, two far-end
+                                   reads paired with the two tag writes,
+                                   four unlink writes, one push write)
+================================== =======================================
+
+With ``c`` the new single words below the changed node (at most 15, an IPv6
+/127 below a depth-1 node) and a parent holding ``n_c`` compact and ``n_w``
+wide children (``n_c + n_w <= 64``), the shapes cost at most:
+
+======================================= ===== ====== ====== ====== ======
+Shape                                   Walk  Build  Commit Alloc  Free
+======================================= ===== ====== ====== ====== ======
+add into a wide node's results          2     34     1      3      9
+add of a new child under a wide node    1     82     1      19     9
+tail expands, stays compact             2     17     1      18     0
+tail expands into a wide node           1     85     1      24     18
+leaf or chain becomes wide              1     88     1      25     19
+result replaced                         2     1      1      0      0
+delete from a wide node's results       2     33     1      3      9
+delete of a child of a wide node        2     65     1      3      24
+wide node collapses to a tail           2     68     1      6      42
+chain collapses to a tail               2     0      1      0      24
+======================================= ===== ====== ====== ====== ======
+
+The worst route update is an add of an IPv6 /127 below a depth-1 chain node
+whose parent root chunk holds 64 children: 1 walk slot, 68 slots copying the
+parent's two arrays, 1 result word, 4 slots for the node's two-word child
+array, 15 new single words and the commit (90 for the trie updater), 25 for
+allocations and 19 for the releases. That is 134 slots, which is over the
+128-slot target. The target holds for every IPv4 update (at most 104, the
+same shape with no singles) and for every IPv6 update that adds no more than
+12 single words below the changed node. The remedy, which keeps the count at
+119, is for ``pnj_update_slots`` to place an allocator read into a
+trie-updater slot that carries only a write to another memory or bank. This
+changes the slot issuer and is not yet adopted; ``MAX_SLOTS`` in the target
+run reports the measured figure.
+
+Host updates use at most 2 bucket reads, 8 path reads, 9 writes and the
+commit. An ECMP write of ``m`` members uses ``ceil(m/2)`` member words, one
+group read, the commit, one allocation and one release, at most 46 slots.
+
+Allocator
+---------
+
+Every allocatable memory (root pool, the wide and compact RAMs of S1 to S10,
+result RAM, member RAM) has its own coalescing manager in ``pnj_alloc``. Sizes
+are in words, 1 to 64.
+
+Regions and lists
+~~~~~~~~~~~~~~~~~
+
+Multi-word blocks are taken upward from the bottom of the memory by one bump
+pointer, and single words downward from the top by another. A memory is full
+when the two meet. Each size from 2 to 64 has a doubly linked list, and single
+words have a singly linked list. Each list keeps its head and the block after
+it in registers, so a pop completes at once and its read only refills the
+second register. A non-empty flag per list feeds a priority encoder.
+
+A multi-word request takes its own list, then the bump pointer, then the
+smallest larger list, splitting that block. A single-word request takes the
+single list, then the bump pointer, and is never served from the multi-word
+region. A split leaves the remainder at the low end. A remainder of two words
+or more goes on its list. A one-word remainder stays in the multi-word region
+off every list, marked free with size 1, so that the next release beside it
+absorbs it.
+
+Free block tags
+~~~~~~~~~~~~~~~
+
+A free block of ``s`` words has its free mark set in its first and last words.
+The data bits of the first word hold ``size`` (6:0) and ``next`` (25:7), the
+address of the next block of its list, and the last word holds ``size`` and
+``prev``. A one-word block in the single region holds ``next`` only. The
+all-ones address means none. Every format, result and member words included,
+has room for these 26 bits.
+
+Release
+~~~~~~~
+
+A release in the multi-word region reads the word below the block and the
+word above it. A neighbour whose word has the free mark set and good parity is
+free. The release reads the far end of each free neighbour for its other link,
+unlinks it, and writes the merged block's tags and pushes it on its list. It
+merges only while the merged block stays within 64 words. A release in the
+single region pushes the word on the single list.
+
+Two rules keep a block from being handed out twice:
+
+* A block just taken still carries free marks until its build writes land.
+  Releases in a memory are therefore held from a command's first allocation
+  in that memory until its commit slot has retired, or its blocks have been
+  relisted after a failure.
+* No allocation is made in a memory while a release there is between its
+  first read and its last write.
+
+Reserve, failure and lost words
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each memory holds back a reserve of one command's largest allocation in it:
+65 words in a wide or compact RAM (a 64-word array and one word of the other
+pass), 32 in the result and member RAMs and 1 in the root pool. Only a command
+whose deferred frees in that memory are at least as large as what it takes
+there may use the reserve, and the reserve is refilled from those frees first.
+Together with the wide fallback of the canonical shape, this lets every
+route delete complete in a full memory.
+
+A list link that reads back with bad parity ends its list. The blocks after
+it are added to ``LOST_WORDS``, the list is marked broken until reset, and no
+release merges with a free neighbour of a broken list's size. The request is
+served from the next source.
+
+Memories
+--------
+
+Capacity derivation
+~~~~~~~~~~~~~~~~~~~
+
+The depths below come from building the canonical trie of both capacity
+cases with the table generator's distributions (see the verification plan)
+and counting words per memory:
+
+* case A, one VRF holding 256k IPv4 prefixes of the /24-concentrated,
+  random-step case and 64k IPv6 prefixes of the IPv6 random-step case;
+* case B, the same totals spread over 4,096 VRFs, 64 IPv4 and 16 IPv6
+  prefixes in each.
+
+Each memory is sized for the larger of the two, plus its reserve, with
+occupancy below 85%, rounded up to whole macros in each bank.
+
+================ ========== ========== ======= ========= ===========
+Memory           Case A     Case B     Reserve Depth     Occupancy
+================ ========== ========== ======= ========= ===========
+root pool        2          8,192      1       9,728     84.2%
+wide S1          288        24,437     65      29,184    83.7%
+wide S2          18,432     364        65      22,016    83.7%
+wide S3          7,915      4          65      9,728     81.4%
+wide S4          113        0          65      512       22.1%
+wide S5 to S10   1 or 0     0          65      512       under 1%
+compact S1       3,249      279,872    65      331,776   84.4%
+compact S2       3,249      93,345     65      110,592   84.4%
+compact S3       279,923    54,178     65      331,776   84.4%
+compact S4       49,882     44,344     65      61,440    81.2%
+compact S5       11,213     11,038     65      16,384    68.4%
+compact S6       7,725      7,820      65      12,288    63.6%
+compact S7       7,075      7,139      65      12,288    58.1%
+compact S8 to 10 3,249      3,258      65      4,096     79.5%
+result           15,166     19         32      20,480    74.1%
+member           8,192      8,192      32      10,240    80.0%
+================ ========== ========== ======= ========= ===========
+
+Case A is dominated by the depth-2 wide nodes of the /24-dense IPv4 space and
+the depth-3 tails that hold most /24 routes. Case B puts one tail per prefix
+in S1, because most VRFs have one prefix per first octet, and one root word
+per VRF and family, which needs 8,192 root words and therefore a 14-bit root
+pointer. In case A the IPv4 trie and result memory is about 62 bits per
+prefix (stored bits, parity and free mark included), against the 96-bit
+target; the measured figure comes from ``make memstats``. The wide RAMs of S5
+to S10 are kept at one macro row per bank.
+
+Macro map
+~~~~~~~~~
+
+Stored widths include parity and, for allocatable memories, the free mark.
+
+=================== ======= ========= ===== ======================== =========
+Memory              Width   Depth     Banks Macros                   Bits
+=================== ======= ========= ===== ======================== =========
+VRF table           32      8,192     1     4 x 2048x39              262,144
+root pool           1,001   9,728     1     152 x 256x256            9,737,728
+wide S1             251     29,184    2     114 x 256x256            7,325,184
+wide S2             251     22,016    2     86 x 256x256             5,526,016
+wide S3             251     9,728     2     38 x 256x256             2,441,728
+wide S4 to S10      251     512 each  2     2 x 256x256 each         899,584
+compact S1          51      331,776   2     324 x 2048x39            16,920,576
+compact S2          51      110,592   2     108 x 2048x39            5,640,192
+compact S3          51      331,776   2     324 x 2048x39            16,920,576
+compact S4          51      61,440    2     60 x 2048x39             3,133,440
+compact S5          51      16,384    2     16 x 2048x39             835,584
+compact S6, S7      51      12,288    2     12 x 2048x39 each        1,253,376
+compact S8 to S10   51      4,096     2     4 x 2048x39 each         626,688
+result              32      20,480    2     10 x 2048x39             655,360
+ECMP group          24      1,024     1     1 x 2048x39              24,576
+ECMP member         30      10,240    1     5 x 2048x39              307,200
+host way 0, 1       315     5,120     1     27 x 2048x39 each        3,225,600
+ACL address levels  150     32 to 256 1     4 x 256x256 per field    144,000
+ACL port levels     38      128, 256  1     3 x 128x64 per field     29,184
+ACL vectors         1,025   512       1     10 x 256x256 per field   2,099,200
+ACL protocol vector 1,025   256       1     5 x 256x256              262,400
+ACL DSCP vector     1,025   64        1     5 x 256x256              65,600
+ACL action          9       1,024     1     1 x 2048x39              9,216
+reorder buffer      25      128       1     1 x 128x64 (1R1W)        3,200
+=================== ======= ========= ===== ======================== =========
+
+Macros are fakeram7_2048x39, fakeram7_256x256 and fakeregfile_128x64 of the
+ASAP7 platform. Arrays of 4,096 bits or less (ACL levels 0 to 4 of address
+fields and 0 to 6 of port fields, the protocol and DSCP tables, the stash)
+are flops. The stored bits come to about 78.3 Mbit, of which the trie,
+result and root memories are 71.9 Mbit. The compact RAMs use two 39-bit
+macros for a 51-bit word and leave a third of their macro bits unused, which
+is the largest waste in the map.
+
+Proposed ``alloc_depth()`` values, in words:
+
+================ ========= =========
+Memory           Default   Reduced
+================ ========= =========
+root pool        9,728     64
+wide S1          29,184    512
+wide S2          22,016    512
+wide S3          9,728     512
+wide S4 to S10   512       512
+compact S1       331,776   2,048
+compact S2       110,592   2,048
+compact S3       331,776   2,048
+compact S4       61,440    2,048
+compact S5       16,384    2,048
+compact S6, S7   12,288    2,048
+compact S8 to 10 4,096     2,048
+result           20,480    4,096
+member           10,240    512
+================ ========= =========
+
+The reduced configuration keeps 256 host buckets per way. Tests that fill a
+memory use it.
