@@ -1,0 +1,156 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and who reported faults they could show with a
+concrete case. DR-1 to DR-12 come from the first review, DR-13 to DR-18
+from a second review of the revised plan. Each fault was fixed in the plan
+as stated, except where the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - With one base per root array, a root with more than 128 depth-1
+       children (normal for the /24-concentrated table) needs a 129-word copy,
+       over the slot budget and past the largest size class.
+     - high
+     - The root keeps wide, compact and result bases per 64-bit chunk, so no
+       root array exceeds 64 entries and a lookup still counts one chunk.
+     - planned: root_chunk_full
+   * - DR-2
+     - The sweep skipped the ACL class vectors and boundary levels, so after
+       reset lookups flagged parity errors, the first rule write failed, and a
+       port could hit another port's rule.
+     - high
+     - The sweep covers every word a lookup or command can read before it is
+       written, all ACL RAMs included.
+     - planned: sweep_random_init
+   * - DR-3
+     - A corrupted word in a copied array was rewritten with good parity, and
+       the commit could pass before the copy read had even reached the stage.
+     - high
+     - Every maintenance read checks parity, a copied bad word keeps bad
+       parity, and the commit waits for every read of the command. An error
+       releases the blocks and completes PARITY.
+     - planned: update_parity_copy
+   * - DR-4
+     - A flipped link bit in a free block could block a size class or hand out
+       a live address, and result and member words were too narrow for a link.
+     - high
+     - Result and member words hold two entries. A bad link ends its list,
+       the loss is counted in LOST_WORDS with an interrupt, and the request is
+       served elsewhere.
+     - planned: alloc_link_parity
+   * - DR-5
+     - In a full compact RAM a /24 withdrawal needed a new smaller array and
+       failed NO_MEMORY, so the route kept forwarding.
+     - high
+     - Each memory keeps a reserve of one command's largest allocation, open
+       only to a command whose deferred frees there cover what it takes.
+     - planned: delete_full_memory
+   * - DR-6
+     - A release pushed a block on a list while a pop of that list was
+       waiting for its link read, losing a block or handing one out twice.
+     - high
+     - Head and second block of each list sit in registers, a pop completes at
+       once, and a release to a list with a refill outstanding waits.
+     - planned: alloc_release_pop_race
+   * - DR-7
+     - Inserting into the middle of an array put the copy's read and write in
+       one single-port bank for half the copy, about 31 extra slots.
+     - high
+     - Two-word copy register per stage, new array at the old bank parity,
+       read one word ahead before the gap and two after: ``n + 2`` slots.
+     - planned: copy_every_rank
+   * - DR-8
+     - Four member writes reached the member RAM back to back after a
+       recirculated lookup released the reorder head, and all wrote the last
+       member.
+     - medium
+     - A write-data FIFO per memory, filled at issue and popped by each write
+       slot, with a credit per entry.
+     - planned: wdata_fifo_burst
+   * - DR-9
+     - Free lists that never merge strand blocks and fail near 60% occupancy,
+       or 12% when arrays grow in step.
+     - high
+     - Coalescing allocator with multi-word and single-word regions, boundary
+       tags, free marks and doubly linked size lists.
+     - planned: alloc_fill_churn
+   * - DR-10
+     - 4,096 VRFs of 64 random /24 routes need a chain word in S1 and in S2
+       per route, about 38 Mbit more than the single-VRF sizing.
+     - high
+     - Compact tail format holding a subtree's only prefix with up to 24 more
+       bits. Memories are sized for the single-VRF and spread cases.
+     - planned: capacity_single_vrf, capacity_spread_vrf
+   * - DR-11
+     - With three-cycle stages a recirculated lookup took 87 cycles, and every
+       lookup behind it was late.
+     - high
+     - Two-cycle stride-6 stages. The recirculated path is 59 cycles, so the
+       bound for other lookups holds with up to 5 cycles of queueing.
+     - planned: latency_behind_recirc, and the target run
+   * - DR-12
+     - One port sending minimum frames under a /120 recirculated a third of
+       all lookups, needing 103.5% of cycles.
+     - medium
+     - The specification states a no-stall envelope (recirculated share and
+       burst) and sizes the input FIFO from it.
+     - planned: target_envelope
+   * - DR-13
+     - A block just popped still looked free in RAM, so a neighbour's release
+       merged it into a larger free block that was later handed out again.
+     - high
+     - Releases in a memory wait from a command's first allocation there
+       until its commit retires or its blocks are relisted, and no allocation
+       runs during a release.
+     - planned: alloc_release_during_build
+   * - DR-14
+     - A parity error in the middle of an ACL boundary shift left a duplicate
+       boundary and a wrong count, and a delete could fail after clearing the
+       rule's valid bit.
+     - high
+     - Every ACL word a command uses is read and checked before its first
+       write. A later error moves the shifted boundaries back; after a
+       delete's commit it leaves an unused boundary and completes OK.
+     - planned: acl_parity_shift
+   * - DR-15
+     - A delete that turned a wide child into a compact one grew the parent's
+       compact array in a full memory, and the reserve rule refused it.
+     - high
+     - Without room outside the reserve the delete leaves the node wide. The
+       walker accepts a wide node in place of a compact one.
+     - planned: delete_compact_full
+   * - DR-16
+     - One-word remainders of splits went to the single-word list, which
+       never merges, so churn used up the space for multi-word arrays.
+     - medium
+     - A one-word remainder stays in the multi-word region off every list,
+       marked free with size 1, and the next release beside it absorbs it.
+     - planned: alloc_one_word_remainder
+   * - DR-17
+     - The worst route update needed about 130 slots, and 22 dependent walk
+       reads made 500,000 updates a second miss the recirculation limit.
+     - high
+     - One walk slot per pass replaces the separate reads. The exact count is
+       still 134 for an IPv6 /127 below a depth-1 node with a full parent, 104
+       for any IPv4 update. Open: pairing allocator reads with updater writes
+       would give 119.
+     - planned: update_slot_worst
+   * - DR-18
+     - Lookups behind a recirculated one exceeded 64 cycles, because the
+       plan's recirculated path left out five cycles of re-entry and any
+       queueing.
+     - high
+     - Recirculations merge at S1 ahead of a small in-order FIFO, with an
+       idle slot owed for each. Queueing after acceptance is held to 5 cycles
+       inside the envelope, and the queue depths follow from that.
+     - planned: latency_behind_recirc
