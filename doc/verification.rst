@@ -1,0 +1,328 @@
+Verification plan
+=================
+
+The block is verified against one transaction-level reference model, written
+in C from the interface specification by engineers who do not read the RTL.
+Where the model and the RTL disagree, the interface specification decides
+which one is fixed. The top-level testbench drives every port of
+``pnj_lpm``, and the hardest units have testbenches of their own. Expected
+values come from the model or from an independent computation in the
+testbench, never from the design.
+
+Every testbench runs in Verilator 5.052 (``--binary --timing --assert``),
+which also gives line and branch coverage, and in the team simulator; the
+commands are in ``tools/``. RAM and flop contents start random in both.
+Tests are self-checking, use fixed seeds, and end with one line
+``N passed, M failed``.
+
+Reference model
+---------------
+
+The model is C, linked over DPI. It keeps:
+
+* routes per VRF and family in one hash table per prefix length, with the
+  longest match found by binary search on prefix lengths. Each level of the
+  search holds real prefixes and markers, and a marker carries the longest
+  real prefix that contains it, recomputed for the markers under a prefix
+  when that prefix is added or deleted. The /0 route is the VRF default;
+* host routes in a hash map keyed by VRF, family and address;
+* the 1,024 ACL rules in an array, matched by a linear scan for the first
+  valid match;
+* ECMP groups with their members, resolved with the specified hash.
+
+The model decodes every command beat and predicts its completion (status,
+reason, detail) and its effect. The three outcomes that depend on memory
+layout are accepted under these rules, and the model then leaves its tables
+unchanged:
+
+================= ===========================================================
+Completion        Accepted when
+================= ===========================================================
+NO_MEMORY         the test fills memory on purpose (reduced configuration);
+                  an error in every other test
+TABLE_FULL (host) the host table holds at least 80% of its entries (16,384 in
+                  the default configuration, 819 in the reduced one)
+PARITY            the test injected a parity error in a word the command
+                  reads
+================= ===========================================================
+
+ACL TABLE_FULL is predicted exactly, from the distinct boundaries of the
+valid rules per field.
+
+Lookup answers are judged by the rule of the interface specification: each
+update in flight may be applied or not, chosen independently per update.
+The scoreboard keeps the table versions of the updates in flight at each
+lookup and enumerates their combinations; at most four updates are in
+flight at once in practice, because commands are serialized. A response with
+``parity_error`` set is checked for tag, order and the flag itself; its route
+and ACL fields are checked only where the test knows which word was bad.
+
+A backdoor walker reads the trie memories through hierarchical references.
+It checks that no block is reachable twice, that every node has the canonical
+shape (or is a wide node standing in for a compact one, which it counts),
+that the words reachable and the free words add up to each OCCUPANCY count,
+and it reports words per memory and bits per prefix.
+
+Table generator
+---------------
+
+The C table generator follows the study of algorithmic lookups in the
+reference documents ("IP Routing Lookups: Algorithms Evaluation", section on
+artificially generated tables). It is seeded and writes command files under
+``dv/tests/cases/``. Duplicates after masking to the prefix length are
+dropped and generation continues until the requested count is reached or
+the space is exhausted, and the count reached is printed.
+
+IPv4 length distributions:
+
+================= ===========================================================
+Name              Lengths
+================= ===========================================================
+constant          all /24
+/24-concentrated  /8 to /15 0.125% each, /16 1.5%, /17 1%, /18 1.5%, /19 3%,
+                  /20 4%, /21 4.5%, /22 7.5%, /23 8%, /24 68%
+random            uniform over /1 to /32
+================= ===========================================================
+
+IPv4 value distributions, for ``N`` prefixes:
+
+================= ===========================================================
+Name              Values
+================= ===========================================================
+one-sided         the k-th prefix is ``k`` in units of its own length,
+                  ``k << (32 - length)``, packed from address 0
+constant 2^i      address ``k * 2^i``, masked to the length; by default
+                  ``i = 32 - log2(N)`` (14 for 256k), and the test sweeps
+                  ``i``
+random            address of the previous entry plus a step uniform over
+                  ``1 .. 2 * 2^32 / N - 1``, from a random start, wrapping
+================= ===========================================================
+
+The nine IPv4 cases are the three length distributions against the three
+value distributions, 256k prefixes each.
+
+IPv6 case: lengths /48 45%, /32 12%, /44 8%, /40 6%, /36 4%, /29 4%, /46 3%,
+/47 3%, /28 2%, /56 4%, /64 4%, /96 1%, /112 1%, /120 1%, /127 2%. Values
+take random steps over the top 64 address bits inside ``2000::/3``, mean step
+``2^61 / N`` in units of ``2^64``, with random low 64 bits for lengths past
+64. A second IPv6 case with every length from /1 to /127 uniform exercises
+both passes evenly.
+
+Capacity cases:
+
+* A: one VRF, 256k IPv4 prefixes of the /24-concentrated random case and 64k
+  of the IPv6 case, seed 1;
+* B: the same totals over 4,096 VRFs, 64 IPv4 and 16 IPv6 prefixes per VRF,
+  each VRF drawn from the same distributions with the step scaled to its own
+  count, seed 1.
+
+Lookup addresses are drawn from three sources in equal parts: each prefix's
+own value, uniform random addresses, and the addresses one past each end of
+a prefix (its first address minus one and its last address plus one).
+Other request fields are random, with ports and protocols biased towards
+the ACL rules' boundaries.
+
+Unit testbenches
+----------------
+
+============== ==============================================================
+Unit           Checks
+============== ==============================================================
+trie stage     every node format at every position and heap index, tails of
+               every length, compact and wide children, parity on every read
+               with the word treated as empty, copy reads and writes from
+               the copy register with forwarding, poisoned copies, one read
+               and one write per slot in different banks, returns
+next-hop       member choice against the C hash, empty and unwritten groups,
+               group rewrite while lookups use it, parity, response
+               backpressure, ``mretire_o`` order
+allocator      pops and refills, bump pointers, splits and one-word
+               remainders, release with every neighbour combination, the
+               64-word merge limit, release hold and allocation hold, reserve
+               rule, broken lists and LOST_WORDS, OCCUPANCY; random churn
+               against a bitmap of owned words, with no word owned twice
+scheduler and  priority, owed idle slots, merge FIFO, forced maintenance,
+recirculation  credits, order of sequence numbers, queueing bound
+command decode every malformed case of the interface specification alone and
+               in pairs for the reason priority, early and late TLAST,
+               completion order, completion backpressure
+reorder        in-order retire with any arrival order of trie results,
+               credits, host and ACL FIFO alignment
+============== ==============================================================
+
+The allocator testbench drives the slot port with a behavioural memory that
+answers reads a random number of cycles later, and checks that a pop never
+returns a block that is owned or lies inside a free block.
+
+Top-level testbench
+-------------------
+
+The top-level testbench has a driver and a monitor on each stream and on
+APB, the model over DPI, the scoreboard and the backdoor walker. Requests
+come at a programmable rate, up to one per cycle, and both output streams
+see random backpressure unless a measurement needs it off. Every top-level
+test also runs with reset asserted at a random point in mid-traffic, then
+checks that no response or completion for earlier traffic appears, that the
+sweep ends with SWEEP_DONE, that every table is empty, and that an APB
+access in the first cycle after reset completes correctly.
+
+Tests
+-----
+
+Corner cases of the requirements:
+
+======================== ====================================================
+Test                     Case
+======================== ====================================================
+default_delete_traffic   the default route is deleted under traffic; an
+                         address covered by another route never misses
+last_prefix_shrink       deleting a node's last prefix shrinks its parent's
+                         child array, at every rank
+exhaustion_mid_insert    a memory runs out in the middle of an insert; the
+                         command completes NO_MEMORY and every table and
+                         OCCUPANCY count is unchanged
+recirc_subtree_update    a /100 update while a recirculated lookup is inside
+                         that subtree
+acl_port_class_split     a rule splits an existing port class
+host_and_trie_32         a host route and a trie /32 for one address, each
+                         added and deleted in both orders
+======================== ====================================================
+
+Interface behaviour:
+
+======================== ====================================================
+Test                     Case
+======================== ====================================================
+malformed_commands       every reason, each beat count, reason priority
+completion_order         mixed commands, one completion each, in order
+add_delete_back_to_back  add and delete of one prefix with lookups between
+route_replace            add of an existing prefix under traffic
+acl_in_use               write to a valid rule index
+ecmp_rewrite_traffic     group rewrites and empties while lookups use it
+hash_worked_example      the worked example of the interface specification
+response_backpressure    long ``rsp_ready_i`` low periods, no loss
+lookup_parity_inject     bad words in every memory a lookup reads, the flag,
+                         counters, capture and interrupt
+reset_mid_traffic        reset at random points, sweep, first-cycle APB
+register_access          every register, reset values, W1C, write-clear,
+                         saturation, unmapped addresses
+random_churn             route, host, ACL and ECMP commands under traffic on
+                         each of the nine IPv4 cases and the IPv6 cases
+======================== ====================================================
+
+Design review (see the design review table):
+
+========================== ==================================================
+Test                       Case
+========================== ==================================================
+root_chunk_full            every root chunk at 64 children and full results,
+                           add and delete under traffic, slots per update
+sweep_random_init          random RAM contents, reset, first lookups and rule
+update_parity_copy         bad word in an array an update copies, and in an ACL
+                           vector a column write reads
+alloc_link_parity          bad free-list link, then allocations of that size
+delete_full_memory         fill to the first NO_MEMORY, then deletes of every
+                           shape all complete OK
+alloc_release_pop_race     frees and allocations of one size class while a
+                           recirculated lookup delays the commit
+copy_every_rank            insert and delete at every rank of 1 to 64-word
+                           arrays, slots against ``n + 2``
+wdata_fifo_burst           member writes and array copies while recirculated
+                           lookups hold the reorder head
+alloc_fill_churn           random insert and delete churn to the first failure
+capacity_single_vrf        capacity case A loaded through the command port
+capacity_spread_vrf        capacity case B loaded through the command port
+latency_behind_recirc      lookups right behind bursts of recirculated ones
+target_envelope            the target run at the largest recirculated share and
+                           at the longest burst
+alloc_release_during_build a neighbour's release while a popped block waits
+                           for its build writes
+acl_parity_shift           parity error in the middle of a boundary shift, and
+                           during a delete before and after its commit
+delete_compact_full        delete that would turn a wide node compact with the
+                           compact RAM full
+alloc_one_word_remainder   splits leaving one word, then a release beside it
+update_slot_worst          the worst shape of every row of the slot table
+========================== ==================================================
+
+Each counterexample found by the protocol models becomes a directed test.
+
+Protocol models
+---------------
+
+The slot protocol (maintenance slots, write-data FIFOs, copy register,
+commit after the parity barrier, recirculation, reorder retirement, deferred
+free, and the allocator's refill, hold and release) is model-checked in
+Murphi before the commit, free and allocator logic is written. One model
+covers the messages between update engine, allocator and pipeline, where a
+message a state does not expect is an error. A second covers the pipeline
+cycle by cycle, with its tables and only the stalls and bypasses of the
+architecture. Both check ownership of every block, data, order and deadlock,
+at the smallest size where requests collide. ``make model`` runs them outside
+CI. Any abstraction they make is listed beside the models.
+
+Measurements
+------------
+
+Measured values are reported in the README, never in this plan.
+
+============================== ================= ===========================
+Measurement                    Target            Make target
+============================== ================= ===========================
+request stall cycles at 77.6%  0 over 200,000    ``make target``
+load, 500,000 updates/s        cycles
+latency, lookups not           at most 64 cycles ``make target``
+recirculated
+queueing after acceptance      at most 5 cycles  ``make target``
+slots per route update         at most 128       ``make target``
+bits per IPv4 prefix, /24-     at most 96        ``make memstats``
+concentrated random case
+bits per prefix, all nine      printed           ``make memstats``
+IPv4 cases and IPv6 cases
+occupancy at first allocation  at least 85%      ``make allocfill``
+failure
+capacity cases A and B         every prefix      ``make capacity``
+                               loaded, every
+                               lookup right
+line and branch coverage       90%               ``make coverage``
+============================== ================= ===========================
+
+``make test`` runs the unit and top-level tests, ``make lint`` and ``make
+elab`` the static checks, ``make formal`` the bounded proofs, ``make
+mutants`` the mutation table, ``make synth`` and ``make pnr`` the
+implementation flow.
+
+Formal properties
+-----------------
+
+Proved at small sizes and also run as concurrent assertions in simulation,
+each stating its proof depth: responses leave in acceptance order with none
+lost or duplicated; no two reorder entries hold one sequence number; a
+maintenance slot never reads and writes one bank; a write-data FIFO is never
+popped empty and never overfills within its credits; a block is never owned
+twice in the allocator with a small memory; a deferred free is never released
+before its commit slot retires; every request gets its response within a
+bound with ``rsp_ready_i`` held high.
+
+Cover points
+------------
+
+* every node kind read by a lookup in every stage, and a tail match in each
+* a lookup ending in pass 1 on a tail past bit 67
+* recirculation with the merge FIFO at each depth 0 to 4
+* forced maintenance slot taken ahead of a waiting lookup
+* reorder buffer full, and a recirculation while it is full
+* copy at every rank, with insert and with delete, in node and result RAMs
+* result copy with every half-word source
+* allocation from list, bump and split, each size class
+* release merging below, above, both, and the 64-word limit
+* one-word remainder absorbed by a release
+* release held by a build, allocation held by a release
+* reserve used by a delete
+* wide node left in place of a compact one
+* every status and every malformed reason
+* parity error in every memory, by a lookup and by an update
+* ECMP member at index 0 and at count-1, count 1 and 64
+* host hit from each way and from the stash, cuckoo path of 8 moves
+* ACL match by the lowest and the highest rule index, port at lo and hi
+* reset during every command kind
