@@ -42,6 +42,7 @@ module pnj_regs
   localparam int unsigned SlotsWidth = 16;
   localparam int unsigned LostWidth = 16;
   localparam int unsigned IncWidth = $clog2(NumPerr + 1);
+  localparam int unsigned TreeLeaves = 2 ** $clog2(NumPerr);
   localparam int unsigned StatusIndexWidth = $clog2(NumStatus);
   localparam int unsigned AllocIndexWidth = $clog2(NumAlloc);
 
@@ -83,10 +84,11 @@ module pnj_regs
   localparam int unsigned IrqLostWords = 2;
   localparam int unsigned IrqUpdateParity = 3;
 
-  logic                               access;
+  logic                               transfer;
+  logic                               waiting;
+  logic                               load;
   logic                               write;
   word_t                              word;
-  logic                               aligned;
   logic                               mapped;
   data_t                              read_value;
   logic                               cmd_hit;
@@ -112,9 +114,10 @@ module pnj_regs
   logic                               lookup_q;
   logic                               stall_q;
   logic                               recirc_q;
-  inc_t                               parity_inc       [   NumMem];
-  inc_t                               parity_inc_q     [   NumMem];
+  inc_t                               parity_inc       [        NumMem];
+  inc_t                               parity_inc_q     [        NumMem];
   perr_event_t                        first_perr;
+  perr_event_t                        perr_tree        [2*TreeLeaves-1];
   perr_event_t                        first_perr_q;
   logic                               cpl_valid_q;
   status_e                            cpl_status_q;
@@ -132,13 +135,17 @@ module pnj_regs
   logic        [       NumStatus-1:0] cmd_clear;
   logic        [          NumMem-1:0] parity_clear;
   slots_t                             last_slots_q;
-  counter_t                           cmd_count_q      [NumStatus];
-  counter_t                           parity_count_q   [   NumMem];
+  counter_t                           cmd_count_q      [     NumStatus];
+  counter_t                           parity_count_q   [        NumMem];
 
   function automatic counter_t saturate_add(input counter_t value, input counter_t increment);
     logic [DataWidth:0] sum;
     sum = {1'b0, value} + {1'b0, increment};
     return sum[DataWidth] ? '1 : sum[DataWidth-1:0];
+  endfunction
+
+  function automatic perr_event_t lower_perr(input perr_event_t left, input perr_event_t right);
+    return (left.valid && (!right.valid || left.mem <= right.mem)) ? left : right;
   endfunction
 
   function automatic logic written(input logic write_access, input word_t address,
@@ -148,9 +155,10 @@ module pnj_regs
 
   // apb decode
   assign word = apb_paddr_i[ApbAddrWidth-1:2];
-  assign aligned = (apb_paddr_i[1:0] == 2'b00);
-  assign access = apb_psel_i && apb_penable_i && !pready_q;
-  assign write = access && apb_pwrite_i && aligned;
+  assign transfer = apb_psel_i && apb_penable_i && pready_q;
+  assign load = apb_psel_i && !transfer;
+  assign write = transfer && apb_pwrite_i;
+  assign waiting = apb_psel_i && apb_penable_i && !pready_q;
 
   assign cmd_hit = (word >= WordCmdCount) && (word < WordCmdCount + word_t'(NumStatus));
   assign parity_hit = (word >= WordParityCount) && (word < WordParityCount + word_t'(NumMem));
@@ -198,22 +206,18 @@ module pnj_regs
         end
       end
     endcase
-    if (!aligned) begin
-      mapped = 1'b0;
-      read_value = '0;
-    end
   end
 
-  // apb response, one wait state
+  // apb response without wait states; the read value is taken in the setup cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
       prdata_q  <= '0;
     end else begin
-      pready_q  <= access;
-      pslverr_q <= access && !mapped;
-      prdata_q  <= (access && !apb_pwrite_i) ? read_value : '0;
+      pready_q  <= 1'b1;
+      pslverr_q <= load && !mapped;
+      prdata_q  <= (load && !apb_pwrite_i) ? read_value : '0;
     end
   end
 
@@ -253,14 +257,17 @@ module pnj_regs
     end
   end
 
+  // the capture takes the lowest memory id of a cycle, so the events are reduced by a tree
   always_comb begin
-    first_perr = '0;
-    for (int source = NumPerr - 1; source >= 0; source--) begin
-      if (perr_i[source].valid) begin
-        first_perr = perr_i[source];
-      end
+    for (int unsigned node = 0; node < TreeLeaves; node++) begin
+      perr_tree[TreeLeaves-1+node] = (node < NumPerr) ? perr_i[node] : '0;
+    end
+    for (int node = TreeLeaves - 2; node >= 0; node--) begin
+      perr_tree[node] = lower_perr(perr_tree[2*node+1], perr_tree[2*node+2]);
     end
   end
+
+  assign first_perr = perr_tree[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -290,11 +297,12 @@ module pnj_regs
     end
   end
 
-  // interrupt status; a new event wins over a clear in the same cycle
+  // interrupt status; a new event wins over a clear in the same cycle, and a lost free-list
+  // link is an allocator read with bad parity, so it also counts as an update parity error
   assign irq_set[IrqLookupParity] = first_perr_q.valid;
   assign irq_set[IrqCmdFailed] = cpl_valid_q && (cpl_status_q != StatusOk);
-  assign irq_set[IrqLostWords] = lost_valid_q;
-  assign irq_set[IrqUpdateParity] = cpl_valid_q && (cpl_status_q == StatusParity);
+  assign irq_set[IrqLostWords] = lost_valid_q && (lost_words_q != '0);
+  assign irq_set[IrqUpdateParity] = (cpl_valid_q && (cpl_status_q == StatusParity)) || lost_valid_q;
   assign irq_clear = written(write, word, WordIrqStatus) ? apb_pwdata_i[NumIrq-1:0] : '0;
 
   // first lookup parity error, captured again once LOOKUP_PARITY is cleared
@@ -374,12 +382,10 @@ module pnj_regs
 
   // apb master behaviour
   `PNJ_ASSUME_NEVER(penable_without_psel_a, apb_penable_i && !apb_psel_i)
-  `PNJ_ASSERT(
-      transfer_held_a,
-      apb_psel_i && apb_penable_i && !apb_pready_o |=> apb_psel_i && apb_penable_i && $stable
-      (apb_paddr_i) && $stable(apb_pwrite_i) && $stable(apb_pwdata_i))
-  `PNJ_ASSERT(ready_one_cycle_a, apb_pready_o |=> !apb_pready_o)
-  `PNJ_ASSERT(error_with_ready_a, apb_pslverr_o |-> apb_pready_o)
+  `PNJ_ASSERT(setup_then_access_a, apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i)
+  `PNJ_ASSERT(waiting_held_a, waiting |=> apb_psel_i && apb_penable_i)
+  `PNJ_ASSERT(waiting_address_a, waiting |=> $stable(apb_paddr_i) && $stable(apb_pwrite_i))
+  `PNJ_ASSERT(waiting_data_a, waiting |=> $stable(apb_pwdata_i))
 
   // event sources
   `PNJ_ASSUME_NEVER(cpl_status_range_a, cpl_valid_i && (32'(cpl_status_i) >= NumStatus))

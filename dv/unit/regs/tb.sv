@@ -165,9 +165,7 @@ module tb;
     word   = int'(addr) / 4;
     value  = '0;
     slverr = 1'b0;
-    if (addr[1:0] != 2'b00) begin
-      slverr = 1'b1;
-    end else if (word == WordId) begin
+    if (word == WordId) begin
       value = IdValue;
     end else if (word == WordCtrl) begin
       value = 32'(m_share);
@@ -241,7 +239,8 @@ module tb;
 
   // one clock of the reference
   task automatic model_step();
-    bit                       take;
+    bit                       complete;
+    bit                       load;
     bit                       write;
     int unsigned              word;
     bit          [      31:0] value;
@@ -250,9 +249,10 @@ module tb;
     bit          [NumIrq-1:0] set;
     int unsigned              slots_base;
 
-    take  = psel && penable && !m_pready;
-    write = take && pwrite && (paddr[1:0] == 2'b00);
-    word  = int'(paddr) / 4;
+    complete = psel && penable && m_pready;
+    load = psel && !complete;
+    write = complete && pwrite;
+    word = int'(paddr) / 4;
     model_read(paddr, value, slverr);
     clear = (write && word == WordIrqStatus) ? pwdata[NumIrq-1:0] : '0;
 
@@ -284,8 +284,8 @@ module tb;
     // interrupt status and first-error capture
     set[IrqLookupParity] = e_perr_valid;
     set[IrqCmdFailed] = e_cpl && (e_cpl_status != int'(StatusOk));
-    set[IrqLostWords] = e_lost;
-    set[IrqUpdateParity] = e_cpl && (e_cpl_status == int'(StatusParity));
+    set[IrqLostWords] = e_lost && (e_lost_words != 0);
+    set[IrqUpdateParity] = (e_cpl && (e_cpl_status == int'(StatusParity))) || e_lost;
     if ((clear & set) != 0) seen_clear_with_set++;
     if (e_perr_valid && (!m_irq[IrqLookupParity] || clear[IrqLookupParity])) begin
       if (m_irq[IrqLookupParity]) seen_rearm_with_event++;
@@ -305,12 +305,14 @@ module tb;
     e_recirc = recirc;
     foreach (e_parity[m]) e_parity[m] = 0;
     e_perr_valid = 1'b0;
-    for (int k = NumPerr - 1; k >= 0; k--) begin
+    for (int k = 0; k < NumPerr; k++) begin
       if (perr[k].valid) begin
         e_parity[perr[k].mem]++;
-        e_perr_valid = 1'b1;
-        e_perr_mem   = perr[k].mem;
-        e_perr_addr  = perr[k].addr;
+        if (!e_perr_valid || perr[k].mem < e_perr_mem) begin
+          e_perr_valid = 1'b1;
+          e_perr_mem   = perr[k].mem;
+          e_perr_addr  = perr[k].addr;
+        end
       end
     end
     foreach (e_parity[m]) if (e_parity[m] > 1) seen_same_mem++;
@@ -321,35 +323,38 @@ module tb;
     e_slots = slots_valid;
     e_slots_value = int'(slots);
 
-    // one wait state
-    m_pready = take;
-    m_rdata = (take && !pwrite) ? value : '0;
-    m_slverr = take && slverr;
+    // no wait states; data and error are taken in the setup cycle
+    m_pready = 1'b1;
+    m_rdata = (load && !pwrite) ? value : '0;
+    m_slverr = load && slverr;
   endtask
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) model_reset();
-    else model_step();
-  end
-
-  // compare outputs mid-cycle
-  always @(negedge clk) begin
-    if (monitor_on) begin
-      if (pready !== m_pready) fail($sformatf("pready %b, expected %b", pready, m_pready));
-      if (m_pready && pslverr !== m_slverr) begin
+  // compare before the edge, then advance the reference
+  task automatic check_outputs();
+    if (pready !== m_pready) fail($sformatf("pready %b, expected %b", pready, m_pready));
+    if (psel && penable && m_pready) begin
+      if (pslverr !== m_slverr) begin
         fail($sformatf("pslverr %b at 0x%03h, expected %b", pslverr, paddr, m_slverr));
       end
-      if (m_pready && !pwrite) begin
+      if (!pwrite) begin
         if (prdata !== m_rdata) begin
           fail($sformatf("read 0x%03h gave 0x%08h, expected 0x%08h", paddr, prdata, m_rdata));
         end
-        checked_reads <= checked_reads + 1;
+        checked_reads++;
       end
-      if (irq !== |(m_irq & m_enable)) begin
-        fail($sformatf("irq %b, expected %b", irq, |(m_irq & m_enable)));
-      end
-      if (maint_share !== m_share) fail("maint_share_o differs from CTRL");
-      if (hash_seed !== m_seed) fail("hash_seed_o differs from HASH_SEED");
+    end
+    if (irq !== |(m_irq & m_enable))
+      fail($sformatf("irq %b, expected %b", irq, |(m_irq & m_enable)));
+    if (maint_share !== m_share) fail("maint_share_o differs from CTRL");
+    if (hash_seed !== m_seed) fail("hash_seed_o differs from HASH_SEED");
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      if (monitor_on) check_outputs();
+      model_step();
     end
   end
 
@@ -404,18 +409,26 @@ module tb;
     pwdata = $urandom;
   endtask
 
-  task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] data);
+  // setup phase now, access phase from the next cycle until ready
+  task automatic apb_begin(input bit write, input logic [11:0] addr, input logic [31:0] data);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
     paddr = addr;
     pwdata = data;
+  endtask
+
+  task automatic apb_finish();
     @(negedge clk);
     penable = 1'b1;
-    @(negedge clk);
-    if (!pready) fail($sformatf("no ready one cycle into the access to 0x%03h", addr));
+    while (!pready) @(negedge clk);
     @(negedge clk);
     apb_idle();
+  endtask
+
+  task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] data);
+    apb_begin(write, addr, data);
+    apb_finish();
   endtask
 
   task automatic apb_read(input logic [11:0] addr);
@@ -532,23 +545,21 @@ module tb;
 
     // clear and new error in the same cycle: the new error is captured; events are
     // registered before they count, so they arrive with the setup phase
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = 12'(WordIrqStatus * 4);
-    pwdata = 32'h1;
+    apb_begin(1'b1, 12'(WordIrqStatus * 4), 32'h1);
     perr[1].valid <= 1'b1;
     perr[1].mem   <= 7'd30;
     perr[1].addr  <= 19'h00abc;
     perr[2].valid <= 1'b1;
     perr[2].mem   <= 7'd31;
     perr[2].addr  <= 19'h00def;
-    @(negedge clk);
-    penable = 1'b1;
-    perr[1].valid <= 1'b0;
-    perr[2].valid <= 1'b0;
-    @(negedge clk);
-    @(negedge clk);
-    apb_idle();
+    fork
+      apb_finish();
+      begin
+        @(negedge clk);
+        perr[1].valid <= 1'b0;
+        perr[2].valid <= 1'b0;
+      end
+    join
     repeat (2) @(negedge clk);
     apb_read(12'(WordErrMem * 4));
     apb_read(12'(WordErrAddr * 4));
@@ -573,10 +584,7 @@ module tb;
       slots <= 16'd900;
       @(negedge clk);
       slots_valid <= 1'b0;
-      psel   = 1'b1;
-      pwrite = 1'b1;
-      paddr  = 12'(words[n] * 4);
-      pwdata = $urandom;
+      apb_begin(1'b1, 12'(words[n] * 4), $urandom);
       lookup_accept <= 1'b1;
       stall <= 1'b1;
       recirc <= 1'b1;
@@ -586,12 +594,13 @@ module tb;
       cpl_status <= StatusNoMemory;
       perr[4] <= '{valid: 1'b1, mem: 7'd2, addr: 19'h1};
       perr[5] <= '{valid: 1'b1, mem: 7'd2, addr: 19'h2};
-      @(negedge clk);
-      penable = 1'b1;
-      zero_events();
-      @(negedge clk);
-      @(negedge clk);
-      apb_idle();
+      fork
+        apb_finish();
+        begin
+          @(negedge clk);
+          zero_events();
+        end
+      join
       apb_read(12'(words[n] * 4));
       if (model_value(words[n]) == 0) fail("reference dropped the event of a clearing write");
     end
@@ -747,7 +756,8 @@ module tb;
     perr_density = 5;
     random_traffic(RandomAccesses / 2);
 
-    // reset in mid-traffic, with the access phase in the first cycle after it
+    // reset in mid-traffic, with the access phase in the first cycle after it, where ready is
+    // still low
     for (int n = 0; n < 4; n++) begin
       fork
         random_traffic(RandomAccesses);
@@ -760,15 +770,15 @@ module tb;
       apb_idle();
       rst_n = 1'b0;
       @(negedge clk);
-      psel  = 1'b1;
-      paddr = chance(50) ? 12'(WordId * 4) : 12'(WordLookups * 4);
+      apb_begin(1'b0, chance(50) ? 12'(WordId * 4) : 12'(WordLookups * 4), '0);
       @(negedge clk);
       rst_n = 1'b1;
       penable = 1'b1;
       events_on = 1'b0;
       zero_events();
+      if (pready) fail("ready in the first cycle after reset");
       @(negedge clk);
-      if (!pready) fail("no ready for the access in the first cycle after reset");
+      if (!pready) fail("no ready in the second cycle after reset");
       @(negedge clk);
       apb_idle();
       check_reset_values();
