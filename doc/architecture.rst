@@ -416,7 +416,24 @@ Maintenance slots
 
 A maintenance slot carries one ``maint_op_t``: at most one read and one write,
 each naming a memory and a word address (bank = address bit 0), or
-``walk = 1``. A walk follows its key exactly as a lookup does, recirculation
+``walk = 1``.
+
+=========== ======= =========================================================
+Field       Bits    Content
+=========== ======= =========================================================
+mtag        65:58   requester in bit 65, counter below
+walk        57      follow ``key`` as a lookup and return every word read
+rd_en       56      read
+rd_copy     55      the read also loads the copy register
+rd_mem      54:48   memory id of the read
+rd_addr     47:29   word address of the read
+wr_en       28      write
+wr_mem      27:21   memory id of the write
+wr_addr     20:2    word address of the write
+wr_src      1:0     0 FIFO, 1 newest copy word, 2 second newest copy word
+=========== ======= =========================================================
+
+A walk follows its key exactly as a lookup does, recirculation
 included, and every memory it reads returns the word. A unit acts only on
 ops that name its own memories. A two-bank memory reads one bank and writes
 the other in the same slot, and never reads and writes one bank in a slot.
@@ -543,7 +560,7 @@ same shape with no singles) and for every IPv6 update that adds no more than
 12 single words below the changed node. The remedy, which keeps the count at
 119, is for ``pnj_update_slots`` to place an allocator read into a
 trie-updater slot that carries only a write to another memory or bank. This
-changes the slot issuer and is not yet adopted; ``MAX_SLOTS`` in the target
+changes the slot issuer and is not yet adopted; ``MAX_UPDATE_SLOTS`` in the target
 run reports the measured figure.
 
 Host updates use at most 2 bucket reads, 8 path reads, 9 writes and the
@@ -636,7 +653,8 @@ and counting words per memory:
   prefixes in each.
 
 Each memory is sized for the larger of the two, plus its reserve, with
-occupancy below 85%, rounded up to whole macros in each bank.
+occupancy below 85%, rounded up to whole macros in each bank. The counts
+below are for seed 1; seeds 2 and 3 stay within the same depths.
 
 ================ ========== ========== ======= ========= ===========
 Memory           Case A     Case B     Reserve Depth     Occupancy

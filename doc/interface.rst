@@ -467,7 +467,9 @@ address that both versions route the same way never misses while the update
 is in flight. The block applies updates in command order, so the set of
 updates a lookup sees is always a leading part of that order.
 
-For checking, an update is in flight for a lookup when the update's first
+A command's completion is presented only after its commit slot has been
+issued, so every lookup accepted after the completion appears sees the
+update. For checking, an update is in flight for a lookup when the update's first
 command beat was accepted before the lookup's response was transferred, and
 the update's completion beat was not yet presented (``cpl_tvalid_o``) when
 the lookup's request was accepted. A lookup's answer is correct when it equals
@@ -520,30 +522,31 @@ started then waits. Registers are 32 bits at byte addresses, and
 respond with ``apb_pslverr_o`` high. Writes to read-only registers other than
 counters are ignored without error. Reserved bits read 0.
 
-================== ============ ============ =================================
-Address            Name         Access       Fields
-================== ============ ============ =================================
-0x000              ID           RO           0x504E4A01
-0x004              CTRL         RW           7:0 MAINT_SHARE, reset 0x10
-0x008              HASH_SEED    RW           15:0 SEED, reset 0xFFFF
-0x00C              STATUS       RO           0 SWEEP_DONE, 1 ENGINE_BUSY
-0x010              IRQ_STATUS   W1C          0 LOOKUP_PARITY, 1 CMD_FAILED,
-                                             2 LOST_WORDS, 3 UPDATE_PARITY
-0x014              IRQ_ENABLE   RW           bits as IRQ_STATUS, reset 0
-0x018              ERR_MEM      RO           31 VALID, 6:0 MEM
-0x01C              ERR_ADDR     RO           18:0 ADDR
-0x020              LOOKUPS      RO, WC       requests accepted
-0x024              STALL_CYCLES RO, WC       cycles stalled after the sweep
-0x028              RECIRCS      RO, WC       lookups recirculated
-0x02C              LOST_WORDS   RO           free words lost to link errors
-0x030              MAX_SLOTS    RO, WC       most slots of one command
-0x034              LAST_SLOTS   RO           slots of the last command
-0x040 + 4s         CMD_COUNT    RO, WC       completions with status s, s < 8
-0x100 + 4m         PARITY_COUNT RO, WC       lookup parity errors in memory
-                                             m, m < 77
-0x400 + 4a         OCCUPANCY    RO           words in use in allocatable
-                                             memory a, a < 23
-================== ============ ============ =================================
+================== ================= ============ ==============================
+Address            Name              Access       Fields
+================== ================= ============ ==============================
+0x000              ID                RO           0x504E4A01
+0x004              CTRL              RW           7:0 MAINT_SHARE, reset 0x10
+0x008              HASH_SEED         RW           15:0 SEED, reset 0xFFFF
+0x00C              STATUS            RO           0 SWEEP_DONE, 1 ENGINE_BUSY
+0x010              IRQ_STATUS        W1C          0 LOOKUP_PARITY, 1 CMD_FAILED,
+                                                  2 LOST_WORDS, 3 UPDATE_PARITY
+0x014              IRQ_ENABLE        RW           bits as IRQ_STATUS, reset 0
+0x018              ERR_MEM           RO           31 VALID, 6:0 MEM
+0x01C              ERR_ADDR          RO           18:0 ADDR
+0x020              LOOKUPS           RO, WC       requests accepted
+0x024              STALL_CYCLES      RO, WC       cycles stalled after the sweep
+0x028              RECIRCULATIONS    RO, WC       lookups recirculated
+0x02C              LOST_WORDS        RO           free words lost to link errors
+0x030              MAX_UPDATE_SLOTS  RO, WC       most slots of one command
+0x034              LAST_UPDATE_SLOTS RO           slots of the last command
+0x040 + 4s         CMD_COUNT         RO, WC       completions with status s,
+                                                  s < 8
+0x100 + 4m         PARITY_COUNT      RO, WC       lookup parity errors in
+                                                  memory m, m < 77
+0x400 + 4a         OCCUPANCY         RO           words in use in allocatable
+                                                  memory a, a < 23
+================== ================= ============ ==============================
 
 WC marks a counter that any write clears, whatever the data. Counters are 32
 bits and saturate at 0xFFFFFFFF. Every register resets to 0 unless stated.
@@ -583,10 +586,11 @@ STALL_CYCLES
     Counts cycles with ``req_valid_i`` high and ``req_ready_o`` low after
     SWEEP_DONE. It is 0 in the target run.
 
-MAX_SLOTS, LAST_SLOTS
+MAX_UPDATE_SLOTS, LAST_UPDATE_SLOTS
     Maintenance slots used by a command, from its start to its completion,
     with the allocator's slots for it included. Deferred releases are counted
-    in the command during which they run.
+    in the command during which they run, and in none when no command is
+    running. A malformed command uses none.
 
 LOST_WORDS
     Words of free memory dropped because a free-list link read back with bad
@@ -705,7 +709,7 @@ Update rate
 ~~~~~~~~~~~
 
 The target is 500,000 route updates a second, one every 1,150 cycles, each
-using at most 128 maintenance slots. ``MAX_SLOTS`` reports the measured
+using at most 128 maintenance slots. ``MAX_UPDATE_SLOTS`` reports the measured
 figure. The worst cases derived in the architecture document are:
 
 ===================== ===================================================

@@ -14,10 +14,10 @@
 #define PNJ_ERR_ADDR 0x01Cu
 #define PNJ_LOOKUPS 0x020u
 #define PNJ_STALL_CYCLES 0x024u
-#define PNJ_RECIRCS 0x028u
+#define PNJ_RECIRCULATIONS 0x028u
 #define PNJ_LOST_WORDS 0x02Cu
-#define PNJ_MAX_SLOTS 0x030u
-#define PNJ_LAST_SLOTS 0x034u
+#define PNJ_MAX_UPDATE_SLOTS 0x030u
+#define PNJ_LAST_UPDATE_SLOTS 0x034u
 #define PNJ_CMD_COUNT(s) (0x040u + 4u * (uint32_t)(s))
 #define PNJ_PARITY_COUNT(m) (0x100u + 4u * (uint32_t)(m))
 #define PNJ_OCCUPANCY(a) (0x400u + 4u * (uint32_t)(a))
