@@ -10,7 +10,7 @@ it. Routes are kept in a tree bitmap trie with a stride-8 root and stride-6
 stages, changed by copy-on-write and committed by one in-place word write.
 Host routes, the ACL and ECMP resolution run beside the trie on the same slot.
 The ports, registers and every externally visible rule are defined in the
-interface specification; this document covers the inside.
+interface specification, and this document covers the inside.
 
 Units
 -----
@@ -501,7 +501,7 @@ walks the table the previous one left. A route update runs in five steps:
 #. Free: the unlinked blocks go to the deferred-free queue.
 
 Only one node on the path changes format in an add (the deepest existing one,
-``Nk``); the nodes below it are new and those above it change only pointers.
+``Nk``). The nodes below it are new and those above it change only pointers.
 When ``Nk`` moves between the compact and wide arrays of its parent, both of
 the parent's arrays are copied and the parent's word is the commit.
 Otherwise the copy is confined to ``Nk``'s own arrays and ``Nk``'s word is
@@ -560,7 +560,7 @@ same shape with no singles) and for every IPv6 update that adds no more than
 12 single words below the changed node. The remedy, which keeps the count at
 119, is for ``pnj_update_slots`` to place an allocator read into a
 trie-updater slot that carries only a write to another memory or bank. This
-changes the slot issuer and is not yet adopted; ``MAX_UPDATE_SLOTS`` in the target
+changes the slot issuer and is not yet adopted. ``MAX_UPDATE_SLOTS`` in the target
 run reports the measured figure.
 
 Host updates use at most 2 bucket reads, 8 path reads, 9 writes and the
@@ -647,14 +647,14 @@ The depths below come from building the canonical trie of both capacity
 cases with the table generator's distributions (see the verification plan)
 and counting words per memory:
 
-* case A, one VRF holding 256k IPv4 prefixes of the /24-concentrated,
-  random-step case and 64k IPv6 prefixes of the IPv6 random-step case;
-* case B, the same totals spread over 4,096 VRFs, 64 IPv4 and 16 IPv6
+* Case A, one VRF holding 256k IPv4 prefixes of the /24-concentrated,
+  random-step case and 64k IPv6 prefixes of the IPv6 random-step case.
+* Case B, the same totals spread over 4,096 VRFs, 64 IPv4 and 16 IPv6
   prefixes in each.
 
 Each memory is sized for the larger of the two, plus its reserve, with
 occupancy below 85%, rounded up to whole macros in each bank. The counts
-below are for seed 1; seeds 2 and 3 stay within the same depths.
+below are for seed 1, and seeds 2 and 3 stay within the same depths.
 
 ================ ========== ========== ======= ========= ===========
 Memory           Case A     Case B     Reserve Depth     Occupancy
@@ -683,7 +683,7 @@ in S1, because most VRFs have one prefix per first octet, and one root word
 per VRF and family, which needs 8,192 root words and therefore a 14-bit root
 pointer. In case A the IPv4 trie and result memory is about 62 bits per
 prefix (stored bits, parity and free mark included), against the 96-bit
-target; the measured figure comes from ``make memstats``. The wide RAMs of S5
+target. The measured figure comes from ``make memstats``. The wide RAMs of S5
 to S10 are kept at one macro row per bank.
 
 Macro map

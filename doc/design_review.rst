@@ -119,7 +119,7 @@ as stated, except where the table says otherwise.
        rule's valid bit.
      - high
      - Every ACL word a command uses is read and checked before its first
-       write. A later error moves the shifted boundaries back; after a
+       write. A later error moves the shifted boundaries back. After a
        delete's commit it leaves an unused boundary and completes OK.
      - planned: acl_parity_shift
    * - DR-15

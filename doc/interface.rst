@@ -63,14 +63,14 @@ apb_pslverr_o out   1       APB slave error
 irq_o         out   1       level interrupt, active high
 ============= ===== ======= ==============================================
 
-Both lookup streams follow the valid/ready rule: a transfer happens in a cycle
+All four streams follow the valid/ready rule: a transfer happens in a cycle
 in which valid and ready are both high, and once valid is raised the payload
 is held stable and valid stays high until the transfer. The block never lowers
 ``rsp_valid_o`` or ``cpl_tvalid_o`` before the transfer, and does not rely on
 the sender keeping ``req_valid_i`` or ``cmd_tvalid_i`` high. ``req_ready_o``
 and ``cmd_tready_o`` may depend on internal state only, never on the valid
 inputs in the same cycle. The command and completion streams are AXI4-Stream
-with only TDATA and TLAST; TKEEP, TSTRB, TID, TDEST and TUSER are not present.
+with only TDATA and TLAST. TKEEP, TSTRB, TID, TDEST and TUSER are not present.
 
 Lookup request
 --------------
@@ -92,8 +92,8 @@ dscp         5:0       DSCP
 An IPv4 address sits in bits 31:0 of its 128-bit field. For an IPv4 request
 bits 127:32 of both address fields are ignored everywhere: by the route and
 host lookups, by the ACL and by the ECMP hash, which takes them as zero.
-Ports and protocol are used as given whatever the protocol; the block does not
-parse packets.
+Ports and protocol are used as given whatever the protocol, because the block
+does not parse packets.
 
 Lookup response
 ---------------
@@ -226,7 +226,7 @@ ECMP result and, for a non-empty group, one member word. The ACL action word
 is read only when a rule matches. A lookup sets ``parity_error`` exactly when
 one of the words it reads has bad parity. Each such read also counts in
 ``PARITY_COUNT`` of its memory and raises ``IRQ_STATUS.LOOKUP_PARITY``. Only a
-lookup counts; the update engine reports its own parity errors through
+lookup counts, and the update engine reports its own parity errors through
 completions.
 
 Commands
@@ -452,7 +452,7 @@ ECMP write
     Replaces the members of the group, or empties it for a count of 0, OK.
     May fail NO_MEMORY (member memory) or PARITY.
 
-An add of a route whose ECMP group is empty or unwritten is accepted; such a
+An add of a route whose ECMP group is empty or unwritten is accepted, and such a
 route gives a route miss until the group is written.
 
 Ordering
@@ -563,7 +563,7 @@ HASH_SEED
     from the cycle after the write.
 
 STATUS.SWEEP_DONE
-    Set when the sweep after reset has ended; the lookup and command ports
+    Set when the sweep after reset has ended. The lookup and command ports
     are ready from then on.
 
 STATUS.ENGINE_BUSY

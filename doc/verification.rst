@@ -10,7 +10,7 @@ values come from the model or from an independent computation in the
 testbench, never from the design.
 
 Every testbench runs in Verilator 5.052 (``--binary --timing --assert``),
-which also gives line and branch coverage, and in the team simulator; the
+which also gives line and branch coverage, and in the team simulator. The
 commands are in ``tools/``. RAM and flop contents start random in both.
 Tests are self-checking, use fixed seeds, and end with one line
 ``N passed, M failed``.
@@ -24,10 +24,10 @@ The model is C, linked over DPI. It keeps:
   longest match found by binary search on prefix lengths. Each level of the
   search holds real prefixes and markers, and a marker carries the longest
   real prefix that contains it, recomputed for the markers under a prefix
-  when that prefix is added or deleted. The /0 route is the VRF default;
-* host routes in a hash map keyed by VRF, family and address;
+  when that prefix is added or deleted. The /0 route is the VRF default.
+* host routes in a hash map keyed by VRF, family and address.
 * the 1,024 ACL rules in an array, matched by a linear scan for the first
-  valid match;
+  valid match.
 * ECMP groups with their members, resolved with the specified hash.
 
 The model decodes every command beat and predicts its completion (status,
@@ -52,9 +52,9 @@ valid rules per field.
 Lookup answers are judged by the rule of the interface specification: each
 update in flight may be applied or not, chosen independently per update.
 The scoreboard keeps the table versions of the updates in flight at each
-lookup and enumerates their combinations; at most four updates are in
+lookup and enumerates their combinations. At most four updates are in
 flight at once in practice, because commands are serialized. A response with
-``parity_error`` set is checked for tag, order and the flag itself; its route
+``parity_error`` set is checked for tag, order and the flag itself. Its route
 and ACL fields are checked only where the test knows which word was bad.
 
 A backdoor walker reads the trie memories through hierarchical references.
@@ -91,7 +91,7 @@ Name              Values
 ================= ===========================================================
 one-sided         the k-th prefix is ``k`` in units of its own length,
                   ``k << (32 - length)``, packed from address 0
-constant 2^i      address ``k * 2^i``, masked to the length; by default
+constant 2^i      address ``k * 2^i``, masked to the length, by default
                   ``i = 32 - log2(N)`` (14 for 256k), and the test sweeps
                   ``i``
 random            address of the previous entry plus a step uniform over
@@ -111,7 +111,7 @@ both passes evenly.
 Capacity cases:
 
 * A: one VRF, 256k IPv4 prefixes of the /24-concentrated random case and 64k
-  of the IPv6 case, seed 1;
+  of the IPv6 case, seed 1.
 * B: the same totals over 4,096 VRFs, 64 IPv4 and 16 IPv6 prefixes per VRF,
   each VRF drawn from the same distributions with the step scaled to its own
   count, seed 1.
