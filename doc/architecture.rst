@@ -345,8 +345,9 @@ Classifier
 ~~~~~~~~~~
 
 Addresses are classified as 128-bit values, IPv4 mapped into
-``::ffff:0:0/96``. Each address and port field keeps up to 511 sorted
-boundaries. A value belongs to the class stored with the largest boundary at
+``::ffff:0:0/96``. Each address and port field is searched by binary search
+on ranges, as in "Data plane algorithms in routers" (binary search on
+ranges), over up to 511 sorted boundaries. A value belongs to the class stored with the largest boundary at
 or below it, or to the field's base class when there is none. The boundary of
 rank ``r`` (1 to 511) is stored in level ``8 - ctz(r)`` at index
 ``r >> (ctz(r) + 1)``, which turns the sorted array into a nine-level search

@@ -21,7 +21,8 @@ Reference model
 The model is C, linked over DPI. It keeps:
 
 * routes per VRF and family in one hash table per prefix length, with the
-  longest match found by binary search on prefix lengths. Each level of the
+  longest match found by binary search on prefix lengths, as in "Data plane
+  algorithms in routers" (binary search on prefix lengths). Each level of the
   search holds real prefixes and markers, and a marker carries the longest
   real prefix that contains it, recomputed for the markers under a prefix
   when that prefix is added or deleted. The /0 route is the VRF default.
@@ -66,9 +67,8 @@ and it reports words per memory and bits per prefix.
 Table generator
 ---------------
 
-The C table generator follows the study of algorithmic lookups in the
-reference documents ("IP Routing Lookups: Algorithms Evaluation", section on
-artificially generated tables). It is seeded and writes command files under
+The C table generator follows the test data of "IP Routing Lookups
+Algorithms Evaluation" (section Test data, artificially generated tables). It is seeded and writes command files under
 ``dv/tests/cases/``. Duplicates after masking to the prefix length are
 dropped and generation continues until the requested count is reached or
 the space is exhausted, and the count reached is printed.
