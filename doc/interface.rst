@@ -676,7 +676,7 @@ route updates a second run. It holds inside this envelope:
 * at most 14% of lookups recirculated, and at most 18 in any 128 consecutive
   requests,
 * at most 4 recirculated lookups among any 16 consecutive requests,
-* CTRL.MAINT_SHARE at 16 or more, and ``rsp_ready_i`` high.
+* CTRL.MAINT_SHARE at 0 or at 16 or more, and ``rsp_ready_i`` high.
 
 An IPv6 lookup recirculates when its path continues below its depth-10 trie
 node, that is, when its longest match can be longer than 67 bits and lies in
