@@ -688,8 +688,9 @@ scheduler returns an idle slot. A lookup therefore waits at most one cycle per
 recirculation ahead of it whose idle slot has not yet passed, plus one cycle
 per forced maintenance slot, less the gaps in arrivals. With the four
 recirculations of a burst and one forced maintenance slot that gives 5 cycles,
-which the measurement confirms or refutes. The queues are sized from the same
-bound:
+which the measurement confirms or refutes. The queues need at least these
+depths for no stall inside the envelope. A deeper queue changes nothing
+inside it, and outside it turns request stalls into longer latency:
 
 ============================ ===== ===========================================
 Queue                        Depth Derivation
