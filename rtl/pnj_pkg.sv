@@ -31,7 +31,7 @@ package pnj_pkg;
   localparam int unsigned Pass2Offset = 68;
   localparam int unsigned TailBits = 24;
   localparam int unsigned PtrWidth = 19;
-  localparam int unsigned RootPtrWidth = 13;
+  localparam int unsigned RootPtrWidth = 14;
   localparam int unsigned ResultPtrWidth = 20;
   localparam int unsigned MemberPtrWidth = 15;
   localparam int unsigned SizeWidth = 7;
@@ -43,7 +43,7 @@ package pnj_pkg;
   localparam int unsigned CompactWordWidth = 49;
   localparam int unsigned ResultWordWidth = 2 * ResultWidth;
   localparam int unsigned MemberWordWidth = 2 * NextHopWidth;
-  localparam int unsigned VrfWordWidth = 31;
+  localparam int unsigned VrfWordWidth = 32;
   localparam int unsigned GroupWordWidth = 23;
   localparam int unsigned WdataWidth = 1024;
   localparam int unsigned RetDataWidth = 1024;
@@ -474,20 +474,27 @@ package pnj_pkg;
 
   function automatic int unsigned alloc_depth(input int unsigned alloc, input bit reduced);
     if (alloc == AllocRoot) begin
-      return reduced ? 64 : 8192;
+      return reduced ? 64 : 9728;
     end else if (alloc < AllocCompactBase) begin
       if (reduced) return 512;
-      return (alloc <= AllocWideBase + 1) ? 32768 : (alloc <= AllocWideBase + 3) ? 16384 : 8192;
+      case (alloc - AllocWideBase)
+        0: return 29184;
+        1: return 22016;
+        2: return 9728;
+        default: return 512;
+      endcase
     end else if (alloc < AllocResult) begin
       if (reduced) return 2048;
       case (alloc - AllocCompactBase)
-        0, 2: return 262144;
-        1: return 131072;
-        3: return 65536;
-        default: return 32768;
+        0, 2: return 331776;
+        1: return 110592;
+        3: return 61440;
+        4: return 16384;
+        5, 6: return 12288;
+        default: return 4096;
       endcase
     end else if (alloc == AllocResult) begin
-      return reduced ? 4096 : 131072;
+      return reduced ? 4096 : 20480;
     end else begin
       return reduced ? 512 : 10240;
     end
