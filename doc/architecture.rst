@@ -295,21 +295,17 @@ word and 4 its odd half. A plain copy uses ``WsrcCopyLast`` or
 ``WsrcCopyPrev`` as in the node RAMs. The result RAM write-data FIFO is 16
 entries deep, because every word of a shifted copy passes through it.
 
-VRF entry, 31 bits, at index ``{vrf, family}``:
+VRF entry, 32 bits, at index ``{vrf, family}``:
 
 =============== ======= ===================================================
 Field           Bits    Content
 =============== ======= ===================================================
-root_valid      30      a root word exists
-root_ptr        29:17   root pool address
+root_valid      31      a root word exists
+root_ptr        30:17   root pool address
 default_valid   16      the /0 route exists
 default_result  15:1    its result
 pad             0       0
 =============== ======= ===================================================
-
-The root pool needs 14 address bits in the default configuration (see
-`Memories`_), so ``root_ptr`` must grow into the pad bit, giving
-``root_ptr`` 29:16 and ``default_valid`` 15 down to ``default_result`` 14:0.
 
 ECMP group word, 23 bits: ``valid`` 22, ``count`` 21:15 (1 to 64), member
 ``base`` 14:0. ``valid = 0`` is an empty group. Member ``i`` of a group is at
