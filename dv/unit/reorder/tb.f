@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/pnj_pkg.sv
+rtl/pnj_rf_1r1w.sv
+rtl/pnj_reorder.sv
+dv/unit/reorder/tb.sv

@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/pnj_pkg.sv
+rtl/pnj_fifo.sv
+rtl/pnj_crc16.sv
+rtl/pnj_sched.sv
+rtl/pnj_recirc.sv
+dv/unit/sched/tb.sv

@@ -1,0 +1,138 @@
+`include "pnj_assert.svh"
+
+module pnj_recirc
+  import pnj_pkg::*;
+#(
+    parameter int unsigned MergeDepth = 8,
+    parameter int unsigned QueueDepth = 2
+) (
+    input  logic  clk_i,
+    input  logic  rst_ni,
+    input  slot_t s0_slot_i,
+    output slot_t s1_slot_o,
+    input  slot_t s10_slot_i,
+    output slot_t done_slot_o,
+    output logic  bubble_o,
+    output logic  recirc_o
+);
+
+  localparam int unsigned MergeCountWidth = $clog2(MergeDepth + 1);
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+
+  logic                             s0_busy;
+  logic                             merge_push;
+  logic                             merge_waiting;
+  logic                             merge_pop;
+  slot_t                            merge_head;
+  logic       [MergeCountWidth-1:0] merge_count;
+  logic                             merge_push_ready;
+
+  logic                             s10_walks;
+  logic                             recirc_push;
+  slot_t                            recirc_slot;
+  logic                             recirc_waiting;
+  slot_t                            recirc_head;
+  logic       [QueueCountWidth-1:0] recirc_count;
+  logic                             recirc_push_ready;
+
+  slot_t                            s1_d;
+  slot_kind_e                       s1_kind_q;
+  slot_t                            s1_q;
+  logic                             recirc_q;
+
+  // split at the exit of s10
+  assign s10_walks = (s10_slot_i.kind == SlotLookup)
+      || (s10_slot_i.kind == SlotMaint && s10_slot_i.op.walk);
+  assign recirc_push = s10_walks && !s10_slot_i.pass2 && (s10_slot_i.key.family == FamIpv6)
+      && (s10_slot_i.next.fmt != FmtNone);
+
+  always_comb begin
+    recirc_slot = s10_slot_i;
+    recirc_slot.pass2 = 1'b1;
+    done_slot_o = s10_slot_i;
+    if (recirc_push) begin
+      done_slot_o.kind = SlotIdle;
+    end
+  end
+
+  pnj_fifo #(
+      .Depth        (QueueDepth),
+      .T            (slot_t),
+      .CreditChecked(1'b1)
+  ) u_recirc_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(recirc_push),
+      .push_ready_o(recirc_push_ready),
+      .push_data_i (recirc_slot),
+      .pop_valid_o (recirc_waiting),
+      .pop_ready_i (1'b1),
+      .pop_data_o  (recirc_head),
+      .count_o     (recirc_count)
+  );
+
+  // merge into s1
+  assign s0_busy = s0_slot_i.kind != SlotIdle;
+  assign merge_pop = merge_waiting && !recirc_waiting;
+  assign merge_push = s0_busy && (recirc_waiting || merge_waiting);
+  assign bubble_o = recirc_waiting;
+
+  pnj_fifo #(
+      .Depth        (MergeDepth),
+      .T            (slot_t),
+      .CreditChecked(1'b1)
+  ) u_merge_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(merge_push),
+      .push_ready_o(merge_push_ready),
+      .push_data_i (s0_slot_i),
+      .pop_valid_o (merge_waiting),
+      .pop_ready_i (merge_pop),
+      .pop_data_o  (merge_head),
+      .count_o     (merge_count)
+  );
+
+  always_comb begin
+    if (recirc_waiting) begin
+      s1_d = recirc_head;
+    end else if (merge_waiting) begin
+      s1_d = merge_head;
+    end else begin
+      s1_d = s0_slot_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_kind_q <= SlotIdle;
+      recirc_q  <= 1'b0;
+    end else begin
+      s1_kind_q <= s1_d.kind;
+      recirc_q  <= recirc_push && (s10_slot_i.kind == SlotLookup);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_d.kind != SlotIdle) begin
+      s1_q <= s1_d;
+    end
+  end
+
+  always_comb begin
+    s1_slot_o = s1_q;
+    s1_slot_o.kind = s1_kind_q;
+  end
+
+  assign recirc_o = recirc_q;
+
+  `PNJ_ASSERT(merge_bound_a, merge_count <= MergeCountWidth'(MergeDepth))
+  `PNJ_ASSERT(queue_bound_a, recirc_count <= QueueCountWidth'(QueueDepth))
+  `PNJ_ASSERT(merge_room_a, merge_push |-> merge_push_ready)
+  `PNJ_ASSERT(queue_room_a, recirc_push |-> recirc_push_ready)
+  `PNJ_ASSERT(merge_holds_work_a, merge_waiting |-> merge_head.kind != SlotIdle)
+  `PNJ_ASSERT(queue_holds_pass2_a, recirc_waiting |-> recirc_head.pass2)
+  `PNJ_ASSERT(pass2_is_ipv6_a,
+              s10_slot_i.kind != SlotIdle && s10_slot_i.pass2 |-> s10_slot_i.key.family == FamIpv6)
+
+endmodule

@@ -1,0 +1,227 @@
+`include "pnj_assert.svh"
+
+module pnj_sched
+  import pnj_pkg::*;
+#(
+    parameter int unsigned InputDepth = 16
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              sweep_done_i,
+    input  logic              req_valid_i,
+    output logic              req_ready_o,
+    input  lookup_req_t       req_i,
+    input  logic              maint_valid_i,
+    output logic              maint_ready_o,
+    input  maint_op_t         maint_op_i,
+    input  key_t              maint_key_i,
+    input  logic              bubble_i,
+    input  logic              credit_i,
+    input  logic        [7:0] maint_share_i,
+    input  hash_t             hash_seed_i,
+    output slot_t             slot_o,
+    output admit_t            admit_o,
+    output logic              lookup_accept_o,
+    output logic              stall_o
+);
+
+  localparam int unsigned MaintDepth = 2;
+  localparam int unsigned CreditWidth = $clog2(ReorderDepth + 1);
+  localparam int unsigned ShareWidth = 8;
+  localparam int unsigned Ipv4Width = 32;
+  localparam int unsigned HashDataWidth = 2 * AddrWidth + ProtoWidth + 2 * PortWidth;
+  localparam int unsigned LookupCountWidth = $clog2(InputDepth + 1);
+  localparam int unsigned MaintCountWidth = $clog2(MaintDepth + 1);
+
+  typedef struct packed {
+    maint_op_t op;
+    key_t      key;
+  } maint_entry_t;
+
+  lookup_req_t                         lookup_head;
+  logic                                lookup_push_ready;
+  logic                                lookup_waiting;
+  logic                                lookup_pop;
+  logic         [LookupCountWidth-1:0] lookup_count;
+  maint_entry_t                        maint_entry;
+  maint_entry_t                        maint_head;
+  logic                                maint_push_ready;
+  logic                                maint_waiting;
+  logic                                maint_pop;
+  logic         [ MaintCountWidth-1:0] maint_count;
+
+  logic                                bubble_owed_q;
+  logic         [     CreditWidth-1:0] credits_q;
+  logic         [     CreditWidth-1:0] credits_d;
+  seq_t                                seq_q;
+  logic         [      ShareWidth-1:0] since_maint_q;
+  logic         [      ShareWidth-1:0] since_maint_d;
+  logic                                maint_forced;
+  slot_kind_e                          issue_kind;
+  logic                                issue;
+
+  logic         [   HashDataWidth-1:0] hash_data;
+  addr_t                               hash_dst;
+  addr_t                               hash_src;
+  hash_t                               hash;
+
+  slot_t                               slot_d;
+  admit_t                              admit_d;
+  slot_kind_e                          kind_q;
+  slot_t                               slot_q;
+  admit_t                              admit_q;
+
+  // input queues
+  assign req_ready_o = sweep_done_i && lookup_push_ready;
+  assign lookup_accept_o = req_valid_i && req_ready_o;
+  assign stall_o = req_valid_i && !req_ready_o && sweep_done_i;
+
+  pnj_fifo #(
+      .Depth(InputDepth),
+      .T    (lookup_req_t)
+  ) u_lookup_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(req_valid_i && sweep_done_i),
+      .push_ready_o(lookup_push_ready),
+      .push_data_i (req_i),
+      .pop_valid_o (lookup_waiting),
+      .pop_ready_i (lookup_pop),
+      .pop_data_o  (lookup_head),
+      .count_o     (lookup_count)
+  );
+
+  assign maint_ready_o = sweep_done_i && maint_push_ready;
+  assign maint_entry   = '{op: maint_op_i, key: maint_key_i};
+
+  pnj_fifo #(
+      .Depth(MaintDepth),
+      .T    (maint_entry_t)
+  ) u_maint_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(maint_valid_i && sweep_done_i),
+      .push_ready_o(maint_push_ready),
+      .push_data_i (maint_entry),
+      .pop_valid_o (maint_waiting),
+      .pop_ready_i (maint_pop),
+      .pop_data_o  (maint_head),
+      .count_o     (maint_count)
+  );
+
+  // admission choice
+  assign maint_forced = (maint_share_i != '0)
+      && ({1'b0, since_maint_q} + 1'b1 >= {1'b0, maint_share_i});
+
+  always_comb begin
+    issue_kind = SlotIdle;
+    if (!bubble_owed_q && credits_q != '0) begin
+      if (maint_waiting && (maint_forced || !lookup_waiting)) begin
+        issue_kind = SlotMaint;
+      end else if (lookup_waiting) begin
+        issue_kind = SlotLookup;
+      end
+    end
+  end
+
+  assign issue = issue_kind != SlotIdle;
+  assign lookup_pop = issue_kind == SlotLookup;
+  assign maint_pop = issue_kind == SlotMaint;
+
+  // ecmp hash of the head request
+  always_comb begin
+    hash_dst = lookup_head.dst_addr;
+    hash_src = lookup_head.src_addr;
+    if (lookup_head.family == FamIpv4) begin
+      hash_dst[AddrWidth-1:Ipv4Width] = '0;
+      hash_src[AddrWidth-1:Ipv4Width] = '0;
+    end
+  end
+
+  assign hash_data = {
+    hash_dst, hash_src, lookup_head.protocol, lookup_head.src_port, lookup_head.dst_port
+  };
+
+  pnj_crc16 #(
+      .DataWidth(HashDataWidth)
+  ) u_hash (
+      .seed_i(hash_seed_i),
+      .data_i(hash_data),
+      .crc_o (hash)
+  );
+
+  // slot and admission record
+  always_comb begin
+    slot_d = '0;
+    slot_d.kind = issue_kind;
+    slot_d.seq = seq_q;
+    admit_d = '0;
+    admit_d.kind = issue_kind;
+    admit_d.seq = seq_q;
+    if (issue_kind == SlotMaint) begin
+      slot_d.key = maint_head.key;
+      slot_d.op = maint_head.op;
+      admit_d.req.vrf = maint_head.key.vrf;
+      admit_d.req.family = maint_head.key.family;
+      admit_d.req.dst_addr = maint_head.key.addr;
+      admit_d.op = maint_head.op;
+    end else begin
+      slot_d.key.vrf = lookup_head.vrf;
+      slot_d.key.family = lookup_head.family;
+      slot_d.key.addr = lookup_head.dst_addr;
+      admit_d.req = lookup_head;
+      admit_d.hash = hash;
+    end
+  end
+
+  // counters
+  assign credits_d = credits_q + CreditWidth'(credit_i) - CreditWidth'(issue);
+  assign since_maint_d = maint_pop ? '0 : (since_maint_q == '1) ? since_maint_q : since_maint_q + 1'b1;
+
+  // A bubble is paid in the cycle after bubble_i because an owed bubble outranks every other
+  // choice and needs no credit, so one flag holds the whole count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bubble_owed_q <= 1'b0;
+      credits_q <= CreditWidth'(ReorderDepth);
+      seq_q <= '0;
+      since_maint_q <= '0;
+      kind_q <= SlotIdle;
+    end else begin
+      bubble_owed_q <= bubble_i;
+      credits_q <= credits_d;
+      seq_q <= seq_q + SeqWidth'(issue);
+      since_maint_q <= since_maint_d;
+      kind_q <= issue_kind;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      slot_q  <= slot_d;
+      admit_q <= admit_d;
+    end
+  end
+
+  always_comb begin
+    slot_o = slot_q;
+    slot_o.kind = kind_q;
+    admit_o = admit_q;
+    admit_o.kind = kind_q;
+  end
+
+  // handshakes
+  `PNJ_ASSERT(req_hold_a, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i))
+  `PNJ_ASSERT(maint_hold_a, maint_valid_i && !maint_ready_o |=> maint_valid_i && $stable
+                            (maint_entry))
+  `PNJ_ASSERT(sweep_done_kept_a, sweep_done_i |=> sweep_done_i)
+
+  // credits and queues
+  `PNJ_ASSERT(credit_bound_a, credits_q <= CreditWidth'(ReorderDepth))
+  `PNJ_ASSERT(credit_spent_a, issue |-> credits_q != '0)
+  `PNJ_ASSERT(lookup_count_a, lookup_count <= LookupCountWidth'(InputDepth))
+  `PNJ_ASSERT(maint_count_a, maint_count <= MaintCountWidth'(MaintDepth))
+  `PNJ_ASSERT(bubble_paid_a, bubble_owed_q |-> issue_kind == SlotIdle)
+  `PNJ_ASSERT(idle_before_sweep_a, !sweep_done_i |-> issue_kind == SlotIdle)
+
+endmodule
