@@ -1,0 +1,177 @@
+include tools/tools.mk
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+SEEDS ?= 1 2
+TEST_TIMEOUT ?= 1200
+MAKEFLAGS += --jobs=$(JOBS) --output-sync=target --no-print-directory
+
+# slow-corner libraries, macros last
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS := $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  fakeram7_2048x39.lib fakeram7_256x256.lib fakeregfile_128x64.lib)
+MACRO_MODELS := $(wildcard dv/models/*.sv)
+
+# file lists
+list_files = $(shell sed -e 's://.*::' -e '/^[[:space:]]*[+-]/d' -e '/^[[:space:]]*$$/d' $(1))
+list_modules = $(shell sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $(filter %.sv %.v,$(1)))
+has_top = $(filter rtl/pnj_lpm.sv,$(call list_files,$(1)))
+list_tops = $(if $(call has_top,$(1)),pnj_lpm,$(call list_modules,$(call list_files,$(1))))
+macro_tops = $(if $(call has_top,rtl/lpm.f),pnj_lpm,pnj_ram_sp pnj_rf_1r1w)
+
+.PHONY: all check-tools lint test elab model mutants synth-stage synth FORCE
+all: lint test elab
+
+check-tools:
+	@for tool in verilator slang $(TEAM_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "$$tool is not on this machine"; exit 1; }; \
+	done
+
+# lint
+LINT_BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
+LINT_RUNS := $(foreach build,$(LINT_BUILDS),$(foreach top,$(call list_tops,rtl/$(build).f),$(build)/$(top))) \
+  $(foreach top,$(call macro_tops),macros/$(top))
+LINT_VERILATOR := verilator --lint-only -Wall rtl/lint/verilator.vlt
+LINT_SLANG := slang -Wextra -Werror --error-limit 0 -f rtl/lint/slang.f
+lint_lists = $(if $(filter macros/%,$(1)),rtl/lpm.f syn/macros.f,rtl/$(patsubst %/,%,$(dir $(1))).f)
+build_models = $(if $(filter macros/%,$(1)),$(MACRO_MODELS))
+
+lint: $(addprefix $(BUILD)/lint/,$(addsuffix .log,$(LINT_RUNS)))
+	@echo "lint: $(words $^) tops clean"
+
+$(BUILD)/lint/%.log: FORCE
+	@mkdir -p $(@D)
+	@if $(LINT_VERILATOR) $(addprefix -f ,$(call lint_lists,$*)) $(addprefix -v ,$(call build_models,$*)) \
+	    --top-module $(notdir $*) > $@ 2>&1 && \
+	  $(LINT_SLANG) $(addprefix -f ,$(call lint_lists,$*)) $(addprefix -v ,$(call build_models,$*)) \
+	    --top $(notdir $*) >> $@ 2>&1; then \
+	  echo "lint $*: clean"; \
+	else \
+	  cat $@; echo "lint $*: FAILED"; exit 1; \
+	fi
+
+# unit and top-level tests
+TESTS ?= $(patsubst dv/%/tb.f,%,$(sort $(wildcard dv/unit/*/tb.f dv/tb/tb.f dv/tb/*/tb.f)))
+SIMULATORS ?= verilator $(SIM_NAME)
+KNOWN_FAILURES := dv/known_failures.txt
+VERILATOR_TEST := verilator --binary --timing --assert --x-initial unique --x-assign unique \
+  -Wno-fatal --top-module tb --build-jobs 2
+c_sources = $(if $(wildcard dv/$(1)/c.f),$(call list_files,dv/$(1)/c.f))
+random_start = $(call list_modules,$(filter rtl/% dv/models/%,$(call list_files,dv/$(1)/tb.f)))
+
+# run_one: test, simulator, seed, command; prints one status line. The verilator notice after
+# $$finish is dropped so that the test's own last line is judged.
+define run_one
+log=$(BUILD)/test/$(1)/$(2)-$(3).log; rc=0; \
+timeout $(TEST_TIMEOUT) $(4) > $$log 2> $$log.err || rc=$$?; \
+last=$$(grep -v -e '^- .*: Verilog \$$finish$$' $$log | tail -n 1 || true); \
+if [ $$rc -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then echo "PASS $(1) $(2) seed $(3)"; \
+elif [ $$rc -eq 124 ]; then echo "FAIL $(1) $(2) seed $(3): time-out after $(TEST_TIMEOUT) s"; \
+else echo "FAIL $(1) $(2) seed $(3): exit $$rc, last line '$$last', see $$log"; fi
+endef
+
+test: $(foreach test,$(TESTS),$(foreach sim,$(SIMULATORS),$(BUILD)/test/$(test)/$(sim).status))
+	@passed=0; failed=0; \
+	while read -r verdict name rest; do \
+	  known=$$(grep -s -m 1 "^$$name[[:space:]]" $(KNOWN_FAILURES) || true); \
+	  if [ "$$verdict" = PASS ]; then \
+	    passed=$$((passed + 1)); echo "PASS $$name $$rest$${known:+ (listed as a known failure)}"; \
+	  elif [ -n "$$known" ]; then \
+	    echo "KNOWN FAILURE $$name $$rest"; echo "  reason: $${known#$$name}"; \
+	  else \
+	    failed=$$((failed + 1)); echo "FAIL $$name $$rest"; \
+	  fi; \
+	done < <(cat $^); \
+	if [ $$((passed + failed)) -eq 0 ] && [ -z "$(strip $(TESTS))" ]; then echo "no tests found"; failed=1; fi; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+$(BUILD)/test/%/verilator.status: FORCE
+	@mkdir -p $(@D)/verilator
+	@if $(VERILATOR_TEST) -f dv/$*/tb.f $(call c_sources,$*) -Mdir $(@D)/verilator \
+	    > $(@D)/verilator/build.log 2>&1; then \
+	  for seed in $(SEEDS); do \
+	    $(call run_one,$*,verilator,$$seed,$(@D)/verilator/Vtb +seed=$$seed +verilator+seed+$$seed \
+	      +verilator+rand+reset+2 +verilator+quiet); \
+	  done; \
+	else \
+	  for seed in $(SEEDS); do echo "FAIL $* verilator seed $$seed: build failed, see $(@D)/verilator/build.log"; done; \
+	fi > $@
+
+$(BUILD)/test/%/$(SIM_NAME).status: FORCE
+	@mkdir -p $(@D)
+	@for seed in $(SEEDS); do \
+	  $(call run_one,$*,$(SIM_NAME),$$seed,$(call SIM_RUN,dv/$*/tb.f,$(call c_sources,$*),$$seed,$(call random_start,$*))); \
+	done > $@
+
+# elaboration: no latch, loop, undriven or multiply driven net
+ELAB_RUNS := $(foreach top,$(call list_tops,rtl/lpm.f),lpm/$(top)) $(foreach top,$(call macro_tops),macros/$(top))
+
+elab: $(addprefix $(BUILD)/elab/,$(addsuffix .log,$(ELAB_RUNS)))
+	@echo "elab: $(words $^) tops clean"
+
+$(BUILD)/elab/%.log: FORCE
+	@mkdir -p $(@D)
+	@if $(call ELAB,$(notdir $*),$(call lint_lists,$*),$(call build_models,$*)) > $@ 2>&1; then \
+	  echo "elab $*: clean"; \
+	else \
+	  cat $@; echo "elab $*: FAILED"; exit 1; \
+	fi
+
+# murphi models, outside CI
+MODELS := $(wildcard dv/murphi/*.m)
+
+model: $(patsubst dv/murphi/%.m,$(BUILD)/model/%.log,$(MODELS))
+	@[ -n "$(MODELS)" ] || { echo "model: no models in dv/murphi"; exit 1; }
+
+$(BUILD)/model/%.log: dv/murphi/%.m FORCE
+	@mkdir -p $(@D)
+	@rumur --output $(@D)/$*.c $< > $@ 2>&1 && cc -O2 -mcx16 -o $(@D)/$* $(@D)/$*.c -lpthread >> $@ 2>&1 && \
+	  timeout 300 $(@D)/$* >> $@ 2>&1 && echo "model $*: passed" || \
+	  { tail -n 40 $@; echo "model $*: FAILED"; exit 1; }
+
+# mutants
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_ROWS := $(shell awk 'NR > 1 && NF' $(MUTANT_TABLE) | wc -l)
+
+mutants: $(foreach row,$(shell seq 1 $(MUTANT_ROWS)),$(BUILD)/mutants/$(row).status)
+	@[ $(MUTANT_ROWS) -gt 0 ] || { echo "mutants: the table has no rows"; exit 1; }
+	@cat $^ > $(BUILD)/mutants/summary; cat $(BUILD)/mutants/summary; \
+	killed=$$(grep -c '^KILLED' $(BUILD)/mutants/summary || true); \
+	waived=$$(grep -c '^WAIVED' $(BUILD)/mutants/summary || true); \
+	other=$$(grep -c -v -e '^KILLED' -e '^WAIVED' $(BUILD)/mutants/summary || true); \
+	echo "mutants: $$killed killed, $$waived waived, $$other survived or not run"; \
+	[ $$other -eq 0 ] && [ $$waived -le 2 ]
+
+$(BUILD)/mutants/%.status: FORCE
+	@dv/mutants/run $* $(BUILD)/mutants/$* > $@
+
+# synthesis at the slow corner
+# synthesize: top, parameters; the module's own file is added when the shipped list lacks it
+define synthesize
+if ! grep -q -s "^module $(1)\b" $(call list_files,rtl/lpm.f) rtl/$(1).sv; then \
+  echo "synthesis of $(1): no such module in rtl"; exit 1; \
+fi; \
+mkdir -p $(BUILD)/synth/$(1); \
+if ! $(call SYNTH,$(1),$(BUILD)/synth/$(1),rtl/lpm.f syn/macros.f \
+    $(if $(filter rtl/$(1).sv,$(call list_files,rtl/lpm.f)),,rtl/$(1).sv),$(2)) > $(BUILD)/synth/$(1).log 2>&1; then \
+  tail -n 30 $(BUILD)/synth/$(1).log; echo "synthesis of $(1): FAILED"; exit 1; \
+fi; \
+slack=$$(sed -n 's/^worst setup slack \(.*\) ps$$/\1/p' $(BUILD)/synth/$(1).log); \
+[ -n "$$slack" ] || { echo "synthesis of $(1): no slack in $(BUILD)/synth/$(1).log"; exit 1; }; \
+echo "synthesis of $(1) $(2): worst setup slack $$slack ps at 575 MHz"; \
+awk -v s="$$slack" 'BEGIN { exit !(s >= 0) }' || { echo "synthesis of $(1): negative slack"; exit 1; }
+endef
+
+synth-stage:
+	@$(call synthesize,pnj_trie_stage,-GStage=1)
+	@$(call synthesize,pnj_trie_root,)
+
+synth:
+	@$(call synthesize,pnj_lpm,)

@@ -1,0 +1,167 @@
+module tb;
+
+  localparam int unsigned Cycles = 20000;
+  localparam int unsigned WatchdogCycles = 2 * Cycles;
+
+  logic        clk;
+  logic        rst_n;
+  int unsigned seed;
+  int unsigned cycle;
+  int unsigned errors       [11];
+  int unsigned activity     [11];
+  int unsigned flips        [ 3];
+  int unsigned total_errors;
+
+  tb_fifo #(
+      .Depth(4)
+  ) u_fifo4 (
+      .clk_i      (clk),
+      .errors_o   (errors[0]),
+      .transfers_o(activity[0])
+  );
+
+  tb_fifo #(
+      .Depth(3)
+  ) u_fifo3 (
+      .clk_i      (clk),
+      .errors_o   (errors[1]),
+      .transfers_o(activity[1])
+  );
+
+  tb_fifo #(
+      .Depth(1)
+  ) u_fifo1 (
+      .clk_i      (clk),
+      .errors_o   (errors[2]),
+      .transfers_o(activity[2])
+  );
+
+  // flops, narrow macros in two rows and two columns, wide macros in two rows
+  tb_ram #(
+      .Depth(16),
+      .Width(8),
+      .Kind (0)
+  ) u_ram_flops (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .errors_o(errors[3]),
+      .reads_o (activity[3]),
+      .flips_o (flips[0])
+  );
+
+  tb_ram #(
+      .Depth(4096),
+      .Width(60),
+      .Kind (1)
+  ) u_ram_narrow (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .errors_o(errors[4]),
+      .reads_o (activity[4]),
+      .flips_o (flips[1])
+  );
+
+  tb_ram #(
+      .Depth(512),
+      .Width(130),
+      .Kind (2)
+  ) u_ram_wide (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .errors_o(errors[5]),
+      .reads_o (activity[5]),
+      .flips_o (flips[2])
+  );
+
+  tb_rf #(
+      .Depth(16),
+      .Width(8)
+  ) u_rf_flops (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .errors_o(errors[6]),
+      .reads_o (activity[6])
+  );
+
+  tb_rf #(
+      .Depth(256),
+      .Width(70)
+  ) u_rf_macros (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .errors_o(errors[7]),
+      .reads_o (activity[7])
+  );
+
+  tb_rf #(
+      .Depth(384),
+      .Width(20)
+  ) u_rf_odd_rows (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .errors_o(errors[8]),
+      .reads_o (activity[8])
+  );
+
+  tb_rst_sync #(
+      .Stages(2)
+  ) u_rst_sync2 (
+      .clk_i   (clk),
+      .errors_o(errors[9]),
+      .resets_o(activity[9])
+  );
+
+  tb_rst_sync #(
+      .Stages(3)
+  ) u_rst_sync3 (
+      .clk_i   (clk),
+      .errors_o(errors[10]),
+      .resets_o(activity[10])
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #2 rst_n = 1'b1;
+    repeat (Cycles) @(posedge clk);
+    #1;
+
+    total_errors = 0;
+    foreach (errors[i]) total_errors += errors[i];
+    foreach (activity[i]) begin
+      if (activity[i] == 0) begin
+        $display("checker %0d saw no traffic", i);
+        total_errors++;
+      end
+    end
+    foreach (flips[i]) begin
+      if (flips[i] == 0) begin
+        $display("ram %0d saw no flipped bit", i);
+        total_errors++;
+      end
+    end
+    $display("seed %0d: fifo transfers %0d %0d %0d, ram reads %0d %0d %0d, rf reads %0d %0d %0d",
+             seed, activity[0], activity[1], activity[2], activity[3], activity[4], activity[5],
+             activity[6], activity[7], activity[8]);
+    if (total_errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", total_errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,76 @@
+module pnj_ram_macro_array #(
+    parameter int unsigned Depth = 4096,
+    parameter int unsigned Width = 40,
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                 clk_i,
+    input  logic                 req_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] addr_i,
+    input  logic [    Width-1:0] wdata_i,
+    output logic [    Width-1:0] rdata_o
+);
+
+  // macro choice and tiling
+  localparam bit WideMacro = (Width >= 128);
+  localparam int unsigned MacroDepth = WideMacro ? 256 : 2048;
+  localparam int unsigned MacroWidth = WideMacro ? 256 : 39;
+  localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
+  localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned TiledWidth = Columns * MacroWidth;
+
+  logic [MacroAddrWidth-1:0] macro_addr;
+  logic [      RowWidth-1:0] row;
+  logic [          Rows-1:0] row_enable;
+  logic [    TiledWidth-1:0] tiled_wdata;
+  logic [    TiledWidth-1:0] row_rdata   [Rows];
+  logic [      RowWidth-1:0] read_row_q;
+
+  if (Rows > 1) begin : gen_row_select
+    assign macro_addr = addr_i[MacroAddrWidth-1:0];
+    assign row = addr_i[AddrWidth-1:MacroAddrWidth];
+  end else begin : gen_single_row
+    assign macro_addr = MacroAddrWidth'(addr_i);
+    assign row = '0;
+  end
+
+  assign tiled_wdata = TiledWidth'(wdata_i);
+
+  for (genvar r = 0; r < Rows; r++) begin : gen_row
+    assign row_enable[r] = req_i && (row == RowWidth'(r));
+
+    for (genvar c = 0; c < Columns; c++) begin : gen_column
+      if (WideMacro) begin : gen_wide
+        fakeram7_256x256 u_macro (
+            .clk    (clk_i),
+            .ce_in  (row_enable[r]),
+            .we_in  (we_i),
+            .addr_in(macro_addr),
+            .wd_in  (tiled_wdata[c*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end else begin : gen_narrow
+        fakeram7_2048x39 u_macro (
+            .clk    (clk_i),
+            .ce_in  (row_enable[r]),
+            .we_in  (we_i),
+            .addr_in(macro_addr),
+            .wd_in  (tiled_wdata[c*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end
+    end
+  end
+
+  // read row select, no reset: it only steers data that is valid the cycle after a read
+  always_ff @(posedge clk_i) begin
+    if (req_i && !we_i) begin
+      read_row_q <= row;
+    end
+  end
+
+  assign rdata_o = row_rdata[read_row_q][Width-1:0];
+
+endmodule

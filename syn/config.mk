@@ -1,0 +1,28 @@
+# stock OpenROAD-flow-scripts on asap7; a unit alone is taken with DESIGN_NAME set to its module
+PROJECT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export DESIGN_NAME ?= pnj_lpm
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export PLATFORM = asap7
+
+export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell sed -e 's://.*::' -e '/^[[:space:]]*[+-]/d' \
+  -e '/^[[:space:]]*$$/d' $(PROJECT_ROOT)/rtl/lpm.f) rtl/pnj_ram_macro_array.sv rtl/pnj_rf_macro_array.sv)
+export VERILOG_INCLUDE_DIRS = $(PROJECT_ROOT)/rtl
+export VERILOG_DEFINES = -DPNJ_ASAP7_MACROS
+export SDC_FILE = $(PROJECT_ROOT)/syn/pnj.sdc
+
+# macros
+MACROS = fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
