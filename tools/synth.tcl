@@ -1,0 +1,64 @@
+# usage: gatesyn tools/synth.tcl TOP OUT_DIR FILES.. [-Gname=value..]
+# FILES are file lists (.f) or sources
+# liberty files come in $env(SYNTH_LIBS), macros last; constraints in $env(SYNTH_SDC)
+
+set top [lindex $argv 0]
+set out [lindex $argv 1]
+set lists {}
+set sources {}
+set params {}
+foreach word [lrange $argv 2 end] {
+  if {[string match "-G*" $word]} {
+    lappend params [string range $word 2 end]
+  } elseif {[string match "*.f" $word]} {
+    lappend lists $word
+  } else {
+    lappend sources $word
+  }
+}
+
+# file lists
+set files {}
+set includes {}
+set defines {}
+foreach list $lists {
+  set handle [open $list]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+      continue
+    } elseif {[regexp {^\+incdir\+(.*)$} $line -> dir]} {
+      lappend includes [string trimright $dir +]
+    } elseif {[regexp {^\+define\+(.*)$} $line -> name]} {
+      lappend defines [string trimright $name +]
+    } else {
+      lappend files $line
+    }
+  }
+  close $handle
+}
+lappend files {*}$sources
+
+file mkdir $out
+set_thread_count $env(SYNTH_THREADS)
+foreach lib $env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_design_rules -same_polarity
+set_reset_inputs rst_ni
+
+set options [list -top $top]
+foreach dir $includes { lappend options -include $dir }
+foreach name $defines { lappend options -define $name }
+foreach param $params { lappend options -parameter $param }
+read_rtl {*}$options {*}$files
+link_design $top
+read_sdc $env(SYNTH_SDC)
+
+synthesize -stages $out/stages
+write_netlist $out/$top.v
+
+report_results
+report_checks -path_count 5 > $out/paths.rpt
+puts "worst setup slack [format %.1f [worst_slack -max]] ps"

@@ -1,0 +1,13 @@
+TEAM_TOOLS := poppy gatesyn laypnr eqcheck
+
+# simulator: $(call SIM_RUN,file list,c sources,seed,modules that start in a random state)
+SIM_NAME := poppy
+SIM_RUN = poppy sim -f $(1) $(2) --top tb --seed $(3) +seed=$(3) \
+  --two-state=random:$(3) $(addprefix --two-state-module ,$(4))
+
+# elaboration check: $(call ELAB,top,file lists,macro models)
+ELAB = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix -f ,$(2)) $(addprefix --ours ,$(3))
+
+# synthesis: $(call SYNTH,top,output folder,file lists and sources,parameters as -Gname=value)
+SYNTH = SYNTH_THREADS=$(JOBS) SYNTH_LIBS="$(SLOW_LIBS)" SYNTH_SDC=syn/pnj.sdc \
+  gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
