@@ -109,6 +109,7 @@ module tb;
 
   task automatic fail(string what);
     errors++;
+    $display("TEST FAILED: %s", what);
     $error("cycle %0d: %s", cycle, what);
   endtask
 

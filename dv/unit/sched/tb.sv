@@ -284,6 +284,7 @@ module tb;
 
   function automatic void fail(string what);
     errors++;
+    $display("TEST FAILED: %s", what);
     $error("cycle %0d (%s): %s", cycle, phase.name, what);
   endfunction
 

@@ -1,0 +1,814 @@
+// the models take whole records and read only some of their fields
+/* verilator lint_off UNUSEDSIGNAL */
+// the reset drives both the flops and the disable of the assertions
+/* verilator lint_off SYNCASYNCNET */
+module tb;
+  import pnj_pkg::*;
+
+  localparam bit Reduced = 1'b1;
+  localparam int unsigned VrfStored = VrfWordWidth + 1;
+  localparam int unsigned ResultDepth = alloc_depth(AllocResult, Reduced);
+  localparam int unsigned BankDepth = ResultDepth / 2;
+  localparam int unsigned ResultStored = ResultWordWidth + 1;
+  localparam int unsigned WdataDepth = 4;
+  localparam int unsigned Latency = 2;
+  localparam int unsigned PipeSize = 4;
+  localparam int unsigned WatchdogCycles = 400000;
+
+  typedef logic [VrfWordWidth-1:0] vrf_word_t;
+  typedef logic [ResultWordWidth-1:0] result_word_t;
+
+  typedef struct {
+    bit          busy;
+    slot_t       slot;
+    mret_t       ret;
+    perr_event_t perr;
+  } vrf_expect_t;
+
+  typedef struct {
+    bit           entry_valid;
+    seq_t         seq;
+    trie_result_t entry;
+    mret_t        ret;
+    perr_event_t  perr;
+  } result_expect_t;
+
+  typedef struct {
+    result_word_t data;
+    bit           bad;
+  } copy_word_t;
+
+  logic         clk;
+  logic         rst_n;
+  wdata_push_t  wdata;
+  slot_t        vrf_slot_in;
+  slot_t        vrf_slot_out;
+  logic         vrf_pop;
+  mret_t        vrf_ret;
+  perr_event_t  vrf_perr;
+  logic         sweep_done;
+  slot_t        result_slot;
+  logic         entry_valid;
+  seq_t         entry_seq;
+  trie_result_t entry;
+  logic         result_pop;
+  mret_t        result_ret;
+  perr_event_t  result_perr;
+
+  pnj_vrf_table #(
+      .Reduced(Reduced)
+  ) u_vrf (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .slot_i      (vrf_slot_in),
+      .slot_o      (vrf_slot_out),
+      .wdata_i     (wdata),
+      .wdata_pop_o (vrf_pop),
+      .ret_o       (vrf_ret),
+      .perr_o      (vrf_perr),
+      .sweep_done_o(sweep_done)
+  );
+
+  pnj_result_stage #(
+      .Reduced(Reduced)
+  ) u_result (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .slot_i       (result_slot),
+      .entry_valid_o(entry_valid),
+      .entry_seq_o  (entry_seq),
+      .entry_o      (entry),
+      .wdata_i      (wdata),
+      .wdata_pop_o  (result_pop),
+      .ret_o        (result_ret),
+      .perr_o       (result_perr)
+  );
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+  end
+
+  always #5 clk = ~clk;
+
+  // random numbers, the same stream in every simulator
+  longint unsigned rng_state;
+
+  function automatic int unsigned rand32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[47:16];
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return (rand32() % 100) < percent;
+  endfunction
+
+  function automatic int unsigned pick(int unsigned low, int unsigned high);
+    return low + rand32() % (high - low + 1);
+  endfunction
+
+  // backdoor into the arrays: random contents and flipped bits
+  function automatic void scribble_vrf();
+    for (int i = 0; i < VrfDepth; i++) begin
+      u_vrf.u_ram.gen_flops.mem_q[i] = VrfStored'({rand32(), rand32()});
+    end
+  endfunction
+
+  function automatic void scribble_result();
+    for (int i = 0; i < BankDepth; i++) begin
+      u_result.gen_bank[0].u_ram.gen_flops.mem_q[i] = ResultStored'(rand32());
+      u_result.gen_bank[1].u_ram.gen_flops.mem_q[i] = ResultStored'(rand32());
+    end
+  endfunction
+
+  function automatic void flip_vrf(int unsigned index, int unsigned position);
+    u_vrf.u_ram.gen_flops.mem_q[index][position] = !u_vrf.u_ram.gen_flops.mem_q[index][position];
+  endfunction
+
+  function automatic void flip_result(int unsigned word, int unsigned position);
+    if (word % 2 == 0) begin
+      u_result.gen_bank[0].u_ram.gen_flops.mem_q[word/2][position] =
+          !u_result.gen_bank[0].u_ram.gen_flops.mem_q[word/2][position];
+    end else begin
+      u_result.gen_bank[1].u_ram.gen_flops.mem_q[word/2][position] =
+          !u_result.gen_bank[1].u_ram.gen_flops.mem_q[word/2][position];
+    end
+  endfunction
+
+  // test state
+  int unsigned cycle;
+  int unsigned errors;
+  string stage;
+
+  // vrf table model
+  vrf_word_t vrf_model[VrfDepth];
+  bit vrf_bad[VrfDepth];
+  vrf_word_t vrf_fifo[$];
+  vrf_expect_t vrf_expect[PipeSize];
+  bit vrf_pop_expect[PipeSize];
+
+  // result stage model
+  result_word_t result_model[ResultDepth];
+  bit result_known[ResultDepth];
+  bit result_bad[ResultDepth];
+  result_word_t result_fifo[$];
+  copy_word_t copy_model[2];
+  int unsigned copies_seen;
+  result_expect_t result_expect[PipeSize];
+  bit result_pop_expect[PipeSize];
+  int unsigned known_words[$];
+
+  // counts
+  int unsigned vrf_lookups;
+  int unsigned vrf_perrs;
+  int unsigned result_reads;
+  int unsigned result_perrs;
+  int unsigned copy_writes;
+  int unsigned forwarded_copies;
+  bit last_copy_read;
+
+  function automatic void fail(string what);
+    errors++;
+    $display("TEST FAILED: %s", what);
+    $error("cycle %0d (%s): %s", cycle, stage, what);
+  endfunction
+
+  function automatic slot_t idle_slot();
+    slot_t slot = '0;
+    slot.kind = SlotIdle;
+    return slot;
+  endfunction
+
+  function automatic void clear_expectations();
+    for (int i = 0; i < PipeSize; i++) begin
+      vrf_expect[i].busy = 1'b0;
+      vrf_expect[i].slot = idle_slot();
+      vrf_expect[i].ret = '0;
+      vrf_expect[i].perr = '0;
+      vrf_pop_expect[i] = 1'b0;
+      result_expect[i].entry_valid = 1'b0;
+      result_expect[i].ret = '0;
+      result_expect[i].perr = '0;
+      result_pop_expect[i] = 1'b0;
+    end
+  endfunction
+
+  function automatic key_t rand_key();
+    key_t key;
+    key.vrf = vrf_t'(rand32());
+    key.family = family_e'(rand32() % 2);
+    key.addr = {rand32(), rand32(), rand32(), rand32()};
+    return key;
+  endfunction
+
+  function automatic maint_op_t other_op();
+    maint_op_t op = maint_op_t'({rand32(), rand32(), rand32()});
+    op.walk   = 1'b0;
+    op.rd_mem = MemRoot + mem_id_t'(rand32() % 20);
+    op.wr_mem = MemRoot + mem_id_t'(rand32() % 20);
+    return op;
+  endfunction
+
+  // Write data bus: one push per cycle for any memory, at most four waiting per memory. A word
+  // popped in this cycle frees its place only in the next one.
+  function automatic void drive_wdata(int unsigned vrf_percent, int unsigned result_percent,
+                                      int unsigned vrf_held, int unsigned result_held);
+    wdata = '0;
+    wdata.data = {32{rand32()}};
+    if (vrf_held < WdataDepth && chance(vrf_percent)) begin
+      wdata.valid = 1'b1;
+      wdata.mem   = MemVrf;
+      vrf_fifo.push_back(wdata.data[VrfWordWidth-1:0]);
+    end else if (result_held < WdataDepth && chance(result_percent)) begin
+      wdata.valid = 1'b1;
+      wdata.mem   = MemResult;
+      result_fifo.push_back(wdata.data[ResultWordWidth-1:0]);
+    end else if (chance(30)) begin
+      wdata.valid = 1'b1;
+      wdata.mem   = MemRoot + mem_id_t'(rand32() % 20);
+    end
+  endfunction
+
+  // vrf table: the slot of this cycle and what it must give two cycles later
+  function automatic void drive_vrf(bit active, int unsigned fifo_ready);
+    slot_t slot = '0;
+    vrf_expect_t want;
+    vrf_entry_t stored;
+    int unsigned index;
+    int unsigned choice = rand32() % 100;
+    want.busy = 1'b0;
+    want.ret  = '0;
+    want.perr = '0;
+    slot.kind = SlotIdle;
+    if (active && choice < 85) begin
+      slot.seq   = seq_t'(rand32());
+      slot.pass2 = 1'b0;
+      slot.key   = rand_key();
+      slot.next  = node_ref_t'(rand32());
+      slot.best  = best_t'({rand32(), rand32()});
+      slot.perr  = chance(10);
+      if (choice < 45) begin
+        slot.kind = SlotLookup;
+      end else begin
+        slot.kind = SlotMaint;
+        slot.op   = other_op();
+        if (choice < 55) begin
+          slot.op.walk  = 1'b1;
+          slot.op.rd_en = 1'b0;
+          slot.op.wr_en = 1'b0;
+        end else if (choice < 70) begin
+          slot.op.rd_en   = 1'b1;
+          slot.op.rd_mem  = MemVrf;
+          slot.op.rd_addr = ptr_t'(rand32() % VrfDepth);
+        end else if (choice < 80 && fifo_ready != 0) begin
+          slot.op.rd_en   = chance(50);
+          slot.op.wr_en   = 1'b1;
+          slot.op.wr_mem  = MemVrf;
+          slot.op.wr_addr = ptr_t'(rand32() % VrfDepth);
+          slot.op.wr_src  = WsrcFifo;
+        end
+      end
+    end
+    want.slot = slot;
+
+    if (slot.kind == SlotLookup || (slot.kind == SlotMaint && slot.op.walk)) begin
+      index = 32'({slot.key.vrf, slot.key.family});
+      stored = vrf_entry_t'(vrf_model[index]);
+      want.slot.next = '0;
+      want.slot.best = '0;
+      if (vrf_bad[index]) begin
+        if (slot.kind == SlotLookup) begin
+          want.slot.perr = 1'b1;
+          want.perr = '{valid: 1'b1, mem: MemVrf, addr: ptr_t'(index)};
+          vrf_perrs++;
+        end
+      end else begin
+        if (stored.root_valid) want.slot.next = '{fmt: FmtWide, ptr: ptr_t'(stored.root_ptr)};
+        if (stored.default_valid) begin
+          want.slot.best.valid = 1'b1;
+          want.slot.best.is_inline = 1'b1;
+          want.slot.best.value = rptr_t'(stored.default_result);
+        end
+      end
+      if (slot.kind == SlotMaint) begin
+        want.ret = '{
+            valid: 1'b1,
+            mtag: slot.op.mtag,
+            mem: MemVrf,
+            addr: ptr_t'(index),
+            walk: 1'b1,
+            pass2: slot.pass2,
+            fmt: FmtNone,
+            perr: vrf_bad[index],
+            data: RetDataWidth'(vrf_model[index])
+        };
+      end
+      vrf_lookups++;
+    end else if (slot.kind == SlotMaint && slot.op.rd_en && slot.op.rd_mem == MemVrf) begin
+      index = 32'(slot.op.rd_addr);
+      want.ret = '{
+          valid: 1'b1,
+          mtag: slot.op.mtag,
+          mem: MemVrf,
+          addr: ptr_t'(index),
+          walk: 1'b0,
+          pass2: slot.pass2,
+          fmt: FmtNone,
+          perr: vrf_bad[index],
+          data: RetDataWidth'(vrf_model[index])
+      };
+    end else if (slot.kind == SlotMaint && slot.op.wr_en && slot.op.wr_mem == MemVrf) begin
+      index = 32'(slot.op.wr_addr);
+      vrf_model[index] = vrf_fifo.pop_front();
+      vrf_bad[index] = 1'b0;
+      vrf_pop_expect[(cycle+1)%PipeSize] = 1'b1;
+    end
+
+    want.busy = slot.kind != SlotIdle;
+    vrf_expect[(cycle+Latency)%PipeSize] = want;
+    vrf_slot_in = slot;
+  endfunction
+
+  function automatic result_t half(result_word_t word, bit odd);
+    return odd ? word[ResultWordWidth-1:ResultWidth] : word[ResultWidth-1:0];
+  endfunction
+
+  function automatic int unsigned known_word();
+    return known_words[rand32()%known_words.size()];
+  endfunction
+
+  function automatic void learn(int unsigned word);
+    if (!result_known[word]) known_words.push_back(word);
+    result_known[word] = 1'b1;
+  endfunction
+
+  // result stage: a slot, and what it must give two cycles later
+  function automatic void drive_result(bit active, int unsigned fifo_ready, slot_t forced);
+    slot_t slot;
+    result_expect_t want;
+    copy_word_t source;
+    int unsigned word;
+    int unsigned choice = rand32() % 100;
+    bit read_bank;
+
+    slot = '0;
+    slot.kind = SlotIdle;
+    if (forced.kind != SlotIdle) begin
+      slot = forced;
+    end else if (active && choice < 85) begin
+      slot.seq = seq_t'(rand32());
+      slot.pass2 = chance(50);
+      slot.key = rand_key();
+      slot.next = node_ref_t'(rand32());
+      slot.perr = chance(10);
+      slot.best.len = len_t'(rand32());
+      if (choice < 50) begin
+        slot.kind = SlotLookup;
+        if (choice < 35 && known_words.size() != 0) begin
+          slot.best.valid = 1'b1;
+          slot.best.value = rptr_t'(2 * known_word() + rand32() % 2);
+        end else if (choice < 45) begin
+          slot.best.valid = 1'b1;
+          slot.best.is_inline = 1'b1;
+          slot.best.value = rptr_t'(rand32() % (1 << ResultWidth));
+        end
+      end else begin
+        slot.kind = SlotMaint;
+        slot.op   = other_op();
+        if (choice < 58 && known_words.size() != 0) begin
+          slot.op.walk = 1'b1;
+          slot.op.rd_en = 1'b0;
+          slot.op.wr_en = 1'b0;
+          slot.best.valid = chance(80);
+          slot.best.value = rptr_t'(2 * known_word() + rand32() % 2);
+        end else begin
+          if (choice < 72 && known_words.size() != 0) begin
+            slot.op.rd_en   = 1'b1;
+            slot.op.rd_copy = chance(50);
+            slot.op.rd_mem  = MemResult;
+            slot.op.rd_addr = ptr_t'(known_word());
+          end
+          if (chance(60)) begin
+            slot.op.wr_en   = 1'b1;
+            slot.op.wr_mem  = MemResult;
+            slot.op.wr_addr = ptr_t'(rand32() % ResultDepth);
+            if (slot.op.rd_en && slot.op.rd_mem == MemResult
+                && slot.op.wr_addr[0] == slot.op.rd_addr[0]) begin
+              slot.op.wr_addr[0] = !slot.op.wr_addr[0];
+            end
+            slot.op.wr_src = wsrc_e'(rand32() % 3);
+            if (slot.op.wr_src == WsrcCopyPrev && copies_seen < 2) slot.op.wr_src = WsrcFifo;
+            if (slot.op.wr_src == WsrcCopyLast && copies_seen < 1) slot.op.wr_src = WsrcFifo;
+            if (slot.op.wr_src == WsrcFifo && fifo_ready == 0) slot.op.wr_en = 1'b0;
+          end
+        end
+      end
+    end
+
+    want.entry_valid = slot.kind != SlotIdle;
+    want.seq = slot.seq;
+    want.entry = '0;
+    want.ret = '0;
+    want.perr = '0;
+
+    // the write goes first: it takes the copy register as the slots ahead left it
+    if (slot.kind == SlotMaint && slot.op.wr_en && slot.op.wr_mem == MemResult) begin
+      word = 32'(slot.op.wr_addr);
+      if (slot.op.wr_src == WsrcFifo) begin
+        result_model[word] = result_fifo.pop_front();
+        result_bad[word] = 1'b0;
+        result_pop_expect[(cycle+1)%PipeSize] = 1'b1;
+      end else begin
+        source = copy_model[slot.op.wr_src==WsrcCopyPrev];
+        result_model[word] = source.data;
+        result_bad[word] = source.bad;
+        copy_writes++;
+        if (last_copy_read) forwarded_copies++;
+      end
+      learn(word);
+    end
+
+    last_copy_read = 1'b0;
+    if (slot.kind == SlotMaint && slot.op.rd_en && slot.op.rd_mem == MemResult) begin
+      word = 32'(slot.op.rd_addr);
+      want.ret = '{
+          valid: 1'b1,
+          mtag: slot.op.mtag,
+          mem: MemResult,
+          addr: ptr_t'(word),
+          walk: 1'b0,
+          pass2: slot.pass2,
+          fmt: FmtNone,
+          perr: result_bad[word],
+          data: RetDataWidth'(result_model[word])
+      };
+      if (slot.op.rd_copy) begin
+        copy_model[1] = copy_model[0];
+        copy_model[0] = '{data: result_model[word], bad: result_bad[word]};
+        copies_seen++;
+        last_copy_read = 1'b1;
+      end
+    end else if ((slot.kind == SlotLookup || (slot.kind == SlotMaint && slot.op.walk))
+                 && slot.best.valid && !slot.best.is_inline) begin
+      word = 32'(slot.best.value) >> 1;
+      result_reads++;
+      if (slot.kind == SlotMaint) begin
+        want.ret = '{
+            valid: 1'b1,
+            mtag: slot.op.mtag,
+            mem: MemResult,
+            addr: ptr_t'(word),
+            walk: 1'b1,
+            pass2: slot.pass2,
+            fmt: FmtNone,
+            perr: result_bad[word],
+            data: RetDataWidth'(result_model[word])
+        };
+      end else if (result_bad[word]) begin
+        want.entry.perr = 1'b1;
+        want.perr = '{valid: 1'b1, mem: MemResult, addr: ptr_t'(word)};
+        result_perrs++;
+      end else begin
+        want.entry = '{
+            hit: 1'b1,
+            len: slot.best.len,
+            result: half(result_model[word], slot.best.value[0]),
+            perr: slot.perr
+        };
+      end
+    end else if (slot.kind == SlotLookup && slot.best.valid) begin
+      want.entry = '{
+          hit: 1'b1,
+          len: slot.best.len,
+          result: result_t'(slot.best.value),
+          perr: slot.perr
+      };
+    end
+    if (slot.kind == SlotLookup) want.entry.perr |= slot.perr;
+
+    result_expect[(cycle+Latency)%PipeSize] = want;
+    result_slot = slot;
+  endfunction
+
+  // outputs of the cycle just clocked
+  function automatic void check();
+    vrf_expect_t vrf_want = vrf_expect[cycle%PipeSize];
+    result_expect_t result_want = result_expect[cycle%PipeSize];
+
+    if (vrf_slot_out.kind !== vrf_want.slot.kind) begin
+      fail($sformatf(
+           "vrf slot kind %s, model %s", vrf_slot_out.kind.name(), vrf_want.slot.kind.name()));
+    end else if (vrf_want.busy && vrf_slot_out !== vrf_want.slot) begin
+      fail($sformatf("vrf slot %h, model %h", vrf_slot_out, vrf_want.slot));
+    end
+    if (vrf_ret.valid !== vrf_want.ret.valid || (vrf_want.ret.valid && vrf_ret !== vrf_want.ret))
+    begin
+      fail($sformatf("vrf return %h, model %h", vrf_ret, vrf_want.ret));
+    end
+    if (vrf_perr.valid !== vrf_want.perr.valid
+        || (vrf_want.perr.valid && vrf_perr !== vrf_want.perr)) begin
+      fail($sformatf("vrf parity event %h, model %h", vrf_perr, vrf_want.perr));
+    end
+    if (vrf_pop !== vrf_pop_expect[cycle%PipeSize]) fail("vrf wdata_pop_o wrong");
+
+    if (entry_valid !== result_want.entry_valid) begin
+      fail($sformatf("entry_valid %b, model %b", entry_valid, result_want.entry_valid));
+    end else if (entry_valid && (entry_seq !== result_want.seq || entry !== result_want.entry))
+    begin
+      fail($sformatf(
+           "entry %0d %h, model %0d %h", entry_seq, entry, result_want.seq, result_want.entry));
+    end
+    if (result_ret.valid !== result_want.ret.valid
+        || (result_want.ret.valid && result_ret !== result_want.ret)) begin
+      fail($sformatf("result return %h, model %h", result_ret, result_want.ret));
+    end
+    if (result_perr.valid !== result_want.perr.valid
+        || (result_want.perr.valid && result_perr !== result_want.perr)) begin
+      fail($sformatf("result parity event %h, model %h", result_perr, result_want.perr));
+    end
+    if (result_pop !== result_pop_expect[cycle%PipeSize]) fail("result wdata_pop_o wrong");
+
+    vrf_expect[cycle%PipeSize].busy = 1'b0;
+    vrf_expect[cycle%PipeSize].slot = idle_slot();
+    vrf_expect[cycle%PipeSize].ret = '0;
+    vrf_expect[cycle%PipeSize].perr = '0;
+    vrf_pop_expect[cycle%PipeSize] = 1'b0;
+    result_expect[cycle%PipeSize].entry_valid = 1'b0;
+    result_expect[cycle%PipeSize].ret = '0;
+    result_expect[cycle%PipeSize].perr = '0;
+    result_pop_expect[cycle%PipeSize] = 1'b0;
+  endfunction
+
+  // Write data counts for a write slot only from the cycle after its push, so the slot is
+  // offered data pushed before this cycle.
+  task automatic step(bit vrf_active, bit result_active, int unsigned push_percent, slot_t forced);
+    int unsigned vrf_ready = vrf_fifo.size();
+    int unsigned result_ready = result_fifo.size();
+    drive_vrf(vrf_active && sweep_done, vrf_ready);
+    drive_result(result_active, result_ready, forced);
+    drive_wdata(push_percent, push_percent, vrf_ready, result_ready);
+    @(negedge clk);
+    cycle++;
+    check();
+  endtask
+
+  task automatic idle_step();
+    slot_t none = idle_slot();
+    step(1'b0, 1'b0, 0, none);
+  endtask
+
+  function automatic void flip_some(int unsigned count);
+    int unsigned index;
+    int unsigned word;
+    int unsigned position;
+    for (int unsigned i = 0; i < count; i++) begin
+      index = rand32() % VrfDepth;
+      position = rand32() % VrfStored;
+      flip_vrf(index, position);
+      if (position < VrfWordWidth) vrf_model[index][position] = !vrf_model[index][position];
+      vrf_bad[index] = !vrf_bad[index];
+      if (known_words.size() != 0) begin
+        word = known_word();
+        position = rand32() % ResultStored;
+        flip_result(word, position);
+        if (position < ResultWordWidth)
+          result_model[word][position] = !result_model[word][position];
+        result_bad[word] = !result_bad[word];
+      end
+    end
+  endfunction
+
+  // reset: the vrf table sweeps, the result ram keeps its words
+  task automatic reset_units(bit scribble);
+    rst_n = 1'b0;
+    vrf_slot_in = idle_slot();
+    result_slot = idle_slot();
+    wdata = '0;
+    if (scribble) scribble_vrf();
+    repeat (pick(
+        1, 3
+    )) begin
+      @(negedge clk);
+      cycle++;
+      if (sweep_done !== 1'b0) fail("sweep_done_o high in reset");
+    end
+    rst_n = 1'b1;
+    vrf_fifo.delete();
+    result_fifo.delete();
+    copies_seen = 0;
+    last_copy_read = 1'b0;
+    clear_expectations();
+    for (int i = 0; i < VrfDepth; i++) begin
+      vrf_model[i] = '0;
+      vrf_bad[i]   = 1'b0;
+    end
+  endtask
+
+  // the sweep takes exactly one cycle per entry; result traffic goes on meanwhile
+  task automatic sweep(bit result_active);
+    slot_t none = idle_slot();
+    stage = "sweep";
+    for (int unsigned i = 0; i < VrfDepth; i++) begin
+      if (sweep_done !== 1'b0) fail($sformatf("sweep done after %0d cycles", i));
+      step(1'b0, result_active, 20, none);
+    end
+    if (sweep_done !== 1'b1) fail("sweep not done after one cycle per entry");
+  endtask
+
+  // every entry reads back as zero with good parity
+  task automatic read_all();
+    slot_t none = idle_slot();
+    stage = "read all";
+    for (int unsigned i = 0; i < VrfDepth; i++) begin
+      vrf_expect_t want;
+      slot_t slot = '0;
+      slot.kind = SlotMaint;
+      slot.seq = seq_t'(i);
+      slot.op.mtag = mtag_t'(i);
+      slot.op.rd_en = 1'b1;
+      slot.op.rd_mem = MemVrf;
+      slot.op.rd_addr = ptr_t'(i);
+      want.busy = 1'b1;
+      want.slot = slot;
+      want.perr = '0;
+      want.ret = '{
+          valid: 1'b1,
+          mtag: slot.op.mtag,
+          mem: MemVrf,
+          addr: ptr_t'(i),
+          walk: 1'b0,
+          pass2: 1'b0,
+          fmt: FmtNone,
+          perr: 1'b0,
+          data: '0
+      };
+      vrf_expect[(cycle+Latency)%PipeSize] = want;
+      vrf_slot_in = slot;
+      drive_result(1'b0, 0, none);
+      wdata = '0;
+      @(negedge clk);
+      cycle++;
+      check();
+    end
+  endtask
+
+  // An array copy as the update engine issues it, with one word inserted at rank insert_at.
+  // The read runs one word ahead of the write before the new word and two after it, so the
+  // banks alternate and n words take n + 2 slots.
+  task automatic array_copy(int unsigned length, int unsigned insert_at);
+    slot_t slot;
+    int unsigned source;
+    int unsigned target;
+    int unsigned word;
+    source = 2 * pick(0, ResultDepth / 2 - 70);
+    do begin
+      target = 2 * pick(0, ResultDepth / 2 - 70);
+    end while (target + 140 > source && source + 140 > target);
+    for (int unsigned i = 0; i < length; i++) begin
+      word = source + i;
+      learn(word);
+      result_model[word] = result_word_t'(rand32());
+      result_bad[word]   = chance(5);
+      if (word % 2 == 0) begin
+        u_result.gen_bank[0].u_ram.gen_flops.mem_q[word/2] = {
+          ^result_model[word] ^ result_bad[word], result_model[word]
+        };
+      end else begin
+        u_result.gen_bank[1].u_ram.gen_flops.mem_q[word/2] = {
+          ^result_model[word] ^ result_bad[word], result_model[word]
+        };
+      end
+    end
+    while (result_fifo.size() == 0) step(1'b0, 1'b0, 100, idle_slot());
+
+    for (int unsigned k = 0; k <= length + 1; k++) begin
+      slot = '0;
+      slot.kind = SlotMaint;
+      slot.seq = seq_t'(rand32());
+      slot.op.mtag = mtag_t'(rand32());
+      if (k < length) begin
+        slot.op.rd_en   = 1'b1;
+        slot.op.rd_copy = 1'b1;
+        slot.op.rd_mem  = MemResult;
+        slot.op.rd_addr = ptr_t'(source + k);
+      end
+      if (k > 0) begin
+        slot.op.wr_en   = 1'b1;
+        slot.op.wr_mem  = MemResult;
+        slot.op.wr_addr = ptr_t'(target + k - 1);
+        if (k - 1 < insert_at) begin
+          slot.op.wr_src = WsrcCopyLast;
+        end else if (k - 1 == insert_at) begin
+          slot.op.wr_src = WsrcFifo;
+        end else begin
+          slot.op.wr_src = (k <= length) ? WsrcCopyPrev : WsrcCopyLast;
+        end
+      end
+      if (slot.op.rd_en && slot.op.wr_en && slot.op.rd_addr[0] == slot.op.wr_addr[0]) begin
+        fail("copy schedule reads and writes one bank");
+      end
+      step(1'b1, 1'b0, 0, slot);
+    end
+
+    // the new array read back by lookups
+    for (int unsigned i = 0; i <= length; i++) begin
+      slot = '0;
+      slot.kind = SlotLookup;
+      slot.seq = seq_t'(i);
+      slot.best.valid = 1'b1;
+      slot.best.len = len_t'(i);
+      slot.best.value = rptr_t'(2 * (target + i) + rand32() % 2);
+      step(1'b1, 1'b0, 0, slot);
+    end
+  endtask
+
+  // watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $error("watchdog: no end after %0d cycles", WatchdogCycles);
+    $display("TEST FAILED: watchdog");
+    $finish;
+  end
+
+  initial begin
+    int unsigned seed;
+    int unsigned length;
+    slot_t none;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
+    $display("vrf table and result stage test, seed %0d", seed);
+    cycle = 0;
+    errors = 0;
+    stage = "start";
+    copies_seen = 0;
+    vrf_lookups = 0;
+    vrf_perrs = 0;
+    result_reads = 0;
+    result_perrs = 0;
+    copy_writes = 0;
+    forwarded_copies = 0;
+    last_copy_read = 1'b0;
+    none = idle_slot();
+    vrf_slot_in = none;
+    result_slot = none;
+    wdata = '0;
+    for (int i = 0; i < ResultDepth; i++) begin
+      result_known[i] = 1'b0;
+      result_bad[i]   = 1'b0;
+    end
+    clear_expectations();
+
+    // random contents before the first reset
+    scribble_vrf();
+    scribble_result();
+    @(negedge clk);
+    reset_units(1'b0);
+    sweep(1'b1);
+    read_all();
+
+    stage = "random";
+    for (int unsigned i = 0; i < 20000; i++) begin
+      if (i % 1000 == 500) flip_some(4);
+      step(1'b1, 1'b1, 40, none);
+    end
+
+    stage = "copies";
+    for (int unsigned i = 0; i < 40; i++) begin
+      length = pick(1, 64);
+      array_copy(length, pick(0, length));
+    end
+
+    stage = "reset";
+    for (int unsigned i = 0; i < 300; i++) step(1'b1, 1'b1, 40, none);
+    reset_units(1'b1);
+    sweep(1'b1);
+    read_all();
+
+    stage = "after reset";
+    for (int unsigned i = 0; i < 10000; i++) begin
+      if (i % 1000 == 500) flip_some(4);
+      step(1'b1, 1'b1, 40, none);
+    end
+    for (int unsigned i = 0; i < 20; i++) begin
+      length = pick(1, 64);
+      array_copy(length, pick(0, length));
+    end
+    repeat (4) idle_step();
+
+    $display("vrf lookups %0d, parity hits %0d; result reads %0d, parity hits %0d", vrf_lookups,
+             vrf_perrs, result_reads, result_perrs);
+    $display("copy writes %0d, from the ram outputs %0d", copy_writes, forwarded_copies);
+    if (vrf_perrs == 0 || result_perrs == 0 || forwarded_copies == 0) begin
+      fail("parity errors or forwarded copies never seen");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d mismatches", errors);
+    end
+    $finish;
+  end
+
+endmodule

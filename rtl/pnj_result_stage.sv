@@ -1,0 +1,321 @@
+`include "pnj_assert.svh"
+
+module pnj_result_stage
+  import pnj_pkg::*;
+#(
+    parameter bit Reduced = 1'b0
+) (
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  slot_t        slot_i,
+    output logic         entry_valid_o,
+    output seq_t         entry_seq_o,
+    output trie_result_t entry_o,
+    input  wdata_push_t  wdata_i,
+    output logic         wdata_pop_o,
+    output mret_t        ret_o,
+    output perr_event_t  perr_o
+);
+
+  localparam int unsigned Depth = alloc_depth(AllocResult, Reduced);
+  localparam int unsigned NumBanks = 2;
+  localparam int unsigned BankDepth = Depth / NumBanks;
+  localparam int unsigned WordAddrWidth = $clog2(Depth);
+  localparam int unsigned BankAddrWidth = $clog2(BankDepth);
+  localparam int unsigned WdataDepth = 4;
+  localparam int unsigned WdataCountWidth = $clog2(WdataDepth + 1);
+
+  typedef logic [WordAddrWidth-1:0] word_addr_t;
+  typedef logic [BankAddrWidth-1:0] bank_addr_t;
+  typedef logic [ResultWordWidth-1:0] word_t;
+
+  typedef struct packed {
+    logic  perr;
+    word_t data;
+  } copy_word_t;
+
+  typedef struct packed {
+    seq_t  seq;
+    logic  pass2;
+    best_t best;
+    logic  perr;
+    mtag_t mtag;
+  } held_t;
+
+  // request decode
+  logic                               walks;
+  logic                               lookup_read;
+  logic                               maint_read;
+  logic                               maint_write;
+  logic                               copy_read;
+  logic                               read;
+  ptr_t                               read_ptr;
+  word_addr_t                         read_word;
+  word_addr_t                         write_word;
+  logic                               read_bank;
+  logic                               write_bank;
+
+  // write data
+  logic                               wdata_push;
+  logic                               wdata_push_ready;
+  logic                               wdata_pop;
+  word_t                              wdata_head;
+  logic                               wdata_waiting;
+  logic         [WdataCountWidth-1:0] wdata_count;
+  copy_word_t                         write_word_data;
+  copy_word_t                         copy_last;
+  copy_word_t                         copy_prev;
+  copy_word_t   [                1:0] copy_q;
+
+  // banks
+  logic         [       NumBanks-1:0] bank_read;
+  logic         [       NumBanks-1:0] bank_write;
+  word_t        [       NumBanks-1:0] bank_rdata;
+  logic         [       NumBanks-1:0] bank_rperr;
+
+  // read stage
+  slot_kind_e                         kind_q;
+  held_t                              slot_q;
+  logic                               lookup_read_q;
+  logic                               maint_read_q;
+  logic                               copy_read_q;
+  logic                               read_bank_q;
+  word_addr_t                         read_word_q;
+  word_t                              rdata;
+  logic                               rperr;
+  result_t                            read_result;
+
+  // outputs
+  trie_result_t                       entry_d;
+  logic                               entry_valid_q;
+  seq_t                               entry_seq_q;
+  trie_result_t                       entry_q;
+  mret_t                              ret_d;
+  logic                               ret_valid_q;
+  mret_t                              ret_q;
+  perr_event_t                        perr_d;
+  logic                               perr_valid_q;
+  perr_event_t                        perr_q;
+  logic                               wdata_pop_q;
+
+  // the walk ends at s10, so key and next have no use here
+  logic                               unused_walk;
+
+  assign unused_walk = ^{slot_i.key, slot_i.next};
+
+  // request decode
+  assign walks = (slot_i.kind == SlotLookup) || (slot_i.kind == SlotMaint && slot_i.op.walk);
+  assign lookup_read = walks && slot_i.best.valid && !slot_i.best.is_inline;
+  assign maint_read = (slot_i.kind == SlotMaint) && slot_i.op.rd_en
+      && (slot_i.op.rd_mem == MemResult);
+  assign maint_write = (slot_i.kind == SlotMaint) && slot_i.op.wr_en
+      && (slot_i.op.wr_mem == MemResult);
+  assign copy_read = maint_read && slot_i.op.rd_copy;
+  assign read = lookup_read || maint_read;
+  assign read_ptr = maint_read ? slot_i.op.rd_addr : ptr_t'(slot_i.best.value >> 1);
+  assign read_word = word_addr_t'(read_ptr);
+  assign write_word = word_addr_t'(slot_i.op.wr_addr);
+  assign read_bank = read_word[0];
+  assign write_bank = write_word[0];
+
+  // write data fifo
+  assign wdata_push = wdata_i.valid && (wdata_i.mem == MemResult);
+  assign wdata_pop = maint_write && (slot_i.op.wr_src == WsrcFifo);
+
+  pnj_fifo #(
+      .Depth        (WdataDepth),
+      .T            (word_t),
+      .CreditChecked(1'b1)
+  ) u_wdata_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(wdata_push),
+      .push_ready_o(wdata_push_ready),
+      .push_data_i (wdata_i.data[ResultWordWidth-1:0]),
+      .pop_valid_o (wdata_waiting),
+      .pop_ready_i (wdata_pop),
+      .pop_data_o  (wdata_head),
+      .count_o     (wdata_count)
+  );
+
+  // A copy read in the slot just ahead lands on the ram outputs in this cycle, before it reaches
+  // the copy register, so a copy write takes it from there.
+  always_comb begin
+    if (copy_read_q) begin
+      copy_last = '{perr: rperr, data: rdata};
+      copy_prev = copy_q[0];
+    end else begin
+      copy_last = copy_q[0];
+      copy_prev = copy_q[1];
+    end
+
+    case (slot_i.op.wr_src)
+      WsrcCopyLast: write_word_data = copy_last;
+      WsrcCopyPrev: write_word_data = copy_prev;
+      default: write_word_data = '{perr: 1'b0, data: wdata_head};
+    endcase
+  end
+
+  // result ram banks
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
+    logic       req;
+    logic       we;
+    bank_addr_t addr;
+
+    assign bank_read[b] = read && (read_bank == 1'(b));
+    assign bank_write[b] = maint_write && (write_bank == 1'(b));
+    assign req = bank_read[b] || bank_write[b];
+    assign we = bank_write[b];
+    assign addr = bank_write[b] ? bank_addr_t'(write_word >> 1) : bank_addr_t'(read_word >> 1);
+
+    pnj_ram_sp #(
+        .Depth(BankDepth),
+        .Width(ResultWordWidth)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (req),
+        .we_i     (we),
+        .addr_i   (addr),
+        .wdata_i  (write_word_data.data),
+        .wpoison_i(write_word_data.perr),
+        .rdata_o  (bank_rdata[b]),
+        .rperr_o  (bank_rperr[b])
+    );
+
+    `PNJ_ASSERT(read_or_write_a, !(bank_read[b] && bank_write[b]))
+  end
+
+  // read stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kind_q <= SlotIdle;
+      lookup_read_q <= 1'b0;
+      maint_read_q <= 1'b0;
+      copy_read_q <= 1'b0;
+      wdata_pop_q <= 1'b0;
+    end else begin
+      kind_q <= slot_i.kind;
+      lookup_read_q <= lookup_read;
+      maint_read_q <= maint_read;
+      copy_read_q <= copy_read;
+      wdata_pop_q <= wdata_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_i.kind != SlotIdle) begin
+      slot_q <= '{
+          seq: slot_i.seq,
+          pass2: slot_i.pass2,
+          best: slot_i.best,
+          perr: slot_i.perr,
+          mtag: slot_i.op.mtag
+      };
+      read_bank_q <= read_bank;
+      read_word_q <= read_word;
+    end
+  end
+
+  assign rdata = bank_rdata[read_bank_q];
+  assign rperr = bank_rperr[read_bank_q];
+
+  // copy register
+  always_ff @(posedge clk_i) begin
+    if (copy_read_q) begin
+      copy_q[1] <= copy_q[0];
+      copy_q[0] <= '{perr: rperr, data: rdata};
+    end
+  end
+
+  // trie result
+  assign read_result = slot_q.best.value[0] ? rdata[ResultWordWidth-1:ResultWidth]
+                                            : rdata[ResultWidth-1:0];
+
+  always_comb begin
+    entry_d = '0;
+    if (kind_q == SlotLookup) begin
+      entry_d.perr = slot_q.perr;
+      if (lookup_read_q) begin
+        if (rperr) begin
+          entry_d.perr = 1'b1;
+        end else begin
+          entry_d.hit = 1'b1;
+          entry_d.len = slot_q.best.len;
+          entry_d.result = read_result;
+        end
+      end else if (slot_q.best.valid) begin
+        entry_d.hit = 1'b1;
+        entry_d.len = slot_q.best.len;
+        entry_d.result = result_t'(slot_q.best.value);
+      end
+    end
+  end
+
+  // returns and parity events
+  always_comb begin
+    ret_d = '0;
+    ret_d.valid = maint_read_q || (lookup_read_q && kind_q == SlotMaint);
+    ret_d.mtag = slot_q.mtag;
+    ret_d.mem = MemResult;
+    ret_d.addr = ptr_t'(read_word_q);
+    ret_d.walk = !maint_read_q;
+    ret_d.pass2 = slot_q.pass2;
+    ret_d.fmt = FmtNone;
+    ret_d.perr = rperr;
+    ret_d.data = RetDataWidth'(rdata);
+
+    perr_d = '0;
+    perr_d.valid = lookup_read_q && rperr && kind_q == SlotLookup;
+    perr_d.mem = MemResult;
+    perr_d.addr = ptr_t'(read_word_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= 1'b0;
+      ret_valid_q   <= 1'b0;
+      perr_valid_q  <= 1'b0;
+    end else begin
+      entry_valid_q <= kind_q != SlotIdle;
+      ret_valid_q   <= ret_d.valid;
+      perr_valid_q  <= perr_d.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (kind_q != SlotIdle) begin
+      entry_seq_q <= slot_q.seq;
+      entry_q <= entry_d;
+    end
+    if (ret_d.valid) begin
+      ret_q <= ret_d;
+    end
+    if (perr_d.valid) begin
+      perr_q <= perr_d;
+    end
+  end
+
+  assign entry_valid_o = entry_valid_q;
+  assign entry_seq_o = entry_seq_q;
+  assign entry_o = entry_q;
+  assign wdata_pop_o = wdata_pop_q;
+
+  always_comb begin
+    ret_o = ret_q;
+    ret_o.valid = ret_valid_q;
+    perr_o = perr_q;
+    perr_o.valid = perr_valid_q;
+  end
+
+  // maintenance rules
+  `PNJ_ASSERT(walk_alone_a,
+              slot_i.kind == SlotMaint && slot_i.op.walk |-> !maint_read && !maint_write)
+  `PNJ_ASSERT(wdata_present_a, wdata_pop |-> wdata_waiting)
+  `PNJ_ASSERT(wdata_room_a, wdata_push |-> wdata_push_ready)
+  `PNJ_ASSERT(wdata_bound_a, wdata_count <= WdataCountWidth'(WdataDepth))
+  `PNJ_ASSERT(write_source_a, maint_write |-> slot_i.op.wr_src != 2'd3)
+  `PNJ_ASSERT(read_in_range_a, read |-> 32'(read_ptr) < Depth)
+  `PNJ_ASSERT(write_in_range_a, maint_write |-> 32'(slot_i.op.wr_addr) < Depth)
+
+endmodule
