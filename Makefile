@@ -138,6 +138,8 @@ $(BUILD)/model/%.log: dv/murphi/%.m FORCE
 
 # mutants
 MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_SIMULATOR ?= $(SIM_NAME)
+MUTANT_TIMEOUT ?= 300
 MUTANT_ROWS := $(shell awk 'NR > 1 && NF' $(MUTANT_TABLE) | wc -l)
 
 mutants: $(foreach row,$(shell seq 1 $(MUTANT_ROWS)),$(BUILD)/mutants/$(row).status)
@@ -150,28 +152,31 @@ mutants: $(foreach row,$(shell seq 1 $(MUTANT_ROWS)),$(BUILD)/mutants/$(row).sta
 	[ $$other -eq 0 ] && [ $$waived -le 2 ]
 
 $(BUILD)/mutants/%.status: FORCE
-	@dv/mutants/run $* $(BUILD)/mutants/$* > $@
+	@mkdir -p $(@D)
+	@dv/mutants/run $* $(BUILD)/mutants/$* $(MUTANT_SIMULATOR) $(MUTANT_TIMEOUT) > $@
 
-# synthesis at the slow corner
-# synthesize: top, parameters; the module's own file is added when the shipped list lacks it
+# synthesis at the slow corner; modules that the shipped list lacks are taken from rtl/NAME.sv
 define synthesize
 if ! grep -q -s "^module $(1)\b" $(call list_files,rtl/lpm.f) rtl/$(1).sv; then \
   echo "synthesis of $(1): no such module in rtl"; exit 1; \
 fi; \
 mkdir -p $(BUILD)/synth/$(1); \
 if ! $(call SYNTH,$(1),$(BUILD)/synth/$(1),rtl/lpm.f syn/macros.f \
-    $(if $(filter rtl/$(1).sv,$(call list_files,rtl/lpm.f)),,rtl/$(1).sv),$(2)) > $(BUILD)/synth/$(1).log 2>&1; then \
+    $(if $(filter rtl/$(1).sv,$(call list_files,rtl/lpm.f)),,rtl/$(1).sv),$(2) -yrtl) > $(BUILD)/synth/$(1).log 2>&1; then \
   tail -n 30 $(BUILD)/synth/$(1).log; echo "synthesis of $(1): FAILED"; exit 1; \
 fi; \
-slack=$$(sed -n 's/^worst setup slack \(.*\) ps$$/\1/p' $(BUILD)/synth/$(1).log); \
+report=$$(grep '^worst setup slack' $(BUILD)/synth/$(1).log || true); \
+slack=$$(sed -n 's/^worst setup slack \(-*[0-9.]*\) ps .*/\1/p' <<< "$$report"); \
 [ -n "$$slack" ] || { echo "synthesis of $(1): no slack in $(BUILD)/synth/$(1).log"; exit 1; }; \
-echo "synthesis of $(1) $(2): worst setup slack $$slack ps at 575 MHz"; \
+echo "synthesis of $(strip $(1) $(2)) at 575 MHz: $$report"; \
 awk -v s="$$slack" 'BEGIN { exit !(s >= 0) }' || { echo "synthesis of $(1): negative slack"; exit 1; }
 endef
 
-synth-stage:
-	@$(call synthesize,pnj_trie_stage,-GStage=1)
-	@$(call synthesize,pnj_trie_root,)
+$(BUILD)/synth/pnj_trie_stage.log: SYNTH_PARAMS := -GStage=1
 
-synth:
-	@$(call synthesize,pnj_lpm,)
+synth-stage: $(BUILD)/synth/pnj_trie_stage.log $(BUILD)/synth/pnj_trie_root.log
+
+synth: $(BUILD)/synth/pnj_lpm.log
+
+$(BUILD)/synth/%.log: FORCE
+	@$(call synthesize,$*,$(SYNTH_PARAMS))

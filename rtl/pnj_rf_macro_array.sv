@@ -19,6 +19,7 @@ module pnj_rf_macro_array #(
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned MuxRows = (Rows > 1) ? 2 ** RowWidth : 1;
   localparam int unsigned TiledWidth = Columns * MacroWidth;
 
   logic [MacroAddrWidth-1:0] macro_waddr;
@@ -28,8 +29,7 @@ module pnj_rf_macro_array #(
   logic [          Rows-1:0] write_enable;
   logic [          Rows-1:0] read_enable;
   logic [    TiledWidth-1:0] tiled_wdata;
-  logic [    TiledWidth-1:0] row_rdata    [Rows];
-  logic [      RowWidth-1:0] read_row_q;
+  logic [    TiledWidth-1:0] row_rdata    [MuxRows];
 
   if (Rows > 1) begin : gen_row_select
     assign macro_waddr = waddr_i[MacroAddrWidth-1:0];
@@ -64,13 +64,24 @@ module pnj_rf_macro_array #(
     end
   end
 
-  // read row select, no reset: it only steers data that is valid the cycle after a read
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      read_row_q <= read_row;
-    end
-  end
+  // rows past the last macro read as zero, so the mux is defined for every select value
+  if (Rows > 1) begin : gen_read_mux
+    logic [RowWidth-1:0] read_row_q;
 
-  assign rdata_o = row_rdata[read_row_q][Width-1:0];
+    for (genvar r = Rows; r < MuxRows; r++) begin : gen_empty_row
+      assign row_rdata[r] = '0;
+    end
+
+    // no reset: the select only steers data that is valid the cycle after a read
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        read_row_q <= read_row;
+      end
+    end
+
+    assign rdata_o = row_rdata[read_row_q][Width-1:0];
+  end else begin : gen_read_direct
+    assign rdata_o = row_rdata[0][Width-1:0];
+  end
 
 endmodule

@@ -36,7 +36,7 @@ module tb;
       .transfers_o(activity[2])
   );
 
-  // flops, narrow macros in two rows and two columns, wide macros in two rows
+  // flops, then macro tilings: narrow 2x2, wide 2x1, and narrow 3x1 with an empty mux row
   tb_ram #(
       .Depth(16),
       .Width(8),
@@ -71,6 +71,18 @@ module tb;
       .errors_o(errors[5]),
       .reads_o (activity[5]),
       .flips_o (flips[2])
+  );
+
+  tb_ram #(
+      .Depth(5000),
+      .Width(20),
+      .Kind (1)
+  ) u_ram_odd_rows (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .errors_o(errors[11]),
+      .reads_o (activity[11]),
+      .flips_o (flips[3])
   );
 
   tb_rf #(
@@ -156,9 +168,10 @@ module tb;
         total_errors++;
       end
     end
-    $display("seed %0d: fifo transfers %0d %0d %0d, ram reads %0d %0d %0d, rf reads %0d %0d %0d",
-             seed, activity[0], activity[1], activity[2], activity[3], activity[4], activity[5],
-             activity[6], activity[7], activity[8]);
+    $display(
+        "seed %0d: fifo transfers %0d %0d %0d, ram reads %0d %0d %0d %0d, rf reads %0d %0d %0d",
+        seed, activity[0], activity[1], activity[2], activity[3], activity[4], activity[5],
+        activity[11], activity[6], activity[7], activity[8]);
     if (total_errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", total_errors);
     $finish;
