@@ -1,5 +1,5 @@
-# usage: gatesyn tools/synth.tcl TOP OUT_DIR FILES.. [-Gname=value..]
-# FILES are file lists (.f) or sources
+# usage: gatesyn tools/synth.tcl TOP OUT_DIR FILES.. [-Gname=value..] [-yDIR..]
+# FILES are file lists (.f) or sources; modules that they lack are taken from DIR/NAME.sv
 # liberty files come in $env(SYNTH_LIBS), macros last; constraints in $env(SYNTH_SDC)
 
 set top [lindex $argv 0]
@@ -7,9 +7,12 @@ set out [lindex $argv 1]
 set lists {}
 set sources {}
 set params {}
+set library_dirs {}
 foreach word [lrange $argv 2 end] {
   if {[string match "-G*" $word]} {
     lappend params [string range $word 2 end]
+  } elseif {[string match "-y*" $word]} {
+    lappend library_dirs [string range $word 2 end]
   } elseif {[string match "*.f" $word]} {
     lappend lists $word
   } else {
@@ -52,6 +55,7 @@ set options [list -top $top]
 foreach dir $includes { lappend options -include $dir }
 foreach name $defines { lappend options -define $name }
 foreach param $params { lappend options -parameter $param }
+foreach dir $library_dirs { lappend options -library_dir $dir }
 read_rtl {*}$options {*}$files
 link_design $top
 read_sdc $env(SYNTH_SDC)
@@ -61,4 +65,19 @@ write_netlist $out/$top.v
 
 report_results
 report_checks -path_count 5 > $out/paths.rpt
-puts "worst setup slack [format %.1f [worst_slack -max]] ps"
+report_estimate -path_count 4 > $out/estimate.rpt
+
+# the estimate counts the buffers that layout adds; the netlist alone is timed before any repair
+set estimate {}
+set handle [open $out/estimate.rpt]
+foreach line [split [read $handle] "\n"] {
+  if {[regexp {^Path from .* slack (-?[0-9.]+)$} $line -> slack]} {
+    lappend estimate $slack
+  }
+}
+close $handle
+if {$estimate eq ""} {
+  error "no timed path in $out/estimate.rpt"
+}
+puts [format "worst setup slack %.1f ps by the layout estimate, %.1f ps on the netlist before repair" \
+  [tcl::mathfunc::min {*}$estimate] [worst_slack -max]]
