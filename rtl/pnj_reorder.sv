@@ -43,6 +43,10 @@ module pnj_reorder
 
   trie_result_t                    trie_rdata;
   logic                            trie_perr;
+  logic                            staged_valid_q;
+  seq_t                            staged_seq_q;
+  trie_result_t                    staged_q;
+  logic                            staged_at_head;
   logic                            forward_valid_q;
   trie_result_t                    forward_q;
   logic                            entry_at_head;
@@ -100,9 +104,9 @@ module pnj_reorder
   ) u_trie (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (entry_valid_i),
-      .waddr_i(entry_seq_i),
-      .wdata_i(entry_i),
+      .we_i   (staged_valid_q),
+      .waddr_i(staged_seq_q),
+      .wdata_i(staged_q),
       .re_i   (1'b1),
       .raddr_i(head_d),
       .rdata_o(trie_rdata),
@@ -140,13 +144,25 @@ module pnj_reorder
   );
 
   // head readiness
-  // A trie entry written in the cycle its address is read comes back old from the register file,
-  // so it is taken from the input or from the forward register instead. Host and acl results are
-  // counted one cycle late for the same reason, which costs nothing since they arrive well
-  // ahead of the trie entry.
-  assign entry_at_head = entry_valid_i && (entry_seq_i == head_q);
-  assign head_written = written_q[head_q] || entry_at_head;
-  assign head_trie = entry_at_head ? entry_i : forward_valid_q ? forward_q : trie_rdata;
+  // A trie entry is registered before it is written, because its parity and the write fan-out
+  // to every row do not fit behind the result stage in one cycle. Until the register file
+  // returns it, the head takes it from the input, the staging register or the forward register,
+  // the last covering a write in the cycle its address was read. Host and acl results count one
+  // cycle late for that read, which costs nothing since they arrive well ahead of the trie entry.
+  assign entry_at_head  = entry_valid_i && (entry_seq_i == head_q);
+  assign staged_at_head = staged_valid_q && (staged_seq_q == head_q);
+  assign head_written   = written_q[head_q] || entry_at_head;
+  always_comb begin
+    if (entry_at_head) begin
+      head_trie = entry_i;
+    end else if (staged_at_head) begin
+      head_trie = staged_q;
+    end else if (forward_valid_q) begin
+      head_trie = forward_q;
+    end else begin
+      head_trie = trie_rdata;
+    end
+  end
   assign host_ready = host_count_q > count_t'(host_lag_q);
   assign acl_ready = acl_count_q > count_t'(acl_lag_q);
   assign retire = head_written && host_ready && acl_ready && nh_room_i;
@@ -157,6 +173,7 @@ module pnj_reorder
       head_q <= '0;
       outstanding_q <= '0;
       written_q <= '0;
+      staged_valid_q <= 1'b0;
       forward_valid_q <= 1'b0;
       host_seq_q <= '0;
       host_count_q <= '0;
@@ -174,7 +191,8 @@ module pnj_reorder
       if (retire) begin
         written_q[head_q] <= 1'b0;
       end
-      forward_valid_q <= entry_valid_i && (entry_seq_i == head_d);
+      staged_valid_q <= entry_valid_i;
+      forward_valid_q <= staged_valid_q && (staged_seq_q == head_d);
       host_seq_q <= host_seq_q + SeqWidth'(host_valid_i);
       host_count_q <= host_count_q + count_t'(host_valid_i) - count_t'(retire);
       host_lag_q <= host_valid_i;
@@ -186,7 +204,9 @@ module pnj_reorder
   end
 
   always_ff @(posedge clk_i) begin
-    forward_q <= entry_i;
+    staged_seq_q <= entry_seq_i;
+    staged_q <= entry_i;
+    forward_q <= staged_q;
   end
 
   // retirement
@@ -198,7 +218,7 @@ module pnj_reorder
     retire_d.hash = side_head.hash;
     retire_d.trie = head_trie;
     retire_d.trie.perr = head_trie.perr || side_perr || host_perr || acl_perr
-        || (trie_perr && !entry_at_head && !forward_valid_q);
+        || (trie_perr && !entry_at_head && !staged_at_head && !forward_valid_q);
     retire_d.host = host_head;
     retire_d.acl = acl_head;
     retire_d.op = side_head.op;

@@ -38,11 +38,34 @@ module pnj_sched
     key_t      key;
   } maint_entry_t;
 
+  typedef struct packed {
+    tag_t                 tag;
+    vrf_t                 vrf;
+    family_e              family;
+    addr_t                dst_addr;
+    logic [DscpWidth-1:0] dscp;
+  } route_part_t;
+
+  typedef struct packed {
+    addr_t                 src_addr;
+    logic [ProtoWidth-1:0] protocol;
+    logic [PortWidth-1:0]  src_port;
+    logic [PortWidth-1:0]  dst_port;
+    hash_t                 flow_hash;
+  } flow_part_t;
+
   lookup_req_t                         lookup_head;
+  route_part_t                         route_entry;
+  route_part_t                         route_head;
+  flow_part_t                          flow_entry;
+  flow_part_t                          flow_head;
   logic                                lookup_push_ready;
+  logic                                flow_push_ready;
+  logic                                flow_waiting;
   logic                                lookup_waiting;
   logic                                lookup_pop;
   logic         [LookupCountWidth-1:0] lookup_count;
+  logic         [LookupCountWidth-1:0] flow_count;
   maint_entry_t                        maint_entry;
   maint_entry_t                        maint_head;
   logic                                maint_push_ready;
@@ -63,6 +86,8 @@ module pnj_sched
   logic         [   HashDataWidth-1:0] hash_data;
   addr_t                               hash_dst;
   addr_t                               hash_src;
+  hash_t                               flow_hash;
+  hash_t                               seed_hash;
   hash_t                               hash;
 
   slot_t                               slot_d;
@@ -76,20 +101,64 @@ module pnj_sched
   assign lookup_accept_o = req_valid_i && req_ready_o;
   assign stall_o = req_valid_i && !req_ready_o && sweep_done_i;
 
+  // The request waits in two fifos popped together, because synthesis keeps no array over
+  // 4096 bits in flops and a whole request is 331 bits wide.
+  assign route_entry = '{
+          tag: req_i.tag,
+          vrf: req_i.vrf,
+          family: req_i.family,
+          dst_addr: req_i.dst_addr,
+          dscp: req_i.dscp
+      };
+  assign flow_entry = '{
+          src_addr: req_i.src_addr,
+          protocol: req_i.protocol,
+          src_port: req_i.src_port,
+          dst_port: req_i.dst_port,
+          flow_hash: flow_hash
+      };
+
   pnj_fifo #(
       .Depth(InputDepth),
-      .T    (lookup_req_t)
-  ) u_lookup_fifo (
+      .T    (route_part_t)
+  ) u_route_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(req_valid_i && sweep_done_i),
       .push_ready_o(lookup_push_ready),
-      .push_data_i (req_i),
+      .push_data_i (route_entry),
       .pop_valid_o (lookup_waiting),
       .pop_ready_i (lookup_pop),
-      .pop_data_o  (lookup_head),
+      .pop_data_o  (route_head),
       .count_o     (lookup_count)
   );
+
+  pnj_fifo #(
+      .Depth(InputDepth),
+      .T    (flow_part_t)
+  ) u_flow_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(req_valid_i && sweep_done_i),
+      .push_ready_o(flow_push_ready),
+      .push_data_i (flow_entry),
+      .pop_valid_o (flow_waiting),
+      .pop_ready_i (lookup_pop),
+      .pop_data_o  (flow_head),
+      .count_o     (flow_count)
+  );
+
+  always_comb begin
+    lookup_head.tag = route_head.tag;
+    lookup_head.vrf = route_head.vrf;
+    lookup_head.family = route_head.family;
+    lookup_head.src_addr = flow_head.src_addr;
+    lookup_head.dst_addr = route_head.dst_addr;
+    lookup_head.protocol = flow_head.protocol;
+    lookup_head.src_port = flow_head.src_port;
+    lookup_head.dst_port = flow_head.dst_port;
+    lookup_head.dscp = route_head.dscp;
+  end
 
   assign maint_ready_o = sweep_done_i && maint_push_ready;
   assign maint_entry   = '{op: maint_op_i, key: maint_key_i};
@@ -128,27 +197,38 @@ module pnj_sched
   assign lookup_pop = issue_kind == SlotLookup;
   assign maint_pop = issue_kind == SlotMaint;
 
-  // ecmp hash of the head request
+  // ecmp hash
+  // The crc is linear in seed and message, so the message part is taken as a request enters the
+  // fifo and the seed part is added at admission. That keeps the long xor trees off the fifo read
+  // and still uses the seed of the admission cycle.
   always_comb begin
-    hash_dst = lookup_head.dst_addr;
-    hash_src = lookup_head.src_addr;
-    if (lookup_head.family == FamIpv4) begin
+    hash_dst = req_i.dst_addr;
+    hash_src = req_i.src_addr;
+    if (req_i.family == FamIpv4) begin
       hash_dst[AddrWidth-1:Ipv4Width] = '0;
       hash_src[AddrWidth-1:Ipv4Width] = '0;
     end
   end
 
-  assign hash_data = {
-    hash_dst, hash_src, lookup_head.protocol, lookup_head.src_port, lookup_head.dst_port
-  };
+  assign hash_data = {hash_dst, hash_src, req_i.protocol, req_i.src_port, req_i.dst_port};
 
   pnj_crc16 #(
       .DataWidth(HashDataWidth)
-  ) u_hash (
-      .seed_i(hash_seed_i),
+  ) u_flow_hash (
+      .seed_i('0),
       .data_i(hash_data),
-      .crc_o (hash)
+      .crc_o (flow_hash)
   );
+
+  pnj_crc16 #(
+      .DataWidth(HashDataWidth)
+  ) u_seed_hash (
+      .seed_i(hash_seed_i),
+      .data_i('0),
+      .crc_o (seed_hash)
+  );
+
+  assign hash = flow_head.flow_hash ^ seed_hash;
 
   // slot and admission record
   always_comb begin
@@ -220,6 +300,9 @@ module pnj_sched
   `PNJ_ASSERT(credit_bound_a, credits_q <= CreditWidth'(ReorderDepth))
   `PNJ_ASSERT(credit_spent_a, issue |-> credits_q != '0)
   `PNJ_ASSERT(lookup_count_a, lookup_count <= LookupCountWidth'(InputDepth))
+  `PNJ_ASSERT(
+      fifos_together_a,
+      flow_count == lookup_count && flow_waiting == lookup_waiting && flow_push_ready == lookup_push_ready)
   `PNJ_ASSERT(maint_count_a, maint_count <= MaintCountWidth'(MaintDepth))
   `PNJ_ASSERT(bubble_paid_a, bubble_owed_q |-> issue_kind == SlotIdle)
   `PNJ_ASSERT(idle_before_sweep_a, !sweep_done_i |-> issue_kind == SlotIdle)
