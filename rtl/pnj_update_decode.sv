@@ -1,0 +1,459 @@
+`include "pnj_assert.svh"
+
+module pnj_update_decode
+  import pnj_pkg::*;
+(
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              sweep_done_i,
+    input  logic              cmd_tvalid_i,
+    output logic              cmd_tready_o,
+    input  logic       [63:0] cmd_tdata_i,
+    input  logic              cmd_tlast_i,
+    output logic              cpl_tvalid_o,
+    input  logic              cpl_tready_i,
+    output logic       [63:0] cpl_tdata_o,
+    output logic              cpl_tlast_o,
+    output logic              route_valid_o,
+    input  logic              route_ready_i,
+    output route_cmd_t        route_o,
+    input  logic              route_done_i,
+    input  status_e           route_status_i,
+    input  logic       [ 7:0] route_detail_i,
+    output logic              cpl_event_o,
+    output status_e           cpl_event_status_o,
+    output logic              busy_o
+);
+
+  localparam int unsigned BeatWidth = 6;
+  localparam int unsigned HalfWidth = 64;
+  localparam int unsigned Ipv4Width = 32;
+  localparam int unsigned Ipv4Offset = AddrWidth - Ipv4Width;
+  localparam int unsigned CountWidth = 7;
+  localparam int unsigned MaxMembers = 64;
+  localparam int unsigned MembersPerBeat = 4;
+  localparam int unsigned MemberFieldWidth = 16;
+  localparam int unsigned AclDeleteSpare = $bits(route_body_t) - AclRuleWidth;
+  localparam len_t Ipv4MaxLen = len_t'(Ipv4Width);
+  localparam len_t Ipv6MaxLen = len_t'(AddrWidth);
+  localparam len_t Ipv6RouteMaxLen = len_t'(AddrWidth - 1);
+
+  typedef logic [BeatWidth-1:0] beat_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  typedef enum logic [2:0] {
+    StHeader = 3'd0,
+    StBody   = 3'd1,
+    StDrop   = 3'd2,
+    StIssue  = 3'd3,
+    StWait   = 3'd4
+  } state_e;
+
+  // command classes; the execute states serve every class with an updater
+  typedef enum logic [2:0] {
+    KindRoute = 3'd0,
+    KindHost = 3'd1,
+    KindAclWrite = 3'd2,
+    KindAclDelete = 3'd3,
+    KindEcmp = 3'd4,
+    KindUnknown = 3'd5
+  } kind_e;
+
+  // one flag per reason code
+  typedef struct packed {
+    logic opcode;
+    logic beats;
+    logic length;
+    logic host_bits;
+    logic reserved;
+    logic count;
+    logic port_range;
+  } faults_t;
+
+  // acl rule beats 1 and 2
+  typedef struct packed {
+    logic [PortWidth-1:0] src_lo;
+    logic [PortWidth-1:0] src_hi;
+    logic [PortWidth-1:0] dst_lo;
+    logic [PortWidth-1:0] dst_hi;
+  } acl_ports_t;
+
+  typedef struct packed {
+    logic [HalfWidth-2*LenWidth-1:0] reserved;
+    len_t src_len;
+    len_t dst_len;
+  } acl_lengths_t;
+
+  // host bits and reserved bits of one 64-bit half of an address beat
+  function automatic logic [1:0] address_faults(input family_e family, input len_t length,
+                                                input logic upper,
+                                                input logic [HalfWidth-1:0] data);
+    logic [AddrWidth-1:0] host_mask;
+    logic [HalfWidth-1:0] half_mask;
+    logic                 host;
+    logic                 reserved;
+    len_t                 full_length;
+    full_length = (family == FamIpv4) ? length + len_t'(Ipv4Offset) : length;
+    host_mask = {AddrWidth{1'b1}} >> full_length;
+    half_mask = upper ? host_mask[AddrWidth-1:HalfWidth] : host_mask[HalfWidth-1:0];
+    host = |(data & half_mask);
+    reserved = (family == FamIpv4) && (upper ? |data : |data[HalfWidth-1:Ipv4Width]);
+    return {host, reserved};
+  endfunction
+
+  function automatic len_t max_length(input family_e family);
+    return (family == FamIpv4) ? Ipv4MaxLen : Ipv6MaxLen;
+  endfunction
+
+  state_e              state_q;
+  state_e              state_d;
+  kind_e               kind_q;
+  beat_t               beat_q;
+  beat_t               last_q;
+  reason_e             reason_q;
+  count_t              members_left_q;
+  logic                cpl_valid_q;
+  logic                cpl_event_q;
+
+  logic         [ 7:0] opcode_q;
+  logic         [15:0] cmd_id_q;
+  family_e             family_q;
+  vrf_t                vrf_q;
+  len_t                length_q;
+  result_t             result_q;
+  addr_t               prefix_q;
+  len_t                src_len_q;
+  len_t                dst_len_q;
+  completion_t         cpl_q;
+
+  cmd_header_t         header;
+  route_body_t         header_route;
+  // most acl and ecmp fields are left to their updaters, which are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  acl_body_t           header_acl;
+  ecmp_body_t          header_ecmp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  kind_e               header_kind;
+  logic                header_delete;
+  beat_t               header_last;
+
+  logic                collecting;
+  logic                beat;
+  faults_t             fault;
+  reason_e             reason;
+  acl_ports_t          acl_ports;
+  acl_lengths_t        acl_lengths;
+  logic                upper_half;
+  len_t                address_length;
+  logic         [ 1:0] address_check;
+  logic                exec_ready;
+  logic                exec_done;
+  status_e             exec_status;
+  logic         [ 7:0] exec_detail;
+  logic                complete;
+  status_e             complete_status;
+  logic         [ 7:0] complete_detail;
+
+  // header beat
+  assign header = cmd_header_t'(cmd_tdata_i);
+  assign header_route = route_body_t'(header.body);
+  assign header_acl = acl_body_t'(header.body);
+  assign header_ecmp = ecmp_body_t'(header.body);
+
+  always_comb begin
+    header_kind   = KindUnknown;
+    header_delete = 1'b0;
+    header_last   = '0;
+    case (header.opcode)
+      OpRouteAdd, OpRouteDelete: begin
+        header_kind   = KindRoute;
+        header_delete = (header.opcode == OpRouteDelete);
+        header_last   = (header_route.family == FamIpv6) ? beat_t'(2) : beat_t'(1);
+      end
+      OpHostAdd, OpHostDelete: begin
+        header_kind   = KindHost;
+        header_delete = (header.opcode == OpHostDelete);
+        header_last   = (header_route.family == FamIpv6) ? beat_t'(2) : beat_t'(1);
+      end
+      OpAclWrite: begin
+        header_kind = KindAclWrite;
+        header_last = beat_t'(6);
+      end
+      OpAclDelete: begin
+        header_kind = KindAclDelete;
+      end
+      OpEcmpWrite: begin
+        header_kind = KindEcmp;
+        header_last = beat_t
+            '((len_t'(header_ecmp.count) + len_t'(MembersPerBeat - 1)) >> $clog2(MembersPerBeat));
+      end
+      default: begin
+        header_kind = KindUnknown;
+      end
+    endcase
+  end
+
+  // body beats
+  assign acl_ports   = acl_ports_t'(cmd_tdata_i);
+  assign acl_lengths = acl_lengths_t'(cmd_tdata_i);
+
+  // address half of the current beat
+  always_comb begin
+    upper_half = 1'b0;
+    address_length = length_q;
+    if (kind_q == KindAclWrite) begin
+      upper_half = (beat_q == beat_t'(3)) || (beat_q == beat_t'(5));
+      address_length = (beat_q <= beat_t'(4)) ? src_len_q : dst_len_q;
+    end else begin
+      upper_half = (family_q == FamIpv6) && (beat_q == beat_t'(1));
+    end
+  end
+
+  assign address_check = address_faults(family_q, address_length, upper_half, cmd_tdata_i);
+
+  // checks of the current beat
+  always_comb begin
+    fault = '0;
+    if (state_q == StHeader) begin
+      fault.opcode = (header_kind == KindUnknown);
+      fault.beats  = (header_kind != KindUnknown) && (cmd_tlast_i != (header_last == '0));
+      case (header_kind)
+        KindRoute: begin
+          fault.length = header_route.length >
+              ((header_route.family == FamIpv4) ? Ipv4MaxLen : Ipv6RouteMaxLen);
+          fault.reserved = (header_route.reserved != '0) ||
+              (header_delete && (header_route.result != '0));
+        end
+        KindHost: begin
+          fault.length = header_route.length != max_length(header_route.family);
+          fault.reserved = (header_route.reserved != '0) ||
+              (header_delete && (header_route.result != '0));
+        end
+        KindAclWrite: begin
+          fault.reserved = (header_acl.reserved != '0);
+        end
+        KindAclDelete: begin
+          fault.reserved = (header.body[AclDeleteSpare-1:0] != '0);
+        end
+        KindEcmp: begin
+          fault.count = (header_ecmp.count > count_t'(MaxMembers));
+          fault.reserved = (header_ecmp.reserved != '0);
+        end
+        default: ;
+      endcase
+    end else begin
+      fault.beats = (cmd_tlast_i != (beat_q == last_q));
+      case (kind_q)
+        KindRoute, KindHost: begin
+          fault.host_bits = address_check[1];
+          fault.reserved  = address_check[0];
+        end
+        KindAclWrite: begin
+          if (beat_q == beat_t'(1)) begin
+            fault.port_range = (acl_ports.src_lo > acl_ports.src_hi) ||
+                (acl_ports.dst_lo > acl_ports.dst_hi);
+          end else if (beat_q == beat_t'(2)) begin
+            fault.length = (acl_lengths.src_len > max_length(family_q)) ||
+                (acl_lengths.dst_len > max_length(family_q));
+            fault.reserved = (acl_lengths.reserved != '0);
+          end else begin
+            fault.host_bits = address_check[1];
+            fault.reserved  = address_check[0];
+          end
+        end
+        KindEcmp: begin
+          // a member field holds a 14-bit index; fields past the count are zero
+          for (int unsigned slot = 0; slot < MembersPerBeat; slot++) begin
+            if (count_t'(slot) < members_left_q) begin
+              if (cmd_tdata_i[MemberFieldWidth*slot+NextHopWidth+:MemberFieldWidth-NextHopWidth]
+                  != '0) begin
+                fault.reserved = 1'b1;
+              end
+            end else if (cmd_tdata_i[MemberFieldWidth*slot+:MemberFieldWidth] != '0) begin
+              fault.reserved = 1'b1;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // lowest reason code of the beat wins
+  always_comb begin
+    if (fault.opcode) reason = ReasonOpcode;
+    else if (fault.beats) reason = ReasonBeats;
+    else if (fault.length) reason = ReasonLength;
+    else if (fault.host_bits) reason = ReasonHostBits;
+    else if (fault.reserved) reason = ReasonReserved;
+    else if (fault.count) reason = ReasonCount;
+    else if (fault.port_range) reason = ReasonPortRange;
+    else reason = ReasonNone;
+  end
+
+  // updater handshake; host, acl and ecmp updaters join here
+  always_comb begin
+    exec_ready  = 1'b0;
+    exec_done   = 1'b0;
+    exec_status = route_status_i;
+    exec_detail = route_detail_i;
+    case (kind_q)
+      KindRoute: begin
+        exec_ready = route_ready_i;
+        exec_done  = route_done_i;
+      end
+      default: ;
+    endcase
+  end
+
+  assign collecting = (state_q == StHeader) || (state_q == StBody) || (state_q == StDrop);
+  assign cmd_tready_o = sweep_done_i && collecting && !cpl_valid_q;
+  assign beat = cmd_tvalid_i && cmd_tready_o;
+
+  // sequencing
+  always_comb begin
+    state_d = state_q;
+    complete = 1'b0;
+    complete_status = StatusMalformed;
+    complete_detail = reason;
+    case (state_q)
+      StHeader, StBody: begin
+        if (beat) begin
+          if (reason != ReasonNone) begin
+            complete = cmd_tlast_i;
+            state_d  = cmd_tlast_i ? StHeader : StDrop;
+          end else if (cmd_tlast_i) begin
+            if (((state_q == StHeader) ? header_kind : kind_q) == KindRoute) begin
+              state_d = StIssue;
+            end else begin
+              complete = 1'b1;
+              complete_status = StatusUnsupported;
+              complete_detail = '0;
+              state_d = StHeader;
+            end
+          end else begin
+            state_d = StBody;
+          end
+        end
+      end
+      StDrop: begin
+        complete_detail = reason_q;
+        if (beat && cmd_tlast_i) begin
+          complete = 1'b1;
+          state_d  = StHeader;
+        end
+      end
+      StIssue, StWait: begin
+        complete_status = exec_status;
+        complete_detail = exec_detail;
+        if ((state_q == StWait || exec_ready) && exec_done) begin
+          complete = 1'b1;
+          state_d  = StHeader;
+        end else if (exec_ready) begin
+          state_d = StWait;
+        end
+      end
+      default: begin
+        state_d = StHeader;
+      end
+    endcase
+  end
+
+  // control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StHeader;
+      kind_q <= KindUnknown;
+      beat_q <= '0;
+      last_q <= '0;
+      reason_q <= ReasonNone;
+      members_left_q <= '0;
+      cpl_valid_q <= 1'b0;
+      cpl_event_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      cpl_event_q <= complete;
+      if (complete) begin
+        cpl_valid_q <= 1'b1;
+      end else if (cpl_tready_i) begin
+        cpl_valid_q <= 1'b0;
+      end
+      if (beat && state_q == StHeader) begin
+        kind_q <= header_kind;
+        beat_q <= beat_t'(1);
+        last_q <= header_last;
+        members_left_q <= header_ecmp.count;
+      end else if (beat && state_q == StBody) begin
+        beat_q <= beat_q + beat_t'(1);
+        members_left_q <= (members_left_q > count_t'(MembersPerBeat)) ?
+            members_left_q - count_t'(MembersPerBeat) : '0;
+      end
+      if (state_d == StDrop && state_q != StDrop) begin
+        reason_q <= reason;
+      end
+    end
+  end
+
+  // command fields; read only after the beat that writes them
+  always_ff @(posedge clk_i) begin
+    if (beat && state_q == StHeader) begin
+      opcode_q <= header.opcode;
+      cmd_id_q <= header.cmd_id;
+      family_q <= (header_kind == KindAclWrite) ? header_acl.family : header_route.family;
+      vrf_q <= header_route.vrf;
+      length_q <= header_route.length;
+      result_q <= header_route.result;
+    end
+    if (beat && state_q == StBody && (kind_q == KindRoute || kind_q == KindHost)) begin
+      if (upper_half) begin
+        prefix_q[AddrWidth-1:HalfWidth] <= cmd_tdata_i;
+      end else begin
+        prefix_q[HalfWidth-1:0] <= cmd_tdata_i;
+        if (family_q == FamIpv4) begin
+          prefix_q[AddrWidth-1:HalfWidth] <= '0;
+        end
+      end
+    end
+    if (beat && state_q == StBody && kind_q == KindAclWrite && beat_q == beat_t'(2)) begin
+      src_len_q <= acl_lengths.src_len;
+      dst_len_q <= acl_lengths.dst_len;
+    end
+    if (complete) begin
+      cpl_q <= '0;
+      cpl_q.detail <= complete_detail;
+      cpl_q.status <= complete_status;
+      cpl_q.cmd_id <= (state_q == StHeader) ? header.cmd_id : cmd_id_q;
+      cpl_q.opcode <= (state_q == StHeader) ? header.opcode : opcode_e'(opcode_q);
+    end
+  end
+
+  assign route_valid_o = (state_q == StIssue) && (kind_q == KindRoute);
+  assign route_o.opcode = opcode_e'(opcode_q);
+  assign route_o.cmd_id = cmd_id_q;
+  assign route_o.family = family_q;
+  assign route_o.vrf = vrf_q;
+  assign route_o.length = length_q;
+  assign route_o.result = result_q;
+  assign route_o.prefix = prefix_q;
+
+  assign cpl_tvalid_o = cpl_valid_q;
+  assign cpl_tdata_o = cpl_q;
+  assign cpl_tlast_o = 1'b1;
+  assign cpl_event_o = cpl_event_q;
+  assign cpl_event_status_o = cpl_q.status;
+  assign busy_o = (state_q != StHeader) || cpl_valid_q;
+
+  // handshakes
+  `PNJ_ASSERT(cmd_hold_a, cmd_tvalid_i && !cmd_tready_o |=> cmd_tvalid_i && $stable(cmd_tdata_i)
+                          && $stable(cmd_tlast_i))
+  `PNJ_ASSERT(cpl_hold_a, cpl_tvalid_o && !cpl_tready_i |=> cpl_tvalid_o && $stable(cpl_tdata_o))
+  `PNJ_ASSERT(route_hold_a, route_valid_o && !route_ready_i |=> route_valid_o && $stable(route_o))
+  `PNJ_ASSUME_NEVER(route_done_unexpected_a,
+                    route_done_i && !(state_q == StWait || (state_q == StIssue && route_ready_i)))
+  `PNJ_ASSUME_NEVER(beat_during_completion_a, beat && cpl_valid_q)
+  `PNJ_ASSUME_NEVER(completion_overrun_a, complete && cpl_valid_q)
+  `PNJ_ASSUME_NEVER(beat_before_sweep_a, beat && !sweep_done_i)
+  `PNJ_ASSERT(event_with_completion_a, cpl_event_o |-> cpl_tvalid_o)
+  `PNJ_ASSERT(body_beat_bound_a, state_q == StBody |-> beat_q <= last_q && beat_q != '0)
+
+endmodule
