@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/pnj_pkg.sv
+rtl/pnj_update_slots.sv
+dv/unit/update_slots/tb.sv
