@@ -68,34 +68,38 @@ random_start = $(call list_modules,$(filter rtl/% dv/models/%,$(call list_files,
 # run_one: test, simulator, seed, command; prints one status line. The verilator notice after
 # $$finish is dropped so that the test's own last line is judged.
 define run_one
-log=$(BUILD)/test/$(1)/$(2)-$(3).log; rc=0; \
-timeout $(TEST_TIMEOUT) $(4) > $$log 2> $$log.err || rc=$$?; \
+log=$(BUILD)/test/$(1)/$(2)-$(3).log; rc=0; start=$$SECONDS; \
+timeout $(TEST_TIMEOUT) $(4) > $$log 2> $$log.err || rc=$$?; time="$$((SECONDS - start)) s"; \
 last=$$(grep -v -e '^- .*: Verilog \$$finish$$' $$log | tail -n 1 || true); \
-if [ $$rc -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then echo "PASS $(1) $(2) seed $(3)"; \
+if [ $$rc -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then echo "PASS $(1) $(2) seed $(3) in $$time"; \
 elif [ $$rc -eq 124 ]; then echo "FAIL $(1) $(2) seed $(3): time-out after $(TEST_TIMEOUT) s"; \
-else echo "FAIL $(1) $(2) seed $(3): exit $$rc, last line '$$last', see $$log"; fi
+else echo "FAIL $(1) $(2) seed $(3) in $$time: exit $$rc, last line '$$last', see $$log"; fi
 endef
 
 test: $(foreach test,$(TESTS),$(foreach sim,$(SIMULATORS),$(BUILD)/test/$(test)/$(sim).status))
 	@passed=0; failed=0; \
 	while read -r verdict name rest; do \
 	  known=$$(grep -s -m 1 "^$$name[[:space:]]" $(KNOWN_FAILURES) || true); \
-	  if [ "$$verdict" = PASS ]; then \
+	  if [ "$$verdict" = BUILT ]; then \
+	    echo "BUILT $$name $$rest"; \
+	  elif [ "$$verdict" = PASS ]; then \
 	    passed=$$((passed + 1)); echo "PASS $$name $$rest$${known:+ (listed as a known failure)}"; \
 	  elif [ -n "$$known" ]; then \
 	    echo "KNOWN FAILURE $$name $$rest"; echo "  reason: $${known#$$name}"; \
 	  else \
 	    failed=$$((failed + 1)); echo "FAIL $$name $$rest"; \
 	  fi; \
-	done < <(cat $^); \
+	done < <(cat /dev/null $^); \
 	if [ $$((passed + failed)) -eq 0 ] && [ -z "$(strip $(TESTS))" ]; then echo "no tests found"; failed=1; fi; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 $(BUILD)/test/%/verilator.status: FORCE
 	@mkdir -p $(@D)/verilator
-	@if $(VERILATOR_TEST) -f dv/$*/tb.f $(call c_sources,$*) -Mdir $(@D)/verilator \
+	@start=$$SECONDS; \
+	if $(VERILATOR_TEST) -f dv/$*/tb.f $(call c_sources,$*) -Mdir $(@D)/verilator \
 	    > $(@D)/verilator/build.log 2>&1; then \
+	  echo "BUILT $* verilator in $$((SECONDS - start)) s"; \
 	  for seed in $(SEEDS); do \
 	    $(call run_one,$*,verilator,$$seed,$(@D)/verilator/Vtb +seed=$$seed +verilator+seed+$$seed \
 	      +verilator+rand+reset+2 +verilator+quiet); \
@@ -124,17 +128,9 @@ $(BUILD)/elab/%.log: FORCE
 	  cat $@; echo "elab $*: FAILED"; exit 1; \
 	fi
 
-# murphi models, outside CI
-MODELS := $(wildcard dv/murphi/*.m)
-
-model: $(patsubst dv/murphi/%.m,$(BUILD)/model/%.log,$(MODELS))
-	@[ -n "$(MODELS)" ] || { echo "model: no models in dv/murphi"; exit 1; }
-
-$(BUILD)/model/%.log: dv/murphi/%.m FORCE
-	@mkdir -p $(@D)
-	@rumur --output $(@D)/$*.c $< > $@ 2>&1 && cc -O2 -mcx16 -o $(@D)/$* $(@D)/$*.c -lpthread >> $@ 2>&1 && \
-	  timeout 300 $(@D)/$* >> $@ 2>&1 && echo "model $*: passed" || \
-	  { tail -n 40 $@; echo "model $*: FAILED"; exit 1; }
+# murphi models, outside CI; the models' own script checks each model and its variants
+model:
+	@sh dv/murphi/run.sh $(BUILD)/model
 
 # mutants
 MUTANT_TABLE := dv/mutants/mutants.tsv
