@@ -1,0 +1,2 @@
+dv/model/pnj_model.c
+dv/gen/pnj_gen.c

@@ -1,0 +1,851 @@
+package pnj_tb_pkg;
+
+  // reference model
+  import "DPI-C" function void pnj_model_select(int which);
+  import "DPI-C" function void pnj_model_reset();
+  import "DPI-C" function void pnj_model_config(int host_full_threshold, int allow_no_memory, int parity_mem);
+  import "DPI-C" function string pnj_model_message();
+  import "DPI-C" function int pnj_model_cmd_beat(longint data, int last);
+  import "DPI-C" function void pnj_model_cmd_expect(int index, output int opcode, output int cmd_id,
+                                                    output int status, output int detail, output int alt);
+  import "DPI-C" function int pnj_model_cmd_complete(int index, int opcode, int cmd_id, int status, int detail);
+  import "DPI-C" function void pnj_model_retire(int first_kept);
+  import "DPI-C" function int pnj_model_cmd_count();
+  import "DPI-C" function int pnj_model_lookup_check(
+      int vrf, int family, longint src_hi, longint src_lo, longint dst_hi, longint dst_lo, int protocol,
+      int src_port, int dst_port, int dscp, int seed, int first_optional, int route_limit, int route_hit,
+      int next_hop, int match_len, int acl_hit, int acl_rule, int acl_action);
+  import "DPI-C" function void pnj_model_lookup(
+      int vrf, int family, longint src_hi, longint src_lo, longint dst_hi, longint dst_lo, int protocol,
+      int src_port, int dst_port, int dscp, int seed, output int route_hit, output int next_hop,
+      output int match_len, output int acl_hit, output int acl_rule, output int acl_action);
+  import "DPI-C" function int pnj_model_hash(int seed, int family, longint src_hi, longint src_lo, longint dst_hi,
+                                             longint dst_lo, int protocol, int src_port, int dst_port);
+  import "DPI-C" function int pnj_model_recirculates(int vrf, longint dst_hi, longint dst_lo);
+  import "DPI-C" function int pnj_model_route_find(int vrf, int family, int len, longint hi, longint lo);
+  import "DPI-C" function int pnj_model_route_count(int vrf, int family);
+  import "DPI-C" function int pnj_model_host_count();
+  import "DPI-C" function int pnj_model_selftest();
+
+  // table generator
+  import "DPI-C" function int pnj_gen_case(int kind, int target, int seed, int option);
+  import "DPI-C" function int pnj_gen_case_number(string name);
+  import "DPI-C" function string pnj_gen_case_name(int kind);
+  import "DPI-C" function void pnj_gen_prefix(int index, output int vrf, output int family, output int len,
+                                              output longint hi, output longint lo, output int result);
+  import "DPI-C" function void pnj_gen_lookup(int index, output int vrf, output int family, output longint hi,
+                                              output longint lo);
+
+  // opcodes, status codes and reasons
+  localparam logic [7:0] OpRouteAdd = 8'h01;
+  localparam logic [7:0] OpRouteDelete = 8'h02;
+  localparam logic [7:0] OpHostAdd = 8'h03;
+  localparam logic [7:0] OpHostDelete = 8'h04;
+  localparam logic [7:0] OpAclWrite = 8'h05;
+  localparam logic [7:0] OpAclDelete = 8'h06;
+  localparam logic [7:0] OpEcmpWrite = 8'h07;
+
+  localparam int StOk = 0;
+  localparam int StMalformed = 1;
+  localparam int StNotFound = 2;
+  localparam int StNoMemory = 3;
+  localparam int StTableFull = 4;
+  localparam int StInUse = 5;
+  localparam int StParity = 6;
+  localparam int StUnsupported = 7;
+
+  localparam int RsOpcode = 1;
+  localparam int RsBeats = 2;
+  localparam int RsLength = 3;
+  localparam int RsHostBits = 4;
+  localparam int RsReserved = 5;
+  localparam int RsCount = 6;
+  localparam int RsPortRange = 7;
+  localparam int RsIndex = 8;
+
+  // registers
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegHashSeed = 12'h008;
+  localparam logic [11:0] RegStatus = 12'h00C;
+  localparam logic [11:0] RegIrqStatus = 12'h010;
+  localparam logic [11:0] RegIrqEnable = 12'h014;
+  localparam logic [11:0] RegErrMem = 12'h018;
+  localparam logic [11:0] RegErrAddr = 12'h01C;
+  localparam logic [11:0] RegLookups = 12'h020;
+  localparam logic [11:0] RegStallCycles = 12'h024;
+  localparam logic [11:0] RegRecirculations = 12'h028;
+  localparam logic [11:0] RegLostWords = 12'h02C;
+  localparam logic [11:0] RegMaxUpdateSlots = 12'h030;
+  localparam logic [11:0] RegLastUpdateSlots = 12'h034;
+  localparam logic [11:0] RegCmdCount = 12'h040;
+  localparam logic [11:0] RegParityCount = 12'h100;
+  localparam logic [11:0] RegOccupancy = 12'h400;
+
+  localparam int NumMem = 77;
+  localparam int NumAlloc = 23;
+  localparam int SweepWords = 8192;
+
+  localparam int RouteWhole = 129;
+
+  typedef struct packed {
+    logic [15:0] tag;
+    logic [11:0] vrf;
+    logic family;
+    logic [127:0] src;
+    logic [127:0] dst;
+    logic [7:0] protocol;
+    logic [15:0] src_port;
+    logic [15:0] dst_port;
+    logic [5:0] dscp;
+  } request_t;
+
+  typedef struct packed {
+    logic [15:0] tag;
+    logic route_hit;
+    logic [13:0] next_hop;
+    logic [7:0] match_len;
+    logic acl_hit;
+    logic [9:0] acl_rule;
+    logic [7:0] acl_action;
+    logic parity_error;
+  } response_t;
+
+  // parity: 0 must be clear, 1 must be set, 2 either way
+  typedef struct {
+    request_t req;
+    int route_limit;
+    int parity;
+    bit recirc;
+  } lookup_item_t;
+
+  typedef struct {
+    lookup_item_t item;
+    longint accept_cycle;
+    int first_optional;
+    int seed;
+  } lookup_record_t;
+
+  typedef struct {
+    logic [11:0] vrf;
+    logic family;
+    logic [127:0] addr;
+  } address_t;
+
+  typedef struct {
+    int rule;
+    int action;
+    bit family;
+    bit proto_any;
+    int protocol;
+    bit dscp_any;
+    int dscp;
+    int src_port_lo;
+    int src_port_hi;
+    int dst_port_lo;
+    int dst_port_hi;
+    int src_len;
+    int dst_len;
+    logic [127:0] src;
+    logic [127:0] dst;
+  } acl_rule_t;
+
+  function automatic logic [127:0] prefix_mask(logic [127:0] value, int len, bit family);
+    int width = family ? 128 : 32;
+    logic [127:0] keep = '0;
+    for (int i = 0; i < len && i < width; i++) keep[width-1-i] = 1'b1;
+    return value & keep;
+  endfunction
+
+  function automatic logic [127:0] prefix_last(logic [127:0] value, int len, bit family);
+    int width = family ? 128 : 32;
+    logic [127:0] result = prefix_mask(value, len, family);
+    for (int i = len; i < width; i++) result[width-1-i] = 1'b1;
+    return result;
+  endfunction
+
+  class pnj_command;
+    logic [63:0] beats[$];
+    bit last[$];
+    string name;
+    int expect_status = -1;
+    int expect_detail = -1;
+
+    function void add(logic [63:0] beat);
+      beats.push_back(beat);
+      last.push_back(1'b0);
+    endfunction
+
+    function void close();
+      if (last.size() > 0) last[last.size()-1] = 1'b1;
+    endfunction
+
+    function void expect_completion(int status, int detail = 0);
+      expect_status = status;
+      expect_detail = detail;
+    endfunction
+  endclass
+
+  // command builders
+
+  function automatic pnj_command route_command(logic [7:0] opcode, logic [15:0] id, bit family, int vrf, int len,
+                                               logic [127:0] prefix, int result);
+    pnj_command c = new();
+    c.add({opcode, id, family, vrf[11:0], len[7:0], 4'b0, result[14:0]});
+    if (family) begin
+      c.add(prefix[127:64]);
+      c.add(prefix[63:0]);
+    end else begin
+      c.add({32'b0, prefix[31:0]});
+    end
+    c.close();
+    c.name = $sformatf("%s %s vrf %0d /%0d %h result 0x%0h",
+                       opcode == OpRouteAdd ? "route add" : opcode == OpRouteDelete ? "route delete" :
+                       opcode == OpHostAdd ? "host add" : "host delete",
+                       family ? "ipv6" : "ipv4", vrf, len, family ? prefix : {96'b0, prefix[31:0]}, result);
+    return c;
+  endfunction
+
+  function automatic pnj_command route_add(logic [15:0] id, bit family, int vrf, int len, logic [127:0] prefix,
+                                           int result);
+    return route_command(OpRouteAdd, id, family, vrf, len, prefix, result);
+  endfunction
+
+  function automatic pnj_command route_delete(logic [15:0] id, bit family, int vrf, int len, logic [127:0] prefix);
+    return route_command(OpRouteDelete, id, family, vrf, len, prefix, 0);
+  endfunction
+
+  function automatic pnj_command host_add(logic [15:0] id, bit family, int vrf, logic [127:0] addr, int result);
+    return route_command(OpHostAdd, id, family, vrf, family ? 128 : 32, addr, result);
+  endfunction
+
+  function automatic pnj_command host_delete(logic [15:0] id, bit family, int vrf, logic [127:0] addr);
+    return route_command(OpHostDelete, id, family, vrf, family ? 128 : 32, addr, 0);
+  endfunction
+
+  function automatic int ecmp_result(int group);
+    return 32'h4000 | (group & 32'h3FF);
+  endfunction
+
+  function automatic pnj_command acl_write(logic [15:0] id, acl_rule_t r);
+    pnj_command c = new();
+    c.add({OpAclWrite, id, r.rule[9:0], r.action[7:0], r.family, r.proto_any, r.protocol[7:0], r.dscp_any,
+           r.dscp[5:0], 5'b0});
+    c.add({r.src_port_lo[15:0], r.src_port_hi[15:0], r.dst_port_lo[15:0], r.dst_port_hi[15:0]});
+    c.add({48'b0, r.src_len[7:0], r.dst_len[7:0]});
+    c.add(r.family ? r.src[127:64] : 64'b0);
+    c.add(r.family ? r.src[63:0] : {32'b0, r.src[31:0]});
+    c.add(r.family ? r.dst[127:64] : 64'b0);
+    c.add(r.family ? r.dst[63:0] : {32'b0, r.dst[31:0]});
+    c.close();
+    c.name = $sformatf("acl write rule %0d", r.rule);
+    return c;
+  endfunction
+
+  function automatic pnj_command acl_delete(logic [15:0] id, int rule);
+    pnj_command c = new();
+    c.add({OpAclDelete, id, rule[9:0], 30'b0});
+    c.close();
+    c.name = $sformatf("acl delete rule %0d", rule);
+    return c;
+  endfunction
+
+  function automatic pnj_command ecmp_write(logic [15:0] id, int group, int members[$]);
+    pnj_command c = new();
+    int count = members.size();
+    logic [63:0] beat;
+    c.add({OpEcmpWrite, id, group[9:0], count[6:0], 23'b0});
+    for (int i = 0; i < count; i += 4) begin
+      beat = '0;
+      for (int j = 0; j < 4 && i + j < count; j++) beat[16*j+:16] = {2'b0, members[i+j][13:0]};
+      c.add(beat);
+    end
+    c.close();
+    c.name = $sformatf("ecmp write group %0d count %0d", group, count);
+    return c;
+  endfunction
+
+  function automatic acl_rule_t acl_any(int rule, int action);
+    acl_rule_t r;
+    r.rule = rule;
+    r.action = action;
+    r.family = 1'b1;
+    r.proto_any = 1'b1;
+    r.protocol = 0;
+    r.dscp_any = 1'b1;
+    r.dscp = 0;
+    r.src_port_lo = 0;
+    r.src_port_hi = 16'hFFFF;
+    r.dst_port_lo = 0;
+    r.dst_port_hi = 16'hFFFF;
+    r.src_len = 0;
+    r.dst_len = 0;
+    r.src = '0;
+    r.dst = '0;
+    return r;
+  endfunction
+
+  typedef struct {
+    int index;
+    longint first_cycle;
+    pnj_command command;
+  } sent_t;
+
+  typedef struct {
+    logic [63:0] data;
+    logic last;
+  } completion_t;
+
+  class pnj_env;
+    virtual pnj_tb_if vif;
+    longint cycle;
+    int errors;
+    string first_error;
+    bit abort;
+    int watchdog_cycles = 20000;
+    int command_watchdog_cycles = 200000;
+
+    // lookup driver
+    lookup_item_t lookup_queue[$];
+    address_t pool[$];
+    int auto_lookups;
+    bit auto_recirc;
+    bit ipv4_upper_garbage = 1'b1;
+    real rate = 1.0;
+    real burst = 1.0;
+    real tokens;
+    int gap_percent;
+    bit req_active;
+    lookup_item_t req_item;
+    logic [15:0] next_tag = '0;
+
+    // recirculation pattern, one flag per request in turn, from the recirculating and plain pools
+    bit pattern[$];
+    int pattern_position;
+    address_t recirc_pool[$];
+
+    // lookup monitor and scoreboard
+    lookup_record_t outstanding[$];
+    int seed_now = 32'hFFFF;
+    longint accepted;
+    longint responded;
+    longint recirc_accepted;
+    longint rsp_first_valid = -1;
+    longint last_progress;
+    int latency_max;
+    int latency_max_recirc;
+    longint latency_sum;
+    longint latency_count;
+    longint parity_responses;
+    int max_outstanding;
+
+    // response backpressure
+    int rsp_ready_percent = 100;
+    int long_stall_permille;
+    int rsp_low_left;
+
+    // command driver
+    pnj_command cmd_queue[$];
+    pnj_command cmd_current;
+    bit cmd_active;
+    bit cmd_valid;
+    int cmd_beat;
+    int cmd_gap_percent;
+    longint cmd_first_cycle;
+    sent_t sent[$];
+    completion_t completions[$];
+    int cpl_transferred;
+    int cpl_checked;
+    int cpl_ready_percent = 100;
+    int status_count[8];
+    longint last_completion_cycle;
+    logic [63:0] last_completion;
+
+    // counters kept by the testbench
+    longint stall_cycles;
+    bit sweep_seen;
+    longint sweep_cycle;
+    bit in_reset;
+    bit reset_armed;
+    longint reset_release_cycle = -1;
+
+    longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
+    longint first_accept_cycle = -1;
+    longint first_beat_cycle = -1;
+    int no_memory_count;
+    int no_memory_detail = -1;
+
+    function new(virtual pnj_tb_if vif, int seed);
+      this.vif = vif;
+      rng_state ^= longint'(seed) * 64'hBF58_476D_1CE4_E5B9;
+      void'(next32());
+    endfunction
+
+    // own generator, so that both simulators draw the same stimulus for a seed
+    function int unsigned next32();
+      rng_state ^= rng_state >> 12;
+      rng_state ^= rng_state << 25;
+      rng_state ^= rng_state >> 27;
+      return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
+    endfunction
+
+    function int range(int lo, int hi);
+      if (hi <= lo) return lo;
+      return lo + int'(next32() % (32'(hi - lo) + 1));
+    endfunction
+
+    function logic [127:0] random128();
+      return {next32(), next32(), next32(), next32()};
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      if (errors == 1) first_error = text;
+      if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, text);
+    endfunction
+
+    function void note(string text);
+      $display("cycle %0d: %s", cycle, text);
+    endfunction
+
+    function bit idle();
+      return outstanding.size() == 0 && lookup_queue.size() == 0 && auto_lookups == 0 && !req_active &&
+             cmd_queue.size() == 0 && !cmd_active && sent.size() == 0;
+    endfunction
+
+    function void send(pnj_command c);
+      cmd_queue.push_back(c);
+    endfunction
+
+    function void lookup(lookup_item_t item);
+      lookup_queue.push_back(item);
+    endfunction
+
+    function lookup_item_t make_item(logic [11:0] vrf, bit family, logic [127:0] dst);
+      lookup_item_t item;
+      item.req.tag = '0;
+      item.req.vrf = vrf;
+      item.req.family = family;
+      item.req.dst = dst;
+      item.req.src = random128();
+      item.req.protocol = range(0, 3) == 0 ? 8'd6 : 8'(next32());
+      item.req.src_port = 16'(next32());
+      item.req.dst_port = range(0, 3) == 0 ? 16'd443 : 16'(next32());
+      item.req.dscp = 6'(next32());
+      if (!family) begin
+        item.req.dst[127:32] = ipv4_upper_garbage && range(0, 1) ? random128() : '0;
+        item.req.src[127:32] = ipv4_upper_garbage && range(0, 1) ? random128() : '0;
+      end
+      item.route_limit = RouteWhole;
+      item.parity = 0;
+      item.recirc = family && pnj_model_recirculates(int'(vrf), longint'(dst[127:64]), longint'(dst[63:0])) != 0;
+      return item;
+    endfunction
+
+    function void add_pool(logic [11:0] vrf, bit family, logic [127:0] addr);
+      address_t a;
+      a.vrf = vrf;
+      a.family = family;
+      a.addr = addr;
+      pool.push_back(a);
+    endfunction
+
+    // next auto lookup, following the recirculation pattern when one is set
+    function lookup_item_t auto_item();
+      address_t a;
+      bit want_recirc = 1'b0;
+      if (pattern.size() > 0) begin
+        want_recirc = pattern[pattern_position];
+        pattern_position = (pattern_position + 1) % pattern.size();
+      end
+      if (want_recirc && recirc_pool.size() > 0) a = recirc_pool[range(0, recirc_pool.size() - 1)];
+      else a = pool[range(0, pool.size() - 1)];
+      return make_item(a.vrf, a.family, a.addr);
+    endfunction
+
+    function void flush();
+      lookup_queue.delete();
+      outstanding.delete();
+      cmd_queue.delete();
+      sent.delete();
+      completions.delete();
+      auto_lookups = 0;
+      req_active = 1'b0;
+      cmd_active = 1'b0;
+      cmd_valid = 1'b0;
+      cpl_transferred = 0;
+      cpl_checked = 0;
+      rsp_first_valid = -1;
+      stall_cycles = 0;
+      sweep_seen = 1'b0;
+      accepted = 0;
+      responded = 0;
+      recirc_accepted = 0;
+      seed_now = 32'hFFFF;
+      foreach (status_count[i]) status_count[i] = 0;
+      first_accept_cycle = -1;
+      first_beat_cycle = -1;
+    endfunction
+
+    // completions
+
+    function void check_completions();
+      while (completions.size() > 0 && sent.size() > 0) begin
+        completion_t c = completions.pop_front();
+        sent_t s = sent.pop_front();
+        int status = int'(c.data[35:32]);
+        int detail = int'(c.data[47:40]);
+        int opcode = int'(c.data[15:8]);
+        int id = int'(c.data[31:16]);
+        if (c.data[63:48] != 0 || c.data[39:36] != 0 || c.data[7:0] != 0)
+          fail($sformatf("completion %h has reserved bits set", c.data));
+        if (c.last !== 1'b1) fail($sformatf("completion %h without TLAST", c.data));
+        if (status == StUnsupported)
+          fail($sformatf("%s: completed UNSUPPORTED (unit not built)", s.command.name));
+        if (!pnj_model_cmd_complete(s.index, opcode, id, status, detail))
+          fail($sformatf("%s: %s", s.command.name, pnj_model_message()));
+        if (s.command.expect_status >= 0 &&
+            (status != s.command.expect_status || detail != s.command.expect_detail))
+          fail($sformatf("%s: test expects status %0d detail %0d, seen %0d detail %0d", s.command.name,
+                         s.command.expect_status, s.command.expect_detail, status, detail));
+        if (status == StNoMemory) begin
+          no_memory_count++;
+          if (no_memory_detail < 0) no_memory_detail = detail;
+        end
+        status_count[status]++;
+        cpl_checked++;
+      end
+    endfunction
+
+    // scoreboard
+
+    function void check_response(response_t r);
+      lookup_record_t rec;
+      int latency;
+      if (outstanding.size() == 0) begin
+        fail($sformatf("response tag %h with no request outstanding", r.tag));
+        return;
+      end
+      rec = outstanding.pop_front();
+      responded++;
+      last_progress = cycle;
+      latency = int'(rsp_first_valid - rec.accept_cycle);
+      if (rec.item.recirc) begin
+        if (latency > latency_max_recirc) latency_max_recirc = latency;
+      end else begin
+        if (latency > latency_max) latency_max = latency;
+        latency_sum += latency;
+        latency_count++;
+      end
+      if (r.tag !== rec.item.req.tag) begin
+        fail($sformatf("response out of order: tag %h, expected %h", r.tag, rec.item.req.tag));
+        return;
+      end
+      if (r.parity_error) parity_responses++;
+      if (rec.item.parity == 0 && r.parity_error) begin
+        fail($sformatf("tag %h: parity_error set on a lookup that read no bad word", r.tag));
+        return;
+      end
+      if (rec.item.parity == 1 && !r.parity_error) begin
+        fail($sformatf("tag %h: parity_error clear on a lookup that read a bad word", r.tag));
+        return;
+      end
+      if (rec.item.parity == 2 && r.parity_error) return;
+      if (!r.route_hit && (r.next_hop != 0 || r.match_len != 0))
+        fail($sformatf("tag %h: route miss with next_hop %0d match_len %0d", r.tag, r.next_hop, r.match_len));
+      if (!r.acl_hit && (r.acl_rule != 0 || r.acl_action != 0))
+        fail($sformatf("tag %h: acl miss with rule %0d action %0d", r.tag, r.acl_rule, r.acl_action));
+      if (!pnj_model_lookup_check(
+              int'(rec.item.req.vrf), int'(rec.item.req.family), longint'(rec.item.req.src[127:64]),
+              longint'(rec.item.req.src[63:0]), longint'(rec.item.req.dst[127:64]), longint'(rec.item.req.dst[63:0]),
+              int'(rec.item.req.protocol), int'(rec.item.req.src_port), int'(rec.item.req.dst_port),
+              int'(rec.item.req.dscp), rec.seed, rec.first_optional, rec.item.route_limit, int'(r.route_hit),
+              int'(r.next_hop), int'(r.match_len), int'(r.acl_hit), int'(r.acl_rule), int'(r.acl_action)))
+        fail($sformatf("tag %h vrf %0d %s dst %h: %s", r.tag, rec.item.req.vrf, rec.item.req.family ? "ipv6" : "ipv4",
+                       rec.item.req.family ? rec.item.req.dst : {96'b0, rec.item.req.dst[31:0]},
+                       pnj_model_message()));
+    endfunction
+
+    // one clock edge: monitors on the values before the edge, then the drivers
+
+    function void tick();
+      bit rsp_fire;
+      bit cpl_fire;
+      bit req_fire;
+      bit cmd_fire;
+      int presented;
+      int next_seed = -1;
+
+      cycle++;
+
+      if (vif.rst_n !== 1'b1) begin
+        if (reset_armed && (vif.req_ready !== 1'b0 || vif.cmd_tready !== 1'b0 || vif.rsp_valid !== 1'b0 ||
+                            vif.cpl_tvalid !== 1'b0 || vif.apb_pready !== 1'b0 || vif.irq !== 1'b0))
+          fail("an output is not low during reset");
+        drive_idle();
+        return;
+      end
+      if (reset_release_cycle >= 0 && cycle - reset_release_cycle <= 2 && vif.apb_pready !== 1'b0)
+        fail("apb_pready high before the internal reset ended");
+
+      rsp_fire = vif.rsp_valid === 1'b1 && vif.rsp_ready === 1'b1;
+      cpl_fire = vif.cpl_tvalid === 1'b1 && vif.cpl_tready === 1'b1;
+      req_fire = vif.req_valid === 1'b1 && vif.req_ready === 1'b1;
+      cmd_fire = vif.cmd_tvalid === 1'b1 && vif.cmd_tready === 1'b1;
+
+      if (!sweep_seen && (vif.req_ready === 1'b1 || vif.cmd_tready === 1'b1)) begin
+        sweep_seen = 1'b1;
+        sweep_cycle = cycle;
+      end
+      if (sweep_seen && vif.req_valid === 1'b1 && vif.req_ready !== 1'b1) stall_cycles++;
+
+      // responses
+      if (vif.rsp_valid === 1'b1 && rsp_first_valid < 0) rsp_first_valid = cycle;
+      if (rsp_fire) begin
+        check_response(response_t'(vif.rsp));
+        rsp_first_valid = -1;
+      end
+
+      // completions; a completion is presented from its first valid cycle
+      presented = cpl_transferred + (vif.cpl_tvalid === 1'b1 ? 1 : 0);
+      if (cpl_fire) begin
+        completion_t c;
+        c.data = vif.cpl_tdata;
+        c.last = vif.cpl_tlast;
+        completions.push_back(c);
+        cpl_transferred++;
+        last_completion_cycle = cycle;
+        last_completion = vif.cpl_tdata;
+        if (sent.size() == 0 && !cmd_active) fail($sformatf("completion %h with no command outstanding", c.data));
+      end
+
+      // requests
+      if (req_fire) begin
+        lookup_record_t rec;
+        rec.item = req_item;
+        rec.accept_cycle = cycle;
+        rec.first_optional = presented;
+        rec.seed = seed_now;
+        outstanding.push_back(rec);
+        if (first_accept_cycle < 0) first_accept_cycle = cycle;
+        accepted++;
+        if (req_item.recirc) recirc_accepted++;
+        req_active = 1'b0;
+        if (outstanding.size() == 1) last_progress = cycle;
+        if (outstanding.size() > max_outstanding) begin
+          max_outstanding = outstanding.size();
+          if (max_outstanding == 129) fail("more than 128 lookups accepted and not yet answered");
+        end
+      end
+
+      // command beats
+      if (cmd_fire) begin
+        int index;
+        if (cmd_beat == 0) cmd_first_cycle = cycle;
+        if (first_beat_cycle < 0) first_beat_cycle = cycle;
+        index = pnj_model_cmd_beat(longint'(vif.cmd_tdata), int'(vif.cmd_tlast));
+        if ((vif.cmd_tlast === 1'b1) != cmd_current.last[cmd_beat]) fail("command driver lost its framing");
+        cmd_valid = 1'b0;
+        cmd_beat++;
+        if (vif.cmd_tlast === 1'b1) begin
+          sent_t s;
+          s.index = index;
+          s.first_cycle = cmd_first_cycle;
+          s.command = cmd_current;
+          sent.push_back(s);
+          cmd_active = 1'b0;
+          if (sent.size() == 1) last_completion_cycle = cycle;
+        end
+      end
+      if (cpl_fire || cmd_fire) check_completions();
+
+      // hash seed writes apply to requests accepted from the next cycle
+      if (vif.apb_psel === 1'b1 && vif.apb_penable === 1'b1 && vif.apb_pready === 1'b1 && vif.apb_pwrite === 1'b1 &&
+          vif.apb_paddr[11:2] == RegHashSeed[11:2])
+        next_seed = int'(vif.apb_pwdata[15:0]);
+      if (next_seed >= 0) seed_now = next_seed;
+
+      // watchdogs
+      if (outstanding.size() > 0 && cycle - last_progress > watchdog_cycles) begin
+        fail($sformatf("no response for %0d cycles with %0d lookups outstanding", watchdog_cycles,
+                       outstanding.size()));
+        abort = 1'b1;
+      end
+      if (sent.size() > 0 && cycle - last_completion_cycle > command_watchdog_cycles) begin
+        fail($sformatf("no completion for %0d cycles: %s", command_watchdog_cycles, sent[0].command.name));
+        abort = 1'b1;
+      end
+
+      if ((cycle & 255) == 0) retire();
+      drive();
+    endfunction
+
+    function void retire();
+      int first_kept = cpl_checked;
+      foreach (outstanding[i])
+        if (outstanding[i].first_optional < first_kept) first_kept = outstanding[i].first_optional;
+      pnj_model_retire(first_kept);
+    endfunction
+
+    function void drive_idle();
+      vif.req_valid <= 1'b0;
+      vif.cmd_tvalid <= 1'b0;
+      vif.rsp_ready <= 1'b0;
+      vif.cpl_tready <= 1'b0;
+    endfunction
+
+    function void drive();
+      // lookups
+      tokens += rate;
+      if (tokens > burst) tokens = burst;
+      if (!req_active && !in_reset) begin
+        if (lookup_queue.size() == 0 && auto_lookups > 0 && pool.size() > 0) begin
+          lookup_queue.push_back(auto_item());
+          auto_lookups--;
+        end
+        if (lookup_queue.size() > 0 && tokens >= 1.0 && (gap_percent == 0 || range(0, 99) >= gap_percent))
+        begin
+          req_item = lookup_queue.pop_front();
+          req_item.req.tag = next_tag++;
+          req_active = 1'b1;
+          tokens -= 1.0;
+        end
+      end
+      vif.req_valid <= req_active;
+      if (req_active) vif.req <= req_item.req;
+
+      // response backpressure
+      if (rsp_low_left > 0) begin
+        rsp_low_left--;
+        vif.rsp_ready <= 1'b0;
+      end else if (long_stall_permille > 0 && range(0, 999) < long_stall_permille) begin
+        rsp_low_left = range(50, 600);
+        vif.rsp_ready <= 1'b0;
+      end else begin
+        vif.rsp_ready <= rsp_ready_percent >= 100 || range(0, 99) < rsp_ready_percent;
+      end
+
+      // commands
+      if (!cmd_active && cmd_queue.size() > 0 && !in_reset) begin
+        cmd_current = cmd_queue.pop_front();
+        cmd_active = 1'b1;
+        cmd_beat = 0;
+      end
+      if (cmd_active && !cmd_valid && (cmd_gap_percent == 0 || range(0, 99) >= cmd_gap_percent))
+        cmd_valid = 1'b1;
+      vif.cmd_tvalid <= cmd_valid;
+      if (cmd_valid) begin
+        vif.cmd_tdata <= cmd_current.beats[cmd_beat];
+        vif.cmd_tlast <= cmd_current.last[cmd_beat];
+      end
+      vif.cpl_tready <= cpl_ready_percent >= 100 || range(0, 99) < cpl_ready_percent;
+    endfunction
+
+    // apb
+
+    task apb_transfer(bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
+                      output bit slverr, output int waits);
+      vif.apb_psel <= 1'b1;
+      vif.apb_penable <= 1'b0;
+      vif.apb_pwrite <= write;
+      vif.apb_paddr <= addr;
+      vif.apb_pwdata <= wdata;
+      @(posedge vif.clk);
+      vif.apb_penable <= 1'b1;
+      waits = -1;
+      do begin
+        @(posedge vif.clk);
+        waits++;
+      end while (vif.apb_pready !== 1'b1);
+      rdata = vif.apb_prdata;
+      slverr = vif.apb_pslverr;
+      vif.apb_psel <= 1'b0;
+      vif.apb_penable <= 1'b0;
+    endtask
+
+    task read(logic [11:0] addr, output logic [31:0] data);
+      bit slverr;
+      int waits;
+      apb_transfer(1'b0, addr, '0, data, slverr, waits);
+      if (slverr) fail($sformatf("apb read of 0x%03h answered with pslverr", addr));
+    endtask
+
+    task write(logic [11:0] addr, logic [31:0] data);
+      logic [31:0] unused;
+      bit slverr;
+      int waits;
+      apb_transfer(1'b1, addr, data, unused, slverr, waits);
+      if (slverr) fail($sformatf("apb write of 0x%03h answered with pslverr", addr));
+    endtask
+
+    task expect_reg(logic [11:0] addr, logic [31:0] expected, string name);
+      logic [31:0] data;
+      read(addr, data);
+      if (data !== expected) fail($sformatf("%s (0x%03h) reads 0x%08h, expected 0x%08h", name, addr, data, expected));
+    endtask
+
+    // reset
+
+    // asserted between clock edges so that no monitor runs on a half-flushed state
+    task reset_dut(int hold);
+      bit asynchronous = vif.rst_n === 1'b1;
+      @(negedge vif.clk);
+      vif.rst_n = 1'b0;
+      in_reset = 1'b1;
+      flush();
+      pnj_model_reset();
+      vif.apb_psel <= 1'b0;
+      vif.apb_penable <= 1'b0;
+      // outputs are checked from the first edge after an asynchronous assertion, and
+      // otherwise from the second, once the first edge has reset the flops
+      if (!asynchronous) @(negedge vif.clk);
+      reset_armed = 1'b1;
+      repeat (hold) @(posedge vif.clk);
+      vif.rst_n <= 1'b1;
+      reset_release_cycle = cycle + 1;
+      repeat (2) @(posedge vif.clk);
+      in_reset = 1'b0;
+    endtask
+
+    task wait_cycles(int n);
+      repeat (n) @(posedge vif.clk);
+    endtask
+
+    task wait_sweep(int limit);
+      int waited = 0;
+      while (!sweep_seen && waited < limit && !abort) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (!sweep_seen) begin
+        fail($sformatf("ports not ready %0d cycles after reset", limit));
+        abort = 1'b1;
+      end
+    endtask
+
+    task wait_idle(int limit = 2000000);
+      longint start = cycle;
+      while (!idle() && !abort && cycle - start < limit) @(posedge vif.clk);
+      if (!idle() && !abort) begin
+        fail($sformatf("not idle after %0d cycles: %0d lookups and %0d commands outstanding", limit,
+                       outstanding.size(), sent.size() + cmd_queue.size()));
+        abort = 1'b1;
+      end
+    endtask
+
+    // sends a command and waits for its completion
+    task run(pnj_command c);
+      send(c);
+      wait_idle();
+    endtask
+  endclass
+
+  virtual class pnj_backdoor_port;
+    pure virtual function bit read_word(int mem_id, int addr, output logic [1023:0] word);
+    pure virtual function void flip_bit(int mem_id, int addr, int bit_index);
+  endclass
+
+  `include "pnj_tb_walker.svh"
+  `include "pnj_tb_tests.svh"
+
+endpackage

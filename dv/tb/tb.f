@@ -1,0 +1,7 @@
++incdir+rtl
+-f rtl/lpm.f
+dv/tb/pnj_backdoor.sv
++incdir+dv/tb
+dv/tb/pnj_tb_if.sv
+dv/tb/pnj_tb_pkg.sv
+dv/tb/tb.sv

@@ -1,0 +1,126 @@
+module tb;
+  import pnj_tb_pkg::*;
+
+  parameter bit Reduced = 1'b1;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  pnj_tb_if u_if (.clk(clk));
+
+  pnj_lpm #(
+    .Reduced(Reduced)
+  ) u_dut (
+    .clk_i        (clk),
+    .rst_ni       (u_if.rst_n),
+    .req_valid_i  (u_if.req_valid),
+    .req_ready_o  (u_if.req_ready),
+    .req_i        (u_if.req),
+    .rsp_valid_o  (u_if.rsp_valid),
+    .rsp_ready_i  (u_if.rsp_ready),
+    .rsp_o        (u_if.rsp),
+    .cmd_tvalid_i (u_if.cmd_tvalid),
+    .cmd_tready_o (u_if.cmd_tready),
+    .cmd_tdata_i  (u_if.cmd_tdata),
+    .cmd_tlast_i  (u_if.cmd_tlast),
+    .cpl_tvalid_o (u_if.cpl_tvalid),
+    .cpl_tready_i (u_if.cpl_tready),
+    .cpl_tdata_o  (u_if.cpl_tdata),
+    .cpl_tlast_o  (u_if.cpl_tlast),
+    .apb_psel_i   (u_if.apb_psel),
+    .apb_penable_i(u_if.apb_penable),
+    .apb_pwrite_i (u_if.apb_pwrite),
+    .apb_paddr_i  (u_if.apb_paddr),
+    .apb_pwdata_i (u_if.apb_pwdata),
+    .apb_prdata_o (u_if.apb_prdata),
+    .apb_pready_o (u_if.apb_pready),
+    .apb_pslverr_o(u_if.apb_pslverr),
+    .irq_o        (u_if.irq)
+  );
+
+  pnj_backdoor u_backdoor ();
+
+  class tb_backdoor extends pnj_backdoor_port;
+    virtual function bit read_word(int mem_id, int addr, output logic [1023:0] word);
+      return u_backdoor.read_word(mem_id, addr, word);
+    endfunction
+
+    virtual function void flip_bit(int mem_id, int addr, int bit_index);
+      u_backdoor.flip_bit(mem_id, addr, bit_index);
+    endfunction
+  endclass
+
+  pnj_env env;
+  pnj_walker walker;
+  pnj_tests tests;
+  tb_backdoor port;
+  string test_name;
+  int seed;
+  longint max_cycles;
+
+  always @(posedge clk) begin
+    if (env != null) begin
+      env.tick();
+      if (env.abort || (max_cycles > 0 && env.cycle > max_cycles)) begin
+        if (!env.abort) env.fail($sformatf("test ran past %0d cycles", max_cycles));
+        finish_test();
+      end
+    end
+  end
+
+  // stream rules
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (u_if.rst_n !== 1'b1)
+                   u_if.rsp_valid && !u_if.rsp_ready |=> u_if.rsp_valid && $stable(u_if.rsp))
+  else env.fail("rsp_valid_o dropped or rsp_o changed before the transfer");
+
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (u_if.rst_n !== 1'b1)
+                   u_if.cpl_tvalid && !u_if.cpl_tready |=> u_if.cpl_tvalid && $stable(u_if.cpl_tdata)
+                                                          && $stable(u_if.cpl_tlast))
+  else env.fail("cpl_tvalid_o dropped or the completion changed before the transfer");
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (u_if.rst_n !== 1'b1)
+                   !$isunknown({u_if.req_ready, u_if.rsp_valid, u_if.cmd_tready, u_if.cpl_tvalid, u_if.irq}))
+  else env.fail("a control output is unknown");
+
+  a_apb_ready :
+  assert property (@(posedge clk) disable iff (u_if.rst_n !== 1'b1) u_if.apb_psel |-> !$isunknown(u_if.apb_pready))
+  else env.fail("apb_pready_o unknown during a transfer");
+
+  task automatic finish_test();
+    $display("lookups %0d accepted, %0d responded, %0d at most outstanding, latency max %0d (recirculated %0d), commands %0d completed",
+             env.accepted, env.responded, env.max_outstanding, env.latency_max, env.latency_max_recirc, env.cpl_checked);
+    if (env.errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %s%s", env.first_error,
+                  env.errors > 1 ? $sformatf(" (and %0d more errors)", env.errors - 1) : "");
+    $finish;
+  endtask
+
+  initial begin
+    u_if.rst_n = 1'b0;
+    u_if.req_valid = 1'b0;
+    u_if.rsp_ready = 1'b0;
+    u_if.cmd_tvalid = 1'b0;
+    u_if.cmd_tlast = 1'b0;
+    u_if.cpl_tready = 1'b0;
+    u_if.apb_psel = 1'b0;
+    u_if.apb_penable = 1'b0;
+    u_if.apb_pwrite = 1'b0;
+    u_if.apb_paddr = '0;
+    u_if.apb_pwdata = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reset_sweep";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 20000000;
+    env = new(u_if, seed);
+    port = new();
+    walker = new(env, port);
+    tests = new(env, walker, port, Reduced, seed);
+    pnj_model_reset();
+    pnj_model_config(Reduced ? 819 : 16384, 0, -1);
+    $display("test %s seed %0d", test_name, seed);
+    tests.run_test(test_name);
+    finish_test();
+  end
+endmodule
