@@ -6,10 +6,7 @@ module pnj_regs
     parameter int unsigned NumPerr = 16
 ) (
     input  logic                             clk_i,
-    // rst_ni also disables the assertions, which sample it; simulation only
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                             rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                             apb_psel_i,
     input  logic                             apb_penable_i,
     input  logic                             apb_pwrite_i,
