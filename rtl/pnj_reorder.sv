@@ -242,6 +242,8 @@ module pnj_reorder
               entry_valid_i |-> count_t'(SeqWidth'(entry_seq_i - head_q)) < outstanding_q)
   `PNJ_ASSERT(entry_once_a, entry_valid_i |-> !written_q[entry_seq_i])
   `PNJ_ASSERT(retire_outstanding_a, retire |-> outstanding_q != '0)
+  `PNJ_ASSERT(retire_in_order_a, retire |-> written_q[head_q] || entry_at_head)
+  `PNJ_ASSERT(head_steps_a, retire |=> head_q == $past(head_q) + 1'b1)
   `PNJ_ASSERT(retire_admitted_a, retire |-> !($past(admit) && $past(admit_i.seq) == head_q))
   `PNJ_ASSERT(host_outstanding_a, host_count_q <= outstanding_q)
   `PNJ_ASSERT(acl_outstanding_a, acl_count_q <= outstanding_q)

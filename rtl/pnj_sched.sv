@@ -66,6 +66,8 @@ module pnj_sched
   logic                                lookup_pop;
   logic         [LookupCountWidth-1:0] lookup_count;
   logic         [LookupCountWidth-1:0] flow_count;
+  logic                                req_stalled;
+  logic                                maint_stalled;
   maint_entry_t                        maint_entry;
   maint_entry_t                        maint_head;
   logic                                maint_push_ready;
@@ -98,8 +100,10 @@ module pnj_sched
 
   // input queues
   assign req_ready_o = sweep_done_i && lookup_push_ready;
+  assign req_stalled = req_valid_i && !req_ready_o;
+  assign maint_stalled = maint_valid_i && !maint_ready_o;
   assign lookup_accept_o = req_valid_i && req_ready_o;
-  assign stall_o = req_valid_i && !req_ready_o && sweep_done_i;
+  assign stall_o = req_stalled && sweep_done_i;
 
   // The request waits in two fifos popped together, because synthesis keeps no array over
   // 4096 bits in flops and a whole request is 331 bits wide.
@@ -256,7 +260,15 @@ module pnj_sched
 
   // counters
   assign credits_d = credits_q + CreditWidth'(credit_i) - CreditWidth'(issue);
-  assign since_maint_d = maint_pop ? '0 : (since_maint_q == '1) ? since_maint_q : since_maint_q + 1'b1;
+  always_comb begin
+    if (maint_pop) begin
+      since_maint_d = '0;
+    end else if (since_maint_q == '1) begin
+      since_maint_d = since_maint_q;
+    end else begin
+      since_maint_d = since_maint_q + 1'b1;
+    end
+  end
 
   // A bubble is paid in the cycle after bubble_i because an owed bubble outranks every other
   // choice and needs no credit, so one flag holds the whole count.
@@ -291,9 +303,8 @@ module pnj_sched
   end
 
   // handshakes
-  `PNJ_ASSERT(req_hold_a, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i))
-  `PNJ_ASSERT(maint_hold_a, maint_valid_i && !maint_ready_o |=> maint_valid_i && $stable
-                            (maint_entry))
+  `PNJ_ASSERT(req_hold_a, req_stalled |=> req_valid_i && $stable(req_i))
+  `PNJ_ASSERT(maint_hold_a, maint_stalled |=> maint_valid_i && $stable(maint_entry))
   `PNJ_ASSERT(sweep_done_kept_a, sweep_done_i |=> sweep_done_i)
 
   // credits and queues

@@ -71,8 +71,6 @@ module pnj_vrf_table
 
   logic                              unused_bits;
 
-  assign unused_bits = Reduced ^ entry.pad;
-
   assign lookup_read = (slot_i.kind == SlotLookup) || (slot_i.kind == SlotMaint && slot_i.op.walk);
   assign lookup_index = {slot_i.key.vrf, slot_i.key.family};
   assign maint_read = (slot_i.kind == SlotMaint) && slot_i.op.rd_en && (slot_i.op.rd_mem == MemVrf);
@@ -167,6 +165,7 @@ module pnj_vrf_table
   end
 
   assign entry = vrf_entry_t'(ram_rdata);
+  assign unused_bits = Reduced ^ entry.pad;
   assign lookup_perr = lookup_read_q && ram_rperr;
 
   always_comb begin
