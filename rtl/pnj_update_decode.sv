@@ -68,6 +68,7 @@ module pnj_update_decode
     logic reserved;
     logic count;
     logic port_range;
+    logic index;
   } faults_t;
 
   // acl rule beats 1 and 2
@@ -84,6 +85,11 @@ module pnj_update_decode
     len_t dst_len;
   } acl_lengths_t;
 
+  // prefix length counted in the 128-bit address, where an ipv4 address takes the low 32 bits
+  function automatic len_t full_length(input family_e family, input len_t length);
+    return (family == FamIpv4) ? length + len_t'(Ipv4Offset) : length;
+  endfunction
+
   // host bits and reserved bits of one 64-bit half of an address beat
   function automatic logic [1:0] address_faults(input family_e family, input len_t length,
                                                 input logic upper,
@@ -92,13 +98,15 @@ module pnj_update_decode
     logic [HalfWidth-1:0] half_mask;
     logic                 host;
     logic                 reserved;
-    len_t                 full_length;
-    full_length = (family == FamIpv4) ? length + len_t'(Ipv4Offset) : length;
-    host_mask = {AddrWidth{1'b1}} >> full_length;
+    host_mask = {AddrWidth{1'b1}} >> length;
     half_mask = upper ? host_mask[AddrWidth-1:HalfWidth] : host_mask[HalfWidth-1:0];
     host = |(data & half_mask);
     reserved = (family == FamIpv4) && (upper ? |data : |data[HalfWidth-1:Ipv4Width]);
     return {host, reserved};
+  endfunction
+
+  function automatic logic group_out_of_range(input result_t result);
+    return result.ecmp && (result.value[NextHopWidth-1:GroupWidth] != '0);
   endfunction
 
   function automatic len_t max_length(input family_e family);
@@ -110,7 +118,7 @@ module pnj_update_decode
   kind_e               kind_q;
   beat_t               beat_q;
   beat_t               last_q;
-  reason_e             reason_q;
+  faults_t             faults_q;
   count_t              members_left_q;
   logic                cpl_valid_q;
   logic                cpl_event_q;
@@ -122,8 +130,9 @@ module pnj_update_decode
   len_t                length_q;
   result_t             result_q;
   addr_t               prefix_q;
-  len_t                src_len_q;
   len_t                dst_len_q;
+  logic                upper_q;
+  len_t                mask_len_q;
   completion_t         cpl_q;
 
   cmd_header_t         header;
@@ -140,11 +149,13 @@ module pnj_update_decode
   logic                collecting;
   logic                beat;
   faults_t             fault;
+  faults_t             faults;
+  logic                final_fault;
   reason_e             reason;
   acl_ports_t          acl_ports;
   acl_lengths_t        acl_lengths;
-  logic                upper_half;
-  len_t                address_length;
+  logic                next_upper;
+  len_t                next_length;
   logic         [ 1:0] address_check;
   logic                exec_ready;
   logic                exec_done;
@@ -197,37 +208,47 @@ module pnj_update_decode
   assign acl_ports   = acl_ports_t'(cmd_tdata_i);
   assign acl_lengths = acl_lengths_t'(cmd_tdata_i);
 
-  // address half of the current beat
+  // address half and prefix length of the next beat, registered to keep the mask shifter off
+  // the path from the beat to the completion
   always_comb begin
-    upper_half = 1'b0;
-    address_length = length_q;
-    if (kind_q == KindAclWrite) begin
-      upper_half = (beat_q == beat_t'(3)) || (beat_q == beat_t'(5));
-      address_length = (beat_q <= beat_t'(4)) ? src_len_q : dst_len_q;
-    end else begin
-      upper_half = (family_q == FamIpv6) && (beat_q == beat_t'(1));
+    next_upper  = 1'b0;
+    next_length = mask_len_q;
+    if (state_q == StHeader) begin
+      next_upper  = (header_route.family == FamIpv6);
+      next_length = full_length(header_route.family, header_route.length);
+    end else if (kind_q == KindAclWrite) begin
+      next_upper = (beat_q == beat_t'(2)) || (beat_q == beat_t'(4));
+      if (beat_q == beat_t'(2)) begin
+        next_length = full_length(family_q, acl_lengths.src_len);
+      end else if (beat_q == beat_t'(4)) begin
+        next_length = full_length(family_q, dst_len_q);
+      end
     end
   end
 
-  assign address_check = address_faults(family_q, address_length, upper_half, cmd_tdata_i);
+  assign address_check = address_faults(family_q, mask_len_q, upper_q, cmd_tdata_i);
 
   // checks of the current beat
   always_comb begin
     fault = '0;
     if (state_q == StHeader) begin
       fault.opcode = (header_kind == KindUnknown);
-      fault.beats  = (header_kind != KindUnknown) && (cmd_tlast_i != (header_last == '0));
+      fault.count = (header_kind == KindEcmp) && (header_ecmp.count > count_t'(MaxMembers));
+      fault.beats = (header_kind != KindUnknown) && !fault.count &&
+          (cmd_tlast_i != (header_last == '0));
       case (header_kind)
         KindRoute: begin
           fault.length = header_route.length >
               ((header_route.family == FamIpv4) ? Ipv4MaxLen : Ipv6RouteMaxLen);
           fault.reserved = (header_route.reserved != '0) ||
               (header_delete && (header_route.result != '0));
+          fault.index = !header_delete && group_out_of_range(header_route.result);
         end
         KindHost: begin
           fault.length = header_route.length != max_length(header_route.family);
           fault.reserved = (header_route.reserved != '0) ||
               (header_delete && (header_route.result != '0));
+          fault.index = !header_delete && group_out_of_range(header_route.result);
         end
         KindAclWrite: begin
           fault.reserved = (header_acl.reserved != '0);
@@ -236,7 +257,6 @@ module pnj_update_decode
           fault.reserved = (header.body[AclDeleteSpare-1:0] != '0);
         end
         KindEcmp: begin
-          fault.count = (header_ecmp.count > count_t'(MaxMembers));
           fault.reserved = (header_ecmp.reserved != '0);
         end
         default: ;
@@ -279,17 +299,29 @@ module pnj_update_decode
     end
   end
 
-  // lowest reason code of the beat wins
+  // the lowest reason code of the whole command is reported
   always_comb begin
-    if (fault.opcode) reason = ReasonOpcode;
-    else if (fault.beats) reason = ReasonBeats;
-    else if (fault.length) reason = ReasonLength;
-    else if (fault.host_bits) reason = ReasonHostBits;
-    else if (fault.reserved) reason = ReasonReserved;
-    else if (fault.count) reason = ReasonCount;
-    else if (fault.port_range) reason = ReasonPortRange;
+    case (state_q)
+      StHeader: faults = fault;
+      StBody:   faults = faults_q | fault;
+      default:  faults = faults_q;
+    endcase
+  end
+
+  always_comb begin
+    if (faults.opcode) reason = ReasonOpcode;
+    else if (faults.beats) reason = ReasonBeats;
+    else if (faults.length) reason = ReasonLength;
+    else if (faults.host_bits) reason = ReasonHostBits;
+    else if (faults.reserved) reason = ReasonReserved;
+    else if (faults.count) reason = ReasonCount;
+    else if (faults.port_range) reason = ReasonPortRange;
+    else if (faults.index) reason = ReasonIndex;
     else reason = ReasonNone;
   end
+
+  // nothing after these can lower the reason, so the rest of the command is dropped unchecked
+  assign final_fault = fault.opcode || fault.beats || fault.count;
 
   // updater handshake; host, acl and ecmp updaters join here
   always_comb begin
@@ -318,26 +350,23 @@ module pnj_update_decode
     complete_detail = reason;
     case (state_q)
       StHeader, StBody: begin
-        if (beat) begin
+        if (beat && cmd_tlast_i) begin
           if (reason != ReasonNone) begin
-            complete = cmd_tlast_i;
-            state_d  = cmd_tlast_i ? StHeader : StDrop;
-          end else if (cmd_tlast_i) begin
-            if (((state_q == StHeader) ? header_kind : kind_q) == KindRoute) begin
-              state_d = StIssue;
-            end else begin
-              complete = 1'b1;
-              complete_status = StatusUnsupported;
-              complete_detail = '0;
-              state_d = StHeader;
-            end
+            complete = 1'b1;
+            state_d  = StHeader;
+          end else if (((state_q == StHeader) ? header_kind : kind_q) == KindRoute) begin
+            state_d = StIssue;
           end else begin
-            state_d = StBody;
+            complete = 1'b1;
+            complete_status = StatusUnsupported;
+            complete_detail = '0;
+            state_d = StHeader;
           end
+        end else if (beat) begin
+          state_d = final_fault ? StDrop : StBody;
         end
       end
       StDrop: begin
-        complete_detail = reason_q;
         if (beat && cmd_tlast_i) begin
           complete = 1'b1;
           state_d  = StHeader;
@@ -366,7 +395,7 @@ module pnj_update_decode
       kind_q <= KindUnknown;
       beat_q <= '0;
       last_q <= '0;
-      reason_q <= ReasonNone;
+      faults_q <= '0;
       members_left_q <= '0;
       cpl_valid_q <= 1'b0;
       cpl_event_q <= 1'b0;
@@ -388,8 +417,10 @@ module pnj_update_decode
         members_left_q <= (members_left_q > count_t'(MembersPerBeat)) ?
             members_left_q - count_t'(MembersPerBeat) : '0;
       end
-      if (state_d == StDrop && state_q != StDrop) begin
-        reason_q <= reason;
+      if (beat && state_q == StHeader) begin
+        faults_q <= fault;
+      end else if (beat && state_q == StBody) begin
+        faults_q <= faults;
       end
     end
   end
@@ -404,8 +435,12 @@ module pnj_update_decode
       length_q <= header_route.length;
       result_q <= header_route.result;
     end
+    if (beat) begin
+      upper_q <= next_upper;
+      mask_len_q <= next_length;
+    end
     if (beat && state_q == StBody && (kind_q == KindRoute || kind_q == KindHost)) begin
-      if (upper_half) begin
+      if (upper_q) begin
         prefix_q[AddrWidth-1:HalfWidth] <= cmd_tdata_i;
       end else begin
         prefix_q[HalfWidth-1:0] <= cmd_tdata_i;
@@ -415,7 +450,6 @@ module pnj_update_decode
       end
     end
     if (beat && state_q == StBody && kind_q == KindAclWrite && beat_q == beat_t'(2)) begin
-      src_len_q <= acl_lengths.src_len;
       dst_len_q <= acl_lengths.dst_len;
     end
     if (complete) begin

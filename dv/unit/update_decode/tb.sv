@@ -4,7 +4,7 @@ module tb;
   localparam int unsigned RandomCommands = 4000;
   localparam int unsigned WatchdogCycles = 5000;
   localparam int unsigned MaxErrorsShown = 10;
-  localparam int unsigned NumReasonCodes = 8;
+  localparam int unsigned NumReasonCodes = 9;
   localparam int unsigned MaxCycles = 1_000_000;
   localparam int unsigned Ipv6Lengths[7] = '{0, 1, 63, 64, 65, 100, 127};
   localparam int unsigned MemberCounts[8] = '{0, 1, 3, 4, 5, 8, 63, 64};
@@ -85,7 +85,9 @@ module tb;
       logic [127:0] prefix;
       logic [14:0] result;
       c = new(name, meant);
-      result = (opcode == 8'h02 || opcode == 8'h04) ? 15'd0 : 15'($urandom);
+      if (opcode == 8'h02 || opcode == 8'h04) result = '0;
+      else if (chance(30)) result = {1'b1, 4'd0, 10'($urandom)};
+      else result = {1'b0, 14'($urandom)};
       prefix = cut_prefix(random128(), ipv6, length);
       c.beats.push_back(header(opcode, {ipv6, 12'($urandom), 8'(length), 4'd0, result}));
       if (ipv6) c.beats.push_back(prefix[127:64]);
@@ -230,23 +232,27 @@ module tb;
         default: expected = 1;
       endcase
 
-      reason = 0;
-      if (kind == KindNone) reason = int'(ReasonOpcode);
-      for (int beat = 0; beat < received && beat < expected && reason == 0; beat++) begin
+      // every beat that arrives within the expected count is checked, and the lowest code is
+      // reported; an unknown opcode or a count over 64 leaves only the header checks
+      faults = '0;
+      if (kind == KindNone) faults |= flag(ReasonOpcode);
+      if (kind == KindEcmp && count > 64) expected = 1;
+      for (int beat = 0; beat < received && beat < expected && kind != KindNone; beat++) begin
         logic [63:0] data;
-        data   = beats[beat];
-        faults = '0;
+        data = beats[beat];
         if (beat == 0) begin
           case (kind)
             KindRoute: begin
               if (length > (ipv6 ? 127 : 32)) faults |= flag(ReasonLength);
               if (head[18:15] != 0) faults |= flag(ReasonReserved);
               if (head[63:56] == 8'h02 && head[14:0] != 0) faults |= flag(ReasonReserved);
+              if (head[63:56] == 8'h01 && head[14] && head[13:10] != 0) faults |= flag(ReasonIndex);
             end
             KindHost: begin
               if (length != max_length) faults |= flag(ReasonLength);
               if (head[18:15] != 0) faults |= flag(ReasonReserved);
               if (head[63:56] == 8'h04 && head[14:0] != 0) faults |= flag(ReasonReserved);
+              if (head[63:56] == 8'h03 && head[14] && head[13:10] != 0) faults |= flag(ReasonIndex);
             end
             KindAclWrite:  if (head[4:0] != 0) faults |= flag(ReasonReserved);
             KindAclDelete: if (head[29:0] != 0) faults |= flag(ReasonReserved);
@@ -258,7 +264,7 @@ module tb;
         end else begin
           case (kind)
             KindRoute, KindHost: begin
-              faults = address_faults(ipv6, length, ipv6 ? beat - 1 : 1, data);
+              faults |= address_faults(ipv6, length, ipv6 ? beat - 1 : 1, data);
             end
             KindAclWrite: begin
               if (beat == 1) begin
@@ -271,8 +277,8 @@ module tb;
                   faults |= flag(ReasonLength);
                 end
               end else begin
-                faults = address_faults(ipv6, (beat <= 4) ? src_length : dst_length,
-                                        (beat % 2 == 1) ? 0 : 1, data);
+                faults |= address_faults(ipv6, (beat <= 4) ? src_length : dst_length,
+                                         (beat % 2 == 1) ? 0 : 1, data);
               end
             end
             default: begin
@@ -288,10 +294,11 @@ module tb;
             end
           endcase
         end
-        if (received < expected && beat == received - 1) faults |= flag(ReasonBeats);
-        if (received > expected && beat == expected - 1) faults |= flag(ReasonBeats);
-        reason = lowest_reason(faults);
       end
+      if (kind != KindNone && !(kind == KindEcmp && count > 64) && received != expected) begin
+        faults |= flag(ReasonBeats);
+      end
+      reason = lowest_reason(faults);
 
       to_updater = 1'b0;
       detail = 8'(reason);
@@ -612,7 +619,7 @@ module tb;
     add(c);
     c = command::ecmp("ecmp 127 members", ReasonCount, 127);
     add(c);
-    c = command::ecmp("ecmp 100 members header only", ReasonBeats, 100);
+    c = command::ecmp("ecmp 100 members header only", ReasonCount, 100);
     c.beats = c.beats[0:0];
     add(c);
 
@@ -624,23 +631,66 @@ module tb;
     c.beats[1][31:0] = {16'hffff, 16'h0000};
     add(c);
 
-    // several faults: earliest beat first, then the lowest reason code
+    // group index
+    c = command::route("route add group 1024", ReasonIndex, 8'h01, 1'b0, 16);
+    c.beats[0][14:0] = {1'b1, 14'd1024};
+    add(c);
+    c = command::route("host add group 0x3fff", ReasonIndex, 8'h03, 1'b1, 128);
+    c.beats[0][14:0] = {1'b1, 14'h3fff};
+    add(c);
+    c = command::route("route add group 1023", ReasonNone, 8'h01, 1'b1, 64);
+    c.beats[0][14:0] = {1'b1, 14'd1023};
+    add(c);
+    c = command::route("route add next hop 0x3fff", ReasonNone, 8'h01, 1'b0, 8);
+    c.beats[0][14:0] = {1'b0, 14'h3fff};
+    add(c);
+    c = command::route("host add next hop 0x2000", ReasonNone, 8'h03, 1'b0, 32);
+    c.beats[0][14:0] = {1'b0, 14'h2000};
+    add(c);
+
+    // several faults: the lowest reason code of the command wins, whichever beat it is in
     c = command::route("length and early tlast", ReasonBeats, 8'h01, 1'b0, 40);
     c.beats = c.beats[0:0];
     add(c);
     c = command::route("length and reserved", ReasonLength, 8'h01, 1'b1, 200);
     c.beats[0][15] = 1'b1;
     add(c);
-    c = command::route("host bit then late tlast", ReasonHostBits, 8'h01, 1'b1, 4);
+    c = command::route("host bit then late tlast", ReasonBeats, 8'h01, 1'b1, 4);
     c.beats[1][0] = 1'b1;
     c.beats.push_back(64'd1);
     add(c);
-    c = command::acl("port range then length", ReasonPortRange, 1'b0, 8, 8);
+    c = command::acl("port range then length", ReasonLength, 1'b0, 8, 8);
     c.beats[1][31:0] = {16'd2, 16'd1};
     c.beats[2][7:0] = 8'd99;
     add(c);
     c = command::ecmp("count and reserved", ReasonReserved, 70);
     c.beats[0][0] = 1'b1;
+    add(c);
+    c = command::route("index then host bit", ReasonHostBits, 8'h01, 1'b0, 8);
+    c.beats[0][14:10] = 5'b10001;
+    c.beats[1][0] = 1'b1;
+    add(c);
+    c = command::route("reserved then host bit in beat 2", ReasonHostBits, 8'h01, 1'b1, 70);
+    c.beats[0][17] = 1'b1;
+    c.beats[2][0] = 1'b1;
+    add(c);
+    c = command::route("index then early tlast", ReasonBeats, 8'h03, 1'b1, 128);
+    c.beats[0][14:10] = 5'b11000;
+    void'(c.beats.pop_back());
+    add(c);
+    c = command::acl("reserved header then source host bit", ReasonHostBits, 1'b0, 8, 8);
+    c.beats[0][1] = 1'b1;
+    c.beats[4][0] = 1'b1;
+    add(c);
+    c = command::ecmp("member reserved then late tlast", ReasonBeats, 5);
+    c.beats[1][15] = 1'b1;
+    c.beats.push_back(64'd0);
+    add(c);
+    c = command::ecmp("count over 64 and late tlast", ReasonCount, 65);
+    repeat (3) c.beats.push_back(64'd0);
+    add(c);
+    c = command::ecmp("count over 64 and early tlast", ReasonCount, 90);
+    c.beats = c.beats[0:3];
     add(c);
   endtask
 
@@ -800,7 +850,7 @@ module tb;
              detail
              ));
       end
-      if (front.status == StatusMalformed) reasons_seen[3'(front.detail)]++;
+      if (front.status == StatusMalformed) reasons_seen[4'(front.detail)]++;
       if (front.status == StatusUnsupported) unsupported_seen[front.beats[0][58:56]]++;
       void'(inflight.pop_front());
       completions++;
