@@ -5,9 +5,9 @@ module pnj_update_slots
 #(
     parameter int unsigned NumReq = 2,
     parameter int unsigned FifoDepth = 4,
+    parameter int unsigned ResultFifoDepth = 16,
     localparam int unsigned ReqIndexWidth = (NumReq > 1) ? $clog2(NumReq) : 1,
     localparam int unsigned TagCountWidth = MtagWidth - ReqIndexWidth,
-    localparam int unsigned CreditWidth = $clog2(FifoDepth + 1),
     localparam int unsigned SlotCountWidth = 16,
     localparam int unsigned MemSpace = 2 ** MemIdWidth
 ) (
@@ -33,10 +33,8 @@ module pnj_update_slots
 
   typedef logic [ReqIndexWidth-1:0] req_index_t;
   typedef logic [TagCountWidth-1:0] tag_count_t;
-  typedef logic [CreditWidth-1:0] credit_t;
   typedef logic [SlotCountWidth-1:0] slot_count_t;
 
-  localparam credit_t FullCredit = credit_t'(FifoDepth);
   localparam mem_id_t MemLimit = mem_id_t'(NumMem);
 
   // requester view
@@ -55,7 +53,6 @@ module pnj_update_slots
   logic                         grant_push;
 
   // write-data credits, one counter per memory
-  credit_t     [    NumMem-1:0] credit_q;
   logic        [  MemSpace-1:0] has_credit;
   logic        [    NumMem-1:0] take;
   logic        [    NumMem-1:0] held;
@@ -77,15 +74,7 @@ module pnj_update_slots
   logic                         slots_valid_q;
   slot_count_t                  slots_q;
 
-  // eligibility; ids past the last memory have no credit
-  for (genvar m = 0; m < MemSpace; m++) begin : gen_has_credit
-    if (m < NumMem) begin : gen_mem
-      assign has_credit[m] = (credit_q[m] != '0);
-    end else begin : gen_none
-      assign has_credit[m] = 1'b0;
-    end
-  end
-
+  // eligibility
   always_comb begin
     for (int unsigned r = 0; r < NumReq; r++) begin
       fifo_write[r] = req_op_i[r].wr_en && (req_op_i[r].wr_src == WsrcFifo);
@@ -146,17 +135,34 @@ module pnj_update_slots
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_q <= {NumMem{FullCredit}};
-    end else begin
-      for (int unsigned m = 0; m < NumMem; m++) begin
-        if (take[m] && !wdata_pop_i[m]) begin
-          credit_q[m] <= credit_q[m] - credit_t'(1);
+  // the result RAM's fifo is deeper than the others; ids past the last memory have no credit
+  for (genvar m = 0; m < MemSpace; m++) begin : gen_credit
+    if (m < NumMem) begin : gen_mem
+      localparam int unsigned Depth = (m == MemResult) ? ResultFifoDepth : FifoDepth;
+      localparam int unsigned Width = $clog2(Depth + 1);
+      localparam logic [Width-1:0] Full = Width'(Depth);
+
+      logic [Width-1:0] credit_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          credit_q <= Full;
+        end else if (take[m] && !wdata_pop_i[m]) begin
+          credit_q <= credit_q - Width'(1);
         end else if (!take[m] && wdata_pop_i[m]) begin
-          credit_q[m] <= credit_q[m] + credit_t'(1);
+          credit_q <= credit_q + Width'(1);
         end
       end
+
+      assign has_credit[m] = (credit_q != '0);
+
+      `PNJ_ASSERT(credit_bound_a, credit_q <= Full)
+      `PNJ_ASSUME_NEVER(credit_underflow_a, take[m] && credit_q == '0)
+      `PNJ_ASSUME_NEVER(
+          pop_without_word_a,
+          wdata_pop_i[m] && (credit_q == Full || (held[m] && credit_q == Full - Width'(1))))
+    end else begin : gen_none
+      assign has_credit[m] = 1'b0;
     end
   end
 
@@ -257,13 +263,5 @@ module pnj_update_slots
   `PNJ_ASSERT(one_accept_a, $onehot0(req_valid_i & req_ready_o))
   `PNJ_ASSERT(push_with_slot_a, wdata_o.valid |-> maint_valid_o && maint_ready_i && out_push_q)
   `PNJ_ASSUME_NEVER(start_with_done_a, cmd_start_i && cmd_done_i)
-
-  // credits stay within the fifo and a pop always finds a pushed word
-  for (genvar m = 0; m < NumMem; m++) begin : gen_credit_checks
-    `PNJ_ASSERT(credit_bound_a, credit_q[m] <= FullCredit)
-    `PNJ_ASSUME_NEVER(credit_underflow_a, take[m] && credit_q[m] == '0)
-    `PNJ_ASSUME_NEVER(pop_without_word_a,
-                      wdata_pop_i[m] && credit_q[m] + credit_t'(held[m]) >= FullCredit)
-  end
 
 endmodule

@@ -4,6 +4,7 @@ module tb #(
   import pnj_pkg::*;
 
   localparam int unsigned FifoDepth = 4;
+  localparam int unsigned ResultFifoDepth = 16;
   localparam int unsigned Cycles = 40000;
   localparam int unsigned WatchdogCycles = 3000;
   localparam int unsigned MaxErrorsShown = 10;
@@ -45,31 +46,32 @@ module tb #(
   int unsigned                                     errors;
 
   // model of the issuer
-  request_t                                        sent            [NumReq] [$];
-  logic        [TagCountWidth-1:0]                 tag_count       [NumReq];
+  request_t                                        sent              [NumReq] [$];
+  logic        [TagCountWidth-1:0]                 tag_count         [NumReq];
   int unsigned                                     last;
-  int unsigned                                     credit          [NumMem];
+  int unsigned                                     credit            [NumMem];
   bit                                              out_valid;
   request_t                                        out_request;
   bit                                              out_push;
-  logic        [   WdataWidth-1:0]                 fifo            [NumMem] [$];
-  int unsigned                                     waited_for      [NumReq];
+  logic        [   WdataWidth-1:0]                 fifo              [NumMem] [$];
+  int unsigned                                     waited_for        [NumReq];
 
   // slot accounting model
   bit                                              in_cmd;
   int unsigned                                     cmd_slots;
   // the count of a command comes out two cycles after its cmd_done
-  bit                                              slots_due       [     2];
-  int unsigned                                     slots_expected  [     2];
+  bit                                              slots_due         [     2];
+  int unsigned                                     slots_expected    [     2];
   int unsigned                                     cmd_timer;
 
   // stimulus state
-  bit                                              taken           [NumReq];
-  int unsigned                                     offer_percent   [NumReq];
+  bit                                              taken             [NumReq];
+  int unsigned                                     offer_percent     [NumReq];
   int unsigned                                     fifo_percent;
   int unsigned                                     ready_percent;
   int unsigned                                     pop_percent;
-  mem_id_t                                         hot             [NumHot];
+  int unsigned                                     write_percent;
+  mem_id_t                                         hot               [NumHot];
   int unsigned                                     frozen_mem;
   int unsigned                                     frozen_cycles;
   int unsigned                                     reset_countdown;
@@ -81,12 +83,14 @@ module tb #(
   int unsigned                                     credit_stalls;
   int unsigned                                     contended;
   int unsigned                                     full_fifos;
+  int unsigned                                     full_result_fifos;
   int unsigned                                     commands;
   int unsigned                                     resets;
 
   pnj_update_slots #(
-      .NumReq   (NumReq),
-      .FifoDepth(FifoDepth)
+      .NumReq         (NumReq),
+      .FifoDepth      (FifoDepth),
+      .ResultFifoDepth(ResultFifoDepth)
   ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -113,6 +117,11 @@ module tb #(
     errors++;
   endfunction
 
+  // the result RAM's write-data fifo is deeper than the others
+  function automatic int unsigned depth(input int unsigned mem);
+    return (mem == 32'(MemResult)) ? ResultFifoDepth : FifoDepth;
+  endfunction
+
   function automatic bit percent(input int unsigned value);
     return $urandom_range(0, 99) < value;
   endfunction
@@ -136,7 +145,7 @@ module tb #(
     request.op.rd_copy = percent(30);
     request.op.rd_mem = pick_mem();
     request.op.rd_addr = ptr_t'($urandom);
-    request.op.wr_en = percent(60);
+    request.op.wr_en = percent(write_percent);
     request.op.wr_mem = pick_mem();
     request.op.wr_addr = ptr_t'($urandom);
     request.op.wr_src = percent(fifo_percent) ? WsrcFifo : wsrc_e'($urandom_range(1, 2));
@@ -155,7 +164,7 @@ module tb #(
     foreach (sent[r]) sent[r].delete();
     foreach (tag_count[r]) tag_count[r] = '0;
     foreach (waited_for[r]) waited_for[r] = 0;
-    foreach (credit[m]) credit[m] = FifoDepth;
+    foreach (credit[m]) credit[m] = depth(m);
     foreach (fifo[m]) fifo[m].delete();
     last = NumReq - 1;
     out_valid = 1'b0;
@@ -232,8 +241,13 @@ module tb #(
       if (wdata.valid) begin
         fifo[wdata.mem].push_back(wdata.data);
         pushes++;
-        if (fifo[wdata.mem].size() > FifoDepth) fail($sformatf("fifo %0d overflows", wdata.mem));
-        if (fifo[wdata.mem].size() == FifoDepth) full_fifos++;
+        if (fifo[wdata.mem].size() > depth(32'(wdata.mem))) begin
+          fail($sformatf("fifo %0d overflows", wdata.mem));
+        end
+        if (fifo[wdata.mem].size() == depth(32'(wdata.mem))) begin
+          if (wdata.mem == MemResult) full_result_fifos++;
+          else full_fifos++;
+        end
       end
       out_valid = 1'b0;
     end
@@ -340,7 +354,7 @@ module tb #(
     // memories pop in order after a random delay; one memory now and then stops popping
     if (frozen_cycles != 0) frozen_cycles--;
     else if (percent(1)) begin
-      frozen_mem = 32'(hot[$urandom_range(0, NumHot-1)]);
+      frozen_mem = percent(50) ? 32'(MemResult) : 32'(hot[$urandom_range(0, NumHot-1)]);
       frozen_cycles = $urandom_range(10, 200);
     end
     for (int unsigned m = 0; m < NumMem; m++) begin
@@ -362,11 +376,24 @@ module tb #(
   endtask
 
   task automatic new_mix();
+    write_percent = 60;
     foreach (offer_percent[r]) offer_percent[r] = percent(20) ? 100 : $urandom_range(5, 95);
     fifo_percent  = $urandom_range(20, 95);
     ready_percent = percent(25) ? 100 : $urandom_range(5, 95);
     pop_percent   = $urandom_range(5, 90);
     foreach (hot[i]) hot[i] = mem_id_t'($urandom_range(0, NumMem - 1));
+    if (percent(50)) hot[0] = MemResult;
+  endtask
+
+  // the first cycles fill the result RAM's fifo with its pops held back
+  task automatic result_fill_mix();
+    write_percent = 100;
+    fifo_percent  = 100;
+    ready_percent = 100;
+    foreach (offer_percent[r]) offer_percent[r] = 100;
+    foreach (hot[i]) hot[i] = MemResult;
+    frozen_mem = 32'(MemResult);
+    frozen_cycles = 60;
   endtask
 
   initial begin
@@ -385,6 +412,7 @@ module tb #(
     credit_stalls = 0;
     contended = 0;
     full_fifos = 0;
+    full_result_fifos = 0;
     commands = 0;
     resets = 0;
     frozen_mem = 0;
@@ -405,6 +433,7 @@ module tb #(
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
     reset_countdown = $urandom_range(2000, 8000);
+    result_fill_mix();
     drive();
 
     while (cycle < Cycles) begin
@@ -418,7 +447,7 @@ module tb #(
         fail($sformatf("watchdog: no request taken for %0d cycles", idle_cycles));
         break;
       end
-      if ($urandom_range(0, 499) == 0) new_mix();
+      if (cycle == 100 || $urandom_range(0, 499) == 0) new_mix();
 
       // reset in mid-traffic, with requests waiting in the first cycle after it
       if (!rst_n) begin
@@ -449,8 +478,10 @@ module tb #(
     $display(
         "seed %0d: %0d slots, %0d pushes, %0d credit stalls, %0d full fifos, %0d contended cycles,",
         seed, accepted, pushes, credit_stalls, full_fifos, contended);
-    $display("  %0d commands, %0d resets", commands, resets);
-    if (pushes < 1000 || credit_stalls == 0 || full_fifos == 0 || (NumReq > 1 && contended == 0)) begin
+    $display("  %0d full result fifos, %0d commands, %0d resets", full_result_fifos, commands,
+             resets);
+    if (pushes < 1000 || credit_stalls == 0 || full_fifos == 0 || full_result_fifos == 0 ||
+        (NumReq > 1 && contended == 0)) begin
       fail("traffic not covered");
     end
     if (commands < 10 || resets < 2) fail("commands or resets not covered");
