@@ -74,7 +74,8 @@ package pnj_pkg;
   localparam int unsigned RetStageBase = 2;
   localparam int unsigned RetResult = 12;
   localparam int unsigned RetNexthop = 13;
-  localparam int unsigned NumRet = 14;
+  localparam int unsigned RetHost = 14;
+  localparam int unsigned NumRet = 15;
 
   // allocatable memories, in allocator order
   localparam int unsigned AllocRoot = 0;
@@ -468,7 +469,7 @@ package pnj_pkg;
     maint_op_t op;
   } reorder_out_t;
 
-  // memory depths in words; Small selects the reduced test configuration
+  // memory depths in words; reduced selects the test configuration
   localparam int unsigned VrfDepth = 2 * NumVrf;
   localparam int unsigned GroupDepth = 1 << GroupWidth;
 
