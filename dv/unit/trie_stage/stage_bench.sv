@@ -1,0 +1,1260 @@
+// the model reads only the fields it needs from whole slots and node words
+/* verilator lint_off UNUSEDSIGNAL */
+module stage_bench
+  import pnj_pkg::*;
+#(
+    parameter int unsigned Stage     = 1,
+    parameter bit          AllCopies = 1'b0
+) (
+    input  logic        clk_i,
+    output logic        done_o,
+    output int unsigned errors_o
+);
+
+  localparam int unsigned WideDepth = alloc_depth(AllocWideBase + Stage - 1, 1'b1);
+  localparam int unsigned CompactDepth = alloc_depth(AllocCompactBase + Stage - 1, 1'b1);
+  localparam mem_id_t WideMem = wide_mem(Stage);
+  localparam mem_id_t CompactMem = compact_mem(Stage);
+  localparam int unsigned FifoDepth = 4;
+  localparam int unsigned Ipv4Depth = 5;
+  localparam int unsigned MaxArray = 64;
+  localparam int unsigned RandomCycles = 24000;
+  localparam int unsigned SomeCopies = 150;
+  localparam int unsigned ErrorPrints = 20;
+
+  typedef logic [WideWordWidth-1:0] word_t;
+  typedef logic [(($bits(slot_t) + 31) / 32)*32-1:0] slot_bits_t;
+
+  // a stored word as the model sees it; compact words sit in the low bits
+  typedef struct {
+    word_t data;
+    bit    bad;
+  } mword_t;
+
+  typedef struct {
+    slot_t       slot;
+    bit          has_data;
+    bit          data_wide;
+    word_t       data;
+    bit          pushed;
+    int unsigned ready;
+  } item_t;
+
+  typedef struct {
+    int unsigned due;
+    slot_t       slot;
+    bit          ret_valid;
+    mret_t       ret;
+    bit          perr_valid;
+    perr_event_t perr;
+  } expect_t;
+
+  typedef struct {
+    int unsigned due;
+    logic [1:0]  pop;
+  } pop_expect_t;
+
+  typedef struct {
+    bit          wide;
+    int unsigned addr;
+    int unsigned bit_index;
+  } flip_t;
+
+  typedef enum int unsigned {
+    CovWideLen0,
+    CovWideLen1,
+    CovWideLen2,
+    CovWideLen3,
+    CovWideLen4,
+    CovWideLen5,
+    CovWideNoMatch,
+    CovChildWide,
+    CovChildCompact,
+    CovNoChild,
+    CovLeafMatch,
+    CovLeafBoth,
+    CovLeafMiss,
+    CovChainChild,
+    CovChainPrefix,
+    CovTailMatch,
+    CovTailMiss,
+    CovTailLong,
+    CovKindOther,
+    CovPerrLookup,
+    CovPerrWalk,
+    CovPerrCopy,
+    CovWalkRead,
+    CovIpv4Read,
+    CovIpv4Pass,
+    CovPass2Read,
+    CovCopyForward,
+    CovCopyDone,
+    CovReset,
+    CovForeign,
+    CovCount
+  } cov_e;
+
+  logic              rst_n;
+  slot_t             slot_in;
+  slot_t             slot_out;
+  wdata_push_t       wdata;
+  logic        [1:0] wdata_pop;
+  mret_t             ret;
+  perr_event_t       perr;
+
+  pnj_trie_stage #(
+      .Stage  (Stage),
+      .Reduced(1'b1)
+  ) dut (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .slot_i     (slot_in),
+      .slot_o     (slot_out),
+      .wdata_i    (wdata),
+      .wdata_pop_o(wdata_pop),
+      .ret_o      (ret),
+      .perr_o     (perr)
+  );
+
+  // model state
+  mword_t      wide_model         [   WideDepth];
+  mword_t      compact_model      [CompactDepth];
+  word_t       wide_fifo          [           $];
+  word_t       compact_fifo       [           $];
+  int unsigned wide_credit;
+  int unsigned compact_credit;
+  mword_t      copy_last;
+  mword_t      copy_prev;
+  bit          copy_last_known;
+  bit          copy_prev_known;
+  bit          last_was_copy_read;
+
+  // stimulus and expectations
+  item_t       program_q          [           $];
+  slot_t       lookup_q           [           $];
+  flip_t       flip_q             [           $];
+  expect_t     expect_q           [           $];
+  pop_expect_t pop_q              [           $];
+  int unsigned seed;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned resets;
+  int unsigned cov                [    CovCount];
+  int unsigned maint_pct;
+  int unsigned lookup_pct;
+  int unsigned walk_pct;
+  int unsigned aim_pct;
+  bit          reset_request;
+  bit          filled;
+  bit          in_reset;
+  int unsigned reset_left;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= ErrorPrints) begin
+      $display("ERROR: stage %0d cycle %0d: %s", Stage, cycle, message);
+    end
+  endtask
+
+  // address bits counted from the most significant
+  function automatic logic abit(input key_t key, input int unsigned k);
+    /* verilator no_inline_task */
+    if (key.family == FamIpv4) begin
+      return (k < 32) ? key.addr[31-k] : 1'b0;
+    end
+    return (k < AddrWidth) ? key.addr[AddrWidth-1-k] : 1'b0;
+  endfunction
+
+  function automatic key_t set_window(input key_t key, input int unsigned offset,
+                                      input logic [TailBits-1:0] window);
+    /* verilator no_inline_task */
+    key_t result;
+    result = key;
+    for (int unsigned k = 0; k < TailBits; k++) begin
+      if (key.family == FamIpv4) begin
+        if (offset + k < 32) result.addr[31-offset-k] = window[TailBits-1-k];
+      end else if (offset + k < AddrWidth) begin
+        result.addr[AddrWidth-1-offset-k] = window[TailBits-1-k];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic int unsigned depth_of(input slot_t slot);
+    /* verilator no_inline_task */
+    return slot.pass2 ? Stage + NumStages : Stage;
+  endfunction
+
+  function automatic int unsigned offset_of(input int unsigned depth);
+    /* verilator no_inline_task */
+    return 8 + 6 * (depth - 1);
+  endfunction
+
+  function automatic int unsigned floor_log2(input int unsigned value);
+    /* verilator no_inline_task */
+    int unsigned result;
+    result = 0;
+    for (int unsigned k = 0; k < 32; k++) begin
+      if (value >= (32'd1 << k)) result = k;
+    end
+    return result;
+  endfunction
+
+  function automatic word_t random_word();
+    /* verilator no_inline_task */
+    logic [8*32-1:0] bits;
+    for (int i = 0; i < 8; i++) bits[i*32+:32] = $urandom();
+    return word_t'(bits);
+  endfunction
+
+  // random bits at one of several densities
+  function automatic logic [63:0] random_map(input int unsigned density);
+    /* verilator no_inline_task */
+    logic [63:0] bits;
+    for (int half = 0; half < 2; half++) begin
+      logic [31:0] a;
+      logic [31:0] b;
+      logic [31:0] c;
+      logic [31:0] d;
+      a = $urandom();
+      b = $urandom();
+      c = $urandom();
+      d = $urandom();
+      case (density)
+        0: bits[half*32+:32] = '0;
+        1: bits[half*32+:32] = a & b & c & d;
+        2: bits[half*32+:32] = a & b;
+        3: bits[half*32+:32] = a;
+        4: bits[half*32+:32] = a | b;
+        default: bits[half*32+:32] = '1;
+      endcase
+    end
+    return bits;
+  endfunction
+
+  function automatic word_t random_wide_node();
+    /* verilator no_inline_task */
+    wide_node_t node;
+    node.child_map = random_map($urandom_range(5));
+    node.compact_map = node.child_map & random_map($urandom_range(5));
+    node.internal_map = 63'(random_map($urandom_range(5)));
+    node.wide_base = ptr_t'($urandom());
+    node.compact_base = ptr_t'($urandom());
+    node.result_base = rptr_t'($urandom());
+    return word_t'(node);
+  endfunction
+
+  function automatic heap_t random_pos();
+    /* verilator no_inline_task */
+    return ($urandom_range(7) == 0) ? heap_t'(0) : heap_t'($urandom());
+  endfunction
+
+  function automatic word_t random_compact_node();
+    /* verilator no_inline_task */
+    logic [CompactWordWidth-1:0] bits;
+    int unsigned choice;
+    choice = $urandom_range(19);
+    bits   = CompactWordWidth'(random_word());
+    if (choice < 6) begin
+      compact_leaf_t leaf;
+      leaf = compact_leaf_t'(bits);
+      leaf.kind = CompactLeaf;
+      leaf.pos0 = random_pos();
+      leaf.pos1 = random_pos();
+      // an ancestor of the first prefix, so that both can lie on one path
+      if ($urandom_range(3) == 0) leaf.pos1 = leaf.pos0 >> $urandom_range(Stride - 1);
+      bits = leaf;
+    end else if (choice < 12) begin
+      compact_chain_t chain;
+      chain = compact_chain_t'(bits);
+      chain.kind = CompactChain;
+      chain.pos = random_pos();
+      bits = chain;
+    end else if (choice < 19) begin
+      compact_tail_t tail;
+      tail = compact_tail_t'(bits);
+      tail.kind = CompactTail;
+      tail.tail_len = ($urandom_range(19) == 0) ? 5'($urandom_range(31, 25)) :
+          5'($urandom_range(24));
+      bits = tail;
+    end else begin
+      bits[CompactWordWidth-1-:2] = 2'd3;
+    end
+    return word_t'(bits);
+  endfunction
+
+  function automatic slot_t random_slot();
+    /* verilator no_inline_task */
+    slot_bits_t bits;
+    for (int i = 0; i < $bits(slot_bits_t); i += 32) bits[i+:32] = $urandom();
+    return slot_t'(bits[$bits(slot_t)-1:0]);
+  endfunction
+
+  function automatic slot_t random_maint_slot();
+    /* verilator no_inline_task */
+    slot_t slot;
+    slot = random_slot();
+    slot.kind = SlotMaint;
+    slot.op.walk = 1'b0;
+    slot.op.rd_en = 1'b0;
+    slot.op.rd_copy = 1'b0;
+    slot.op.wr_en = 1'b0;
+    return slot;
+  endfunction
+
+  function automatic key_t random_key(input bit ipv4);
+    /* verilator no_inline_task */
+    key_t key;
+    key.vrf = vrf_t'($urandom());
+    key.family = ipv4 ? FamIpv4 : FamIpv6;
+    for (int i = 0; i < AddrWidth; i += 32) key.addr[i+:32] = $urandom();
+    if (ipv4) key.addr[AddrWidth-1:32] = '0;
+    return key;
+  endfunction
+
+  // window that leads the lookup towards something the node holds
+  function automatic logic [TailBits-1:0] aim_window(input bit wide, input mword_t word);
+    /* verilator no_inline_task */
+    logic [TailBits-1:0] window;
+    logic [Stride-1:0] chunk;
+    int unsigned choice;
+    window = TailBits'($urandom());
+    chunk  = window[TailBits-1-:Stride];
+    choice = $urandom_range(2);
+    if (wide) begin
+      wide_node_t  node;
+      int unsigned picks[$];
+      node = wide_node_t'(word.data);
+      if (choice == 0) begin
+        for (int unsigned pos = 0; pos < 64; pos++) if (node.child_map[pos]) picks.push_back(pos);
+        if (picks.size() != 0) chunk = Stride'(picks[$urandom_range(picks.size()-1)]);
+      end else if (choice == 1) begin
+        for (int unsigned bit_index = 0; bit_index < 63; bit_index++) begin
+          if (node.internal_map[bit_index]) picks.push_back(bit_index + 1);
+        end
+        if (picks.size() != 0) begin
+          int unsigned heap;
+          int unsigned len;
+          heap = picks[$urandom_range(picks.size()-1)];
+          len  = floor_log2(heap);
+          for (int unsigned k = 0; k < len; k++) chunk[Stride-1-k] = heap[len-1-k];
+        end
+      end
+    end else begin
+      logic [CompactWordWidth-1:0] bits;
+      int unsigned heap;
+      bits = CompactWordWidth'(word.data);
+      heap = 0;
+      case (compact_kind_e'(bits[CompactWordWidth-1-:2]))
+        CompactLeaf: begin
+          compact_leaf_t leaf;
+          leaf = compact_leaf_t'(bits);
+          heap = (choice == 0) ? int'(leaf.pos0) : int'(leaf.pos1);
+        end
+        CompactChain: begin
+          compact_chain_t chain;
+          chain = compact_chain_t'(bits);
+          if (choice == 0) chunk = chain.child_pos;
+          else heap = int'(chain.pos);
+        end
+        CompactTail: begin
+          compact_tail_t tail;
+          tail = compact_tail_t'(bits);
+          if (choice != 2) begin
+            window = tail.tail_bits;
+            if (choice == 1 && tail.tail_len != 0 && int'(tail.tail_len) <= TailBits) begin
+              window[TailBits-1-$urandom_range(tail.tail_len-1)] ^= 1'b1;
+            end
+            return window;
+          end
+        end
+        default: begin
+        end
+      endcase
+      if (heap != 0) begin
+        int unsigned len;
+        len = floor_log2(heap);
+        for (int unsigned k = 0; k < len; k++) chunk[Stride-1-k] = heap[len-1-k];
+      end
+    end
+    window[TailBits-1-:Stride] = chunk;
+    return window;
+  endfunction
+
+  function automatic slot_t random_lookup();
+    slot_t slot;
+    bit ipv4;
+    int unsigned fmt_choice;
+    slot = random_slot();
+    if ($urandom_range(99) < walk_pct) begin
+      slot.kind = SlotMaint;
+      slot.op.walk = 1'b1;
+      slot.op.rd_en = 1'b0;
+      slot.op.wr_en = 1'b0;
+    end else begin
+      slot.kind = SlotLookup;
+    end
+    ipv4 = (Stage <= Ipv4Depth) ? ($urandom_range(1) == 0) : ($urandom_range(5) == 0);
+    slot.key = random_key(ipv4);
+    slot.pass2 = ipv4 ? 1'b0 : 1'($urandom_range(1));
+    fmt_choice = $urandom_range(19);
+    if (fmt_choice < 9) begin
+      slot.next = '{fmt: FmtWide, ptr: ptr_t'($urandom_range(WideDepth - 1))};
+    end else if (fmt_choice < 18) begin
+      slot.next = '{fmt: FmtCompact, ptr: ptr_t'($urandom_range(CompactDepth - 1))};
+    end else begin
+      slot.next.fmt = FmtNone;
+    end
+    if (slot.next.fmt != FmtNone && $urandom_range(99) < aim_pct) begin
+      bit wide;
+      wide = (slot.next.fmt == FmtWide);
+      slot.key = set_window(
+          slot.key,
+          offset_of(
+              depth_of(slot)
+          ),
+          aim_window(
+              wide, wide ? wide_model[int'(slot.next.ptr)] : compact_model[int'(slot.next.ptr)])
+      );
+    end
+    return slot;
+  endfunction
+
+  // reference lookup of one stage
+  function automatic void model_follow(input slot_t slot, output slot_t result, output bit read,
+                                       output bit read_wide, output ptr_t addr,
+                                       output mword_t word);
+    int unsigned depth;
+    int unsigned offset;
+    int unsigned chunk;
+    result = slot;
+    read = 1'b0;
+    read_wide = 1'b0;
+    addr = slot.next.ptr;
+    word = '{data: '0, bad: 1'b0};
+    depth = depth_of(slot);
+    if (slot.next.fmt != FmtWide && slot.next.fmt != FmtCompact) return;
+    if (slot.key.family == FamIpv4 && depth > Ipv4Depth) begin
+      cov[CovIpv4Pass]++;
+      return;
+    end
+    read = 1'b1;
+    read_wide = (slot.next.fmt == FmtWide);
+    word = read_wide ? wide_model[int'(addr)] : compact_model[int'(addr)];
+    if (slot.key.family == FamIpv4) cov[CovIpv4Read]++;
+    if (slot.pass2) cov[CovPass2Read]++;
+    offset = offset_of(depth);
+    chunk  = 0;
+    for (int unsigned k = 0; k < Stride; k++)
+    chunk = (chunk << 1) | 32'(abit(slot.key, offset + k));
+
+    if (word.bad) begin
+      result.next = '{fmt: FmtNone, ptr: '0};
+      result.perr = 1'b1;
+      return;
+    end
+
+    result.next = '{fmt: FmtNone, ptr: '0};
+    if (read_wide) begin
+      wide_node_t node;
+      bit found;
+      node = wide_node_t'(word.data);
+      if (node.child_map[chunk]) begin
+        bit is_compact;
+        int unsigned count;
+        is_compact = node.compact_map[chunk];
+        count = 0;
+        for (int unsigned pos = 0; pos < chunk; pos++) begin
+          if (node.child_map[pos] && node.compact_map[pos] == is_compact) count++;
+        end
+        result.next.fmt = is_compact ? FmtCompact : FmtWide;
+        result.next.ptr = (is_compact ? node.compact_base : node.wide_base) + ptr_t'(count);
+        cov[is_compact?CovChildCompact : CovChildWide]++;
+      end else begin
+        cov[CovNoChild]++;
+      end
+      found = 1'b0;
+      for (int len = Stride - 1; len >= 0 && !found; len--) begin
+        int unsigned heap;
+        heap = (1 << len) + (chunk >> (Stride - len));
+        if (node.internal_map[heap-1]) begin
+          int unsigned count;
+          count = 0;
+          for (int unsigned bit_index = 0; bit_index + 1 < heap; bit_index++) begin
+            count += node.internal_map[bit_index];
+          end
+          result.best = '{
+              valid: 1'b1,
+              len: len_t'(offset + len),
+              is_inline: 1'b0,
+              value: node.result_base + rptr_t'(count)
+          };
+          found = 1'b1;
+          cov[CovWideLen0+len]++;
+        end
+      end
+      if (!found) cov[CovWideNoMatch]++;
+    end else begin
+      logic [CompactWordWidth-1:0] bits;
+      heap_t positions[2];
+      result_t results[2];
+      int best_len;
+      bits = CompactWordWidth'(word.data);
+      best_len = -1;
+      case (compact_kind_e'(bits[CompactWordWidth-1-:2]))
+        CompactLeaf: begin
+          compact_leaf_t leaf;
+          int matched;
+          leaf = compact_leaf_t'(bits);
+          positions[0] = leaf.pos0;
+          positions[1] = leaf.pos1;
+          results[0] = leaf.result0;
+          results[1] = leaf.result1;
+          matched = 0;
+          for (int i = 0; i < 2; i++) begin
+            if (positions[i] != 0) begin
+              int unsigned len;
+              int unsigned value;
+              len   = floor_log2(int'(positions[i]));
+              value = int'(positions[i]) - (1 << len);
+              if ((chunk >> (Stride - len)) == value) begin
+                matched++;
+                if (int'(len) > best_len) begin
+                  best_len = len;
+                  result.best = '{
+                      valid: 1'b1,
+                      len: len_t'(offset + len),
+                      is_inline: 1'b1,
+                      value: rptr_t'(results[i])
+                  };
+                end
+              end
+            end
+          end
+          cov[(matched==0)?CovLeafMiss : (matched==2)?CovLeafBoth : CovLeafMatch]++;
+        end
+        CompactChain: begin
+          compact_chain_t chain;
+          chain = compact_chain_t'(bits);
+          if (chain.pos != 0) begin
+            int unsigned len;
+            int unsigned value;
+            len   = floor_log2(int'(chain.pos));
+            value = int'(chain.pos) - (1 << len);
+            if ((chunk >> (Stride - len)) == value) begin
+              result.best = '{
+                  valid: 1'b1,
+                  len: len_t'(offset + len),
+                  is_inline: 1'b1,
+                  value: rptr_t'(chain.result)
+              };
+              cov[CovChainPrefix]++;
+            end
+          end
+          if (int'(chain.child_pos) == chunk) begin
+            result.next.fmt = chain.child_compact ? FmtCompact : FmtWide;
+            result.next.ptr = chain.child_ptr;
+            cov[CovChainChild]++;
+          end
+        end
+        CompactTail: begin
+          compact_tail_t tail;
+          bit same;
+          tail = compact_tail_t'(bits);
+          same = (int'(tail.tail_len) <= TailBits);
+          for (int unsigned k = 0; k < tail.tail_len && k < TailBits; k++) begin
+            if (abit(slot.key, offset + k) != tail.tail_bits[TailBits-1-k]) same = 1'b0;
+          end
+          if (same) begin
+            result.best = '{
+                valid: 1'b1,
+                len: len_t'(offset + int'(tail.tail_len)),
+                is_inline: 1'b1,
+                value: rptr_t'(tail.result)
+            };
+            cov[CovTailMatch]++;
+            if (int'(tail.tail_len) > Stride) cov[CovTailLong]++;
+          end else begin
+            cov[CovTailMiss]++;
+          end
+        end
+        default: cov[CovKindOther]++;
+      endcase
+    end
+  endfunction
+
+  function automatic mret_t make_ret(input slot_t slot, input bit wide, input ptr_t addr,
+                                     input mword_t word);
+    /* verilator no_inline_task */
+    mret_t result;
+    result = '0;
+    result.valid = 1'b1;
+    result.mtag = slot.op.mtag;
+    result.mem = wide ? WideMem : CompactMem;
+    result.addr = addr;
+    result.walk = slot.op.walk;
+    result.pass2 = slot.pass2;
+    result.fmt = wide ? FmtWide : FmtCompact;
+    result.perr = word.bad;
+    result.data = RetDataWidth'(word.data);
+    return result;
+  endfunction
+
+  function automatic bit ours(input mem_id_t mem);
+    /* verilator no_inline_task */
+    return mem == WideMem || mem == CompactMem;
+  endfunction
+
+  // present one slot and record what must come out
+  task automatic drive(input slot_t slot);
+    expect_t entry;
+    logic [1:0] pop;
+    pop   = '0;
+    entry = '{due: cycle + 2, slot: slot, ret_valid: 1'b0, ret: '0, perr_valid: 1'b0, perr: '0};
+    if (slot.kind == SlotLookup || (slot.kind == SlotMaint && slot.op.walk)) begin
+      bit read;
+      bit read_wide;
+      ptr_t addr;
+      mword_t word;
+      model_follow(slot, entry.slot, read, read_wide, addr, word);
+      if (read && slot.kind == SlotMaint) begin
+        entry.ret_valid = 1'b1;
+        entry.ret = make_ret(slot, read_wide, addr, word);
+        cov[CovWalkRead]++;
+        if (word.bad) cov[CovPerrWalk]++;
+      end else if (read && word.bad) begin
+        entry.perr_valid = 1'b1;
+        entry.perr = '{valid: 1'b1, mem: read_wide ? WideMem : CompactMem, addr: addr};
+        cov[CovPerrLookup]++;
+      end
+      last_was_copy_read = 1'b0;
+    end else if (slot.kind == SlotMaint) begin
+      bit copy_read;
+      copy_read = 1'b0;
+      if ((slot.op.rd_en && !ours(
+              slot.op.rd_mem
+          )) || (slot.op.wr_en && !ours(
+              slot.op.wr_mem
+          ))) begin
+        cov[CovForeign]++;
+      end
+
+      // the write takes the copy register as it stands before this slot's own read
+      if (slot.op.wr_en && ours(slot.op.wr_mem)) begin
+        bit wide;
+        mword_t word;
+        wide = (slot.op.wr_mem == WideMem);
+        if (slot.op.wr_src == WsrcFifo) begin
+          if ((wide ? wide_fifo.size() : compact_fifo.size()) == 0) begin
+            fail("testbench: write with no data pushed");
+            word = '{data: '0, bad: 1'b0};
+          end else begin
+            word.data = wide ? wide_fifo.pop_front() : compact_fifo.pop_front();
+            word.bad  = 1'b0;
+          end
+          pop[wide?0 : 1] = 1'b1;
+        end else begin
+          bit known;
+          known = (slot.op.wr_src == WsrcCopyPrev) ? copy_prev_known : copy_last_known;
+          if (!known) fail("testbench: copy write from an unknown copy word");
+          word = (slot.op.wr_src == WsrcCopyPrev) ? copy_prev : copy_last;
+          if (last_was_copy_read) cov[CovCopyForward]++;
+        end
+        if (wide) begin
+          wide_model[int'(slot.op.wr_addr)] = word;
+        end else begin
+          word.data = word_t'(word.data[CompactWordWidth-1:0]);
+          compact_model[int'(slot.op.wr_addr)] = word;
+        end
+      end
+
+      if (slot.op.rd_en && ours(slot.op.rd_mem)) begin
+        bit wide;
+        mword_t word;
+        wide = (slot.op.rd_mem == WideMem);
+        word = wide ? wide_model[int'(slot.op.rd_addr)] : compact_model[int'(slot.op.rd_addr)];
+        entry.ret_valid = 1'b1;
+        entry.ret = make_ret(slot, wide, slot.op.rd_addr, word);
+        if (slot.op.rd_copy) begin
+          copy_prev = copy_last;
+          copy_prev_known = copy_last_known;
+          copy_last = word;
+          copy_last_known = 1'b1;
+          copy_read = 1'b1;
+          if (word.bad) cov[CovPerrCopy]++;
+        end
+      end
+      last_was_copy_read = copy_read;
+    end else begin
+      last_was_copy_read = 1'b0;
+    end
+    if (slot.kind != SlotIdle) expect_q.push_back(entry);
+    if (pop != '0) pop_q.push_back('{due: cycle + 1, pop: pop});
+    slot_in = slot;
+  endtask
+
+  // outputs of this cycle against the model
+  task automatic check_outputs();
+    expect_t entry;
+    logic [1:0] pop;
+    if (expect_q.size() != 0 && expect_q[0].due < cycle) begin
+      fail("expectation left behind");
+      expect_q.delete();
+    end
+    if (expect_q.size() != 0 && expect_q[0].due == cycle) begin
+      entry = expect_q.pop_front();
+    end else begin
+      entry = '{due: cycle, slot: '0, ret_valid: 1'b0, ret: '0, perr_valid: 1'b0, perr: '0};
+      entry.slot.kind = SlotIdle;
+    end
+    if (entry.slot.kind == SlotIdle) begin
+      if (slot_out.kind !== SlotIdle) fail($sformatf("slot kind %0d where idle", slot_out.kind));
+    end else if (slot_out !== entry.slot) begin
+      fail($sformatf("slot\n  got  %h\n  want %h", slot_out, entry.slot));
+    end
+    if (ret.valid !== entry.ret_valid) begin
+      fail($sformatf("return valid %b, want %b", ret.valid, entry.ret_valid));
+    end else if (entry.ret_valid && ret !== entry.ret) begin
+      fail($sformatf("return\n  got  %h\n  want %h", ret, entry.ret));
+    end
+    if (perr.valid !== entry.perr_valid) begin
+      fail($sformatf("parity event valid %b, want %b", perr.valid, entry.perr_valid));
+    end else if (entry.perr_valid && perr !== entry.perr) begin
+      fail($sformatf("parity event %h, want %h", perr, entry.perr));
+    end
+
+    pop = '0;
+    if (pop_q.size() != 0 && pop_q[0].due == cycle) pop = pop_q.pop_front().pop;
+    if (wdata_pop !== pop) fail($sformatf("write-data pop %b, want %b", wdata_pop, pop));
+    if (wdata_pop[0]) wide_credit++;
+    if (wdata_pop[1]) compact_credit++;
+  endtask
+
+  // stored bit flipped behind the design's back
+  task automatic apply_flip(input flip_t flip);
+    int unsigned bank;
+    int unsigned row;
+    bank = flip.addr % 2;
+    row  = flip.addr / 2;
+    if (flip.wide) begin
+      if (bank == 0) begin
+        dut.u_wide.gen_bank[0].u_ram.gen_flops.mem_q[row][flip.bit_index] ^= 1'b1;
+      end else begin
+        dut.u_wide.gen_bank[1].u_ram.gen_flops.mem_q[row][flip.bit_index] ^= 1'b1;
+      end
+      if (flip.bit_index < WideWordWidth) wide_model[flip.addr].data[flip.bit_index] ^= 1'b1;
+      wide_model[flip.addr].bad ^= 1'b1;
+    end else begin
+      if (bank == 0) begin
+        dut.u_compact.gen_bank[0].u_ram.gen_flops.mem_q[row][flip.bit_index] ^= 1'b1;
+      end else begin
+        dut.u_compact.gen_bank[1].u_ram.gen_flops.mem_q[row][flip.bit_index] ^= 1'b1;
+      end
+      if (flip.bit_index < CompactWordWidth) begin
+        compact_model[flip.addr].data[flip.bit_index] ^= 1'b1;
+      end
+      compact_model[flip.addr].bad ^= 1'b1;
+    end
+  endtask
+
+  function automatic bit item_ready(input item_t item);
+    return !item.has_data || (item.pushed && cycle >= item.ready);
+  endfunction
+
+  // write data goes out in program order, ahead of its slot
+  task automatic push_data();
+    wdata = '0;
+    for (int i = 0; i < program_q.size(); i++) begin
+      if (program_q[i].has_data && !program_q[i].pushed) begin
+        bit wide;
+        wide = program_q[i].data_wide;
+        if ((wide ? wide_credit : compact_credit) != 0) begin
+          wdata.valid = 1'b1;
+          wdata.mem   = wide ? WideMem : CompactMem;
+          wdata.data  = RetDataWidth'(program_q[i].data);
+          if (wide) begin
+            wide_credit--;
+            wide_fifo.push_back(program_q[i].data);
+          end else begin
+            compact_credit--;
+            compact_fifo.push_back(program_q[i].data);
+          end
+          program_q[i].pushed = 1'b1;
+          program_q[i].ready  = cycle + 1 + $urandom_range(2);
+        end
+        break;
+      end
+    end
+    if (!wdata.valid && $urandom_range(7) == 0) begin
+      wdata.valid = 1'b1;
+      wdata.mem   = ($urandom_range(1) == 0) ? wide_mem(Stage % NumStages + 1) : MemResult;
+      for (int i = 0; i < WdataWidth; i += 32) wdata.data[i+:32] = $urandom();
+    end
+  endtask
+
+  task automatic start_reset();
+    rst_n = 1'b0;
+    in_reset = 1'b1;
+    reset_request = 1'b0;
+    reset_left = $urandom_range(4, 1);
+    wdata = '0;
+    expect_q.delete();
+    pop_q.delete();
+    program_q.delete();
+    wide_fifo.delete();
+    compact_fifo.delete();
+    wide_credit = FifoDepth;
+    compact_credit = FifoDepth;
+    copy_last_known = 1'b0;
+    copy_prev_known = 1'b0;
+    last_was_copy_read = 1'b0;
+    resets++;
+    cov[CovReset]++;
+    slot_in = random_slot();
+    slot_in.kind = SlotIdle;
+  endtask
+
+  // driver: outputs are checked and inputs changed on the falling edge
+  initial begin
+    rst_n = 1'b0;
+    in_reset = 1'b1;
+    reset_left = 3;
+    reset_request = 1'b0;
+    filled = 1'b0;
+    cycle = 0;
+    errors = 0;
+    resets = 0;
+    wide_credit = FifoDepth;
+    compact_credit = FifoDepth;
+    copy_last_known = 1'b0;
+    copy_prev_known = 1'b0;
+    last_was_copy_read = 1'b0;
+    maint_pct = 100;
+    lookup_pct = 0;
+    walk_pct = 10;
+    aim_pct = 60;
+    foreach (cov[i]) cov[i] = 0;
+    wdata   = '0;
+    slot_in = '0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed * 97 + Stage));
+    forever begin
+      slot_t slot;
+      bit send;
+      bit lookup;
+      @(negedge clk_i);
+      cycle++;
+      check_outputs();
+      while (flip_q.size() != 0) apply_flip(flip_q.pop_front());
+      slot = random_slot();
+      slot.kind = SlotIdle;
+      send = 1'b1;
+      lookup = 1'b0;
+      if (reset_request && !in_reset) begin
+        start_reset();
+        send = 1'b0;
+      end else if (in_reset) begin
+        if (reset_left == 0) begin
+          rst_n = 1'b1;
+          in_reset = 1'b0;
+          wdata = '0;
+          // the first cycle out of reset carries an access
+          if (!filled || $urandom_range(1) == 0) begin
+            lookup = 1'b1;
+          end else begin
+            slot = random_maint_slot();
+            slot.op.rd_en = 1'b1;
+            slot.op.rd_mem = ($urandom_range(1) == 0) ? WideMem : CompactMem;
+            slot.op.rd_addr = ptr_t
+                '($urandom_range((slot.op.rd_mem == WideMem) ? WideDepth - 1 : CompactDepth - 1));
+          end
+        end else begin
+          reset_left--;
+          slot_in.kind = SlotIdle;
+          send = 1'b0;
+        end
+      end else begin
+        push_data();
+        if (program_q.size() != 0 && item_ready(
+                program_q[0]
+            ) && $urandom_range(
+                99
+            ) < maint_pct) begin
+          slot = program_q.pop_front().slot;
+        end else if (lookup_q.size() != 0) begin
+          slot = lookup_q.pop_front();
+        end else if ($urandom_range(99) < lookup_pct) begin
+          lookup = 1'b1;
+        end
+      end
+      if (lookup) begin
+        slot = random_lookup();
+        // no word is known before the fill
+        if (!filled) slot.next.fmt = FmtNone;
+      end
+      if (send) drive(slot);
+    end
+  end
+
+  // scenario helpers, run on the rising edge so they never race the driver
+  function automatic item_t maint_item(input slot_t slot);
+    /* verilator no_inline_task */
+    return '{slot: slot, has_data: 1'b0, data_wide: 1'b0, data: '0, pushed: 1'b0, ready: 0};
+  endfunction
+
+  function automatic item_t write_item(input bit wide, input int unsigned addr, input word_t data);
+    /* verilator no_inline_task */
+    item_t item;
+    slot_t slot;
+    slot = random_maint_slot();
+    slot.op.wr_en = 1'b1;
+    slot.op.wr_mem = wide ? WideMem : CompactMem;
+    slot.op.wr_addr = ptr_t'(addr);
+    slot.op.wr_src = WsrcFifo;
+    item = maint_item(slot);
+    item.has_data = 1'b1;
+    item.data_wide = wide;
+    item.data = wide ? data : word_t'(data[CompactWordWidth-1:0]);
+    return item;
+  endfunction
+
+  function automatic item_t read_item(input bit wide, input int unsigned addr, input bit copy);
+    /* verilator no_inline_task */
+    slot_t slot;
+    slot = random_maint_slot();
+    slot.op.rd_en = 1'b1;
+    slot.op.rd_copy = copy;
+    slot.op.rd_mem = wide ? WideMem : CompactMem;
+    slot.op.rd_addr = ptr_t'(addr);
+    return maint_item(slot);
+  endfunction
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge clk_i);
+  endtask
+
+  task automatic drain();
+    while (program_q.size() != 0 || lookup_q.size() != 0 || in_reset) @(posedge clk_i);
+    wait_cycles(4);
+  endtask
+
+  task automatic fill_memories();
+    for (int unsigned addr = 0; addr < WideDepth + CompactDepth; addr++) begin
+      if (addr < WideDepth) begin
+        program_q.push_back(write_item(1'b1, addr, random_wide_node()));
+      end else begin
+        program_q.push_back(write_item(1'b0, addr - WideDepth, random_compact_node()));
+      end
+      while (program_q.size() > 8) @(posedge clk_i);
+    end
+    drain();
+  endtask
+
+  // every chunk against a few nodes of each memory, for each way this stage is reached
+  task automatic sweep_chunks();
+    for (int mode = 0; mode < 3; mode++) begin
+      bit ipv4;
+      bit pass2;
+      ipv4  = (mode == 0);
+      pass2 = (mode == 2);
+      if (ipv4 && Stage > Ipv4Depth) continue;
+      for (int node = 0; node < 12; node++) begin
+        bit   wide;
+        ptr_t addr;
+        wide = (node < 6);
+        addr = ptr_t'($urandom_range(wide ? WideDepth - 1 : CompactDepth - 1));
+        for (int unsigned chunk = 0; chunk < 64; chunk++) begin
+          slot_t slot;
+          logic [TailBits-1:0] window;
+          slot = random_slot();
+          slot.kind = ($urandom_range(7) == 0) ? SlotMaint : SlotLookup;
+          slot.op.walk = 1'b1;
+          slot.op.rd_en = 1'b0;
+          slot.op.wr_en = 1'b0;
+          slot.key = random_key(ipv4);
+          slot.pass2 = pass2;
+          slot.next = '{fmt: wide ? FmtWide : FmtCompact, ptr: addr};
+          window = TailBits'($urandom());
+          window[TailBits-1-:Stride] = Stride'(chunk);
+          slot.key = set_window(slot.key, offset_of(depth_of(slot)), window);
+          lookup_q.push_back(slot);
+        end
+      end
+    end
+    drain();
+  endtask
+
+  task automatic random_traffic(input int unsigned cycles);
+    int unsigned start;
+    start = cycle;
+    while (cycle - start < cycles) begin
+      int unsigned choice;
+      bit wide;
+      int unsigned depth;
+      choice = $urandom_range(99);
+      wide = ($urandom_range(1) == 0);
+      depth = wide ? WideDepth : CompactDepth;
+      maint_pct = ($urandom_range(3) == 0) ? 100 : 50;
+      if (choice < 30) begin
+        program_q.push_back(
+            write_item(
+            wide, $urandom_range(depth - 1), wide ? random_wide_node() : random_compact_node()));
+      end else if (choice < 50) begin
+        program_q.push_back(read_item(wide, $urandom_range(depth - 1), 1'($urandom_range(1))));
+      end else if (choice < 60) begin
+        // write then read the same word in the next slot
+        int unsigned addr;
+        addr = $urandom_range(depth - 1);
+        program_q.push_back(write_item(wide, addr, wide ? random_wide_node() : random_compact_node()
+                            ));
+        program_q.push_back(read_item(wide, addr, 1'b0));
+      end else if (choice < 70) begin
+        // two copy reads, then a read and a copy write in one slot on the other bank
+        item_t item;
+        int unsigned addr;
+        addr = $urandom_range(depth - 2);
+        program_q.push_back(read_item(wide, addr, 1'b1));
+        program_q.push_back(read_item(wide, addr + 1, 1'b1));
+        item = read_item(wide, $urandom_range(depth - 1), 1'($urandom_range(1)));
+        item.slot.op.wr_en = 1'b1;
+        item.slot.op.wr_mem = wide ? WideMem : CompactMem;
+        item.slot.op.wr_src = ($urandom_range(1) == 0) ? WsrcCopyLast : WsrcCopyPrev;
+        item.slot.op.wr_addr = ptr_t'($urandom_range(depth - 1));
+        item.slot.op.wr_addr[0] = ~item.slot.op.rd_addr[0];
+        program_q.push_back(item);
+      end else if (choice < 78) begin
+        // other memories on the same slot
+        item_t item;
+        slot_t slot;
+        slot = random_maint_slot();
+        slot.op.rd_en = 1'($urandom_range(1));
+        slot.op.rd_copy = 1'($urandom_range(1));
+        slot.op.rd_mem = wide_mem(Stage % NumStages + 1);
+        slot.op.wr_en = 1'($urandom_range(1));
+        slot.op.wr_mem = ($urandom_range(1) == 0) ? compact_mem(Stage % NumStages + 1) : MemRoot;
+        slot.op.rd_en = slot.op.rd_en || !slot.op.wr_en;
+        item = maint_item(slot);
+        program_q.push_back(item);
+      end else if (choice < 86) begin
+        // parity error, then lookups aimed at the word
+        flip_t flip;
+        flip.wide = wide;
+        flip.addr = $urandom_range(depth - 1);
+        flip.bit_index = $urandom_range(wide ? WideWordWidth : CompactWordWidth);
+        flip_q.push_back(flip);
+        wait_cycles(1);
+        for (int i = 0; i < 3; i++) begin
+          slot_t slot;
+          slot = random_lookup();
+          if (slot.key.family == FamIpv4 && Stage > Ipv4Depth) continue;
+          slot.next = '{fmt: wide ? FmtWide : FmtCompact, ptr: ptr_t'(flip.addr)};
+          lookup_q.push_back(slot);
+        end
+      end else if (choice < 87) begin
+        reset_request = 1'b1;
+        wait_cycles(1);
+      end
+      lookup_pct = $urandom_range(100);
+      while (program_q.size() > 8 || lookup_q.size() > 8) @(posedge clk_i);
+      wait_cycles($urandom_range(3));
+    end
+    drain();
+  endtask
+
+  // copy of an m-word array with one entry inserted or removed at rank, in the stage's
+  // own slot schedule: reads run one word ahead of the writes before the rank and two after
+  task automatic array_copy(input bit wide, input bit insert, input int unsigned size,
+                            input int unsigned rank, input bit back_to_back);
+    int unsigned depth;
+    int unsigned source;
+    int unsigned target;
+    int unsigned slots;
+    int unsigned expected_slots;
+    int unsigned epoch;
+    int unsigned new_size;
+    mword_t want[$];
+    word_t new_word;
+    mem_id_t mem;
+    depth = wide ? WideDepth : CompactDepth;
+    mem = wide ? WideMem : CompactMem;
+    source = $urandom_range(depth / 2 - MaxArray);
+    target = depth / 2 + $urandom_range(depth / 2 - MaxArray - 2);
+    target[0] = source[0];
+    new_word = wide ? random_wide_node() : random_compact_node();
+    new_size = insert ? size + 1 : size - 1;
+
+    // sometimes a source word with bad parity, which the copy must keep bad
+    if ($urandom_range(9) == 0) begin
+      flip_q.push_back('{wide: wide, addr: source + $urandom_range(size - 1),
+                       bit_index: $urandom_range(wide ? WideWordWidth : CompactWordWidth)});
+      while (flip_q.size() != 0) @(posedge clk_i);
+      wait_cycles(1);
+    end
+    epoch = resets;
+
+    for (int unsigned i = 0; i < size; i++) begin
+      if (insert && i == rank) want.push_back('{data: new_word, bad: 1'b0});
+      if (insert || i != rank)
+        want.push_back(wide ? wide_model[source+i] : compact_model[source+i]);
+    end
+    if (insert && rank == size) want.push_back('{data: new_word, bad: 1'b0});
+    if (!wide) begin
+      foreach (want[i]) want[i].data = word_t'(want[i].data[CompactWordWidth-1:0]);
+    end
+
+    slots = 0;
+    for (int unsigned s = 0; s < size + 2; s++) begin
+      item_t item;
+      bit read;
+      bit write;
+      int unsigned write_index;
+      wsrc_e write_source;
+      read = (s < size);
+      write = 1'b0;
+      write_index = 0;
+      write_source = WsrcCopyLast;
+      if (s >= 1 && s <= rank) begin
+        write = 1'b1;
+        write_index = s - 1;
+      end else if (insert && s == rank + 1) begin
+        write = 1'b1;
+        write_index = rank;
+        write_source = WsrcFifo;
+      end else if (insert && s >= rank + 2) begin
+        write = 1'b1;
+        write_index = s - 1;
+        write_source = (s <= size) ? WsrcCopyPrev : WsrcCopyLast;
+      end else if (!insert && s >= rank + 3) begin
+        write = 1'b1;
+        write_index = s - 3;
+        write_source = (s <= size) ? WsrcCopyPrev : WsrcCopyLast;
+      end
+      if (!read && !write) continue;
+      if (write_source == WsrcFifo) begin
+        item = write_item(wide, target + write_index, new_word);
+      end else begin
+        item = maint_item(random_maint_slot());
+      end
+      if (read) begin
+        item.slot.op.rd_en   = 1'b1;
+        item.slot.op.rd_copy = 1'b1;
+        item.slot.op.rd_mem  = mem;
+        item.slot.op.rd_addr = ptr_t'(source + s);
+      end
+      if (write) begin
+        item.slot.op.wr_en   = 1'b1;
+        item.slot.op.wr_mem  = mem;
+        item.slot.op.wr_addr = ptr_t'(target + write_index);
+        item.slot.op.wr_src  = write_source;
+      end
+      program_q.push_back(item);
+      slots++;
+    end
+
+    // n + 2 slots, fewer when the removed entry is one of the last two
+    if (insert) expected_slots = size + 2;
+    else if (rank + 3 <= size) expected_slots = size + 2;
+    else if (rank + 2 == size) expected_slots = size + 1;
+    else expected_slots = size;
+    if (slots != expected_slots) begin
+      fail($sformatf("copy of %0d words took %0d slots, want %0d", size, slots, expected_slots));
+    end
+
+    maint_pct  = back_to_back ? 100 : 40;
+    lookup_pct = back_to_back ? 0 : 60;
+    while (program_q.size() != 0) @(posedge clk_i);
+    if (resets != epoch) return;
+
+    // the new array as the slots left it, then as the design holds it
+    for (int unsigned i = 0; i < new_size; i++) begin
+      mword_t got;
+      got = wide ? wide_model[target+i] : compact_model[target+i];
+      if (got != want[i]) begin
+        fail($sformatf(
+             "copy word %0d of %0d (insert %0d rank %0d) is wrong", i, new_size, insert, rank));
+      end
+    end
+    for (int unsigned i = 0; i < new_size; i++)
+      program_q.push_back(read_item(wide, target + i, 1'b0));
+    maint_pct = 100;
+    while (program_q.size() != 0) @(posedge clk_i);
+    if (resets == epoch) cov[CovCopyDone]++;
+  endtask
+
+  task automatic copies();
+    if (AllCopies) begin
+      int unsigned count;
+      count = 0;
+      for (int unsigned size = 1; size <= MaxArray; size++) begin
+        for (int unsigned rank = 0; rank <= size; rank++) begin
+          if (size < MaxArray) array_copy(count % 2 == 0, 1'b1, size, rank, count % 3 != 0);
+          count++;
+          if (rank < size) array_copy(count % 2 == 0, 1'b0, size, rank, count % 3 != 0);
+          count++;
+        end
+      end
+    end else begin
+      for (int i = 0; i < SomeCopies; i++) begin
+        int unsigned size;
+        bit insert;
+        insert = ($urandom_range(1) == 0);
+        size   = insert ? $urandom_range(MaxArray - 1, 1) : $urandom_range(MaxArray, 1);
+        array_copy($urandom_range(1) == 0, insert, size, $urandom_range(insert ? size : size - 1),
+                   $urandom_range(1) == 0);
+      end
+    end
+    drain();
+  endtask
+
+  task automatic check_coverage();
+    for (int i = 0; i < CovCount; i++) begin
+      cov_e point;
+      point = cov_e'(i);
+      if (point == CovIpv4Read && Stage > Ipv4Depth) continue;
+      if (point == CovIpv4Pass && Stage <= Ipv4Depth) continue;
+      if (cov[i] == 0) fail($sformatf("cover point %s never hit", point.name()));
+    end
+  endtask
+
+  // scenario
+  initial begin
+    done_o   = 1'b0;
+    errors_o = 0;
+    @(posedge clk_i);
+    void'($urandom(seed * 131 + Stage));
+    while (in_reset) @(posedge clk_i);
+
+    maint_pct  = 100;
+    lookup_pct = 0;
+    fill_memories();
+    filled = 1'b1;
+
+    lookup_pct = 30;
+    sweep_chunks();
+
+    random_traffic(RandomCycles);
+
+    maint_pct = 100;
+    copies();
+
+    // reset in the middle of back-to-back copies, then one more copy
+    fork
+      array_copy(1'b1, 1'b1, 40, 17, 1'b1);
+      begin
+        wait_cycles(20);
+        reset_request = 1'b1;
+      end
+    join
+    drain();
+    array_copy(1'b0, 1'b0, 33, 5, 1'b1);
+    drain();
+
+    check_coverage();
+    $display("stage %0d: %0d cycles, %0d resets, %0d copies, %0d errors", Stage, cycle, resets,
+             cov[CovCopyDone], errors);
+    errors_o = errors;
+    done_o   = 1'b1;
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
