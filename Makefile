@@ -19,7 +19,9 @@ SLOW_LIBS := $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz 
 MACRO_MODELS := $(wildcard dv/models/*.sv)
 
 # file lists
-list_files = $(shell sed -e 's://.*::' -e '/^[[:space:]]*[+-]/d' -e '/^[[:space:]]*$$/d' $(1))
+list_files = $(foreach word,$(shell sed -e 's://.*::' -e 's/^[[:space:]]*-f[[:space:]]\{1,\}/@/' \
+  -e '/^[[:space:]]*[+-]/d' -e '/^[[:space:]]*$$/d' $(1)),$(if $(filter @%,$(word)),$(call \
+  list_files,$(patsubst @%,%,$(word))),$(word)))
 list_modules = $(shell sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $(filter %.sv %.v,$(1)))
 has_top = $(filter rtl/pnj_lpm.sv,$(call list_files,$(1)))
 list_tops = $(if $(call has_top,$(1)),pnj_lpm,$(call list_modules,$(call list_files,$(1))))
@@ -56,14 +58,23 @@ $(BUILD)/lint/%.log: FORCE
 	  cat $@; echo "lint $*: FAILED"; exit 1; \
 	fi
 
-# unit and top-level tests
-TESTS ?= $(patsubst dv/%/tb.f,%,$(sort $(wildcard dv/unit/*/tb.f dv/tb/tb.f dv/tb/*/tb.f)))
+# unit and top-level tests: a folder with tb.f is one test, or one per line of its tests.txt
+# (the case name, then plusargs), run with +test=NAME
+TB_FOLDERS := $(patsubst dv/%/tb.f,%,$(sort $(wildcard dv/unit/*/tb.f dv/tb/tb.f dv/tb/*/tb.f)))
+folder_tests = $(if $(wildcard dv/$(1)/tests.txt),$(addprefix $(1)/,$(shell sed -e 's/\#.*//' \
+  -e '/^[[:space:]]*$$/d' -e 's/^[[:space:]]*\([^[:space:]]*\).*/\1/' dv/$(1)/tests.txt)),$(1))
+TESTS ?= $(foreach folder,$(TB_FOLDERS),$(call folder_tests,$(folder)))
 SIMULATORS ?= verilator $(SIM_NAME)
 KNOWN_FAILURES := dv/known_failures.txt
 VERILATOR_TEST := verilator --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal --top-module tb --build-jobs 2
+test_folder = $(if $(wildcard dv/$(1)/tb.f),$(1),$(patsubst %/,%,$(dir $(1))))
+test_args = $(if $(wildcard dv/$(1)/tb.f),,+test=$(notdir $(1)) $(shell awk -v name=$(notdir $(1)) \
+  '$$1 == name { $$1 = ""; print }' dv/$(call test_folder,$(1))/tests.txt))
 c_sources = $(if $(wildcard dv/$(1)/c.f),$(call list_files,dv/$(1)/c.f))
 random_start = $(call list_modules,$(filter rtl/% dv/models/%,$(call list_files,dv/$(1)/tb.f)))
+BUILD_STATUS = $(if $(filter verilator,$(SIMULATORS)),$(sort $(foreach test,$(TESTS),\
+  $(BUILD)/test/$(call test_folder,$(test))/verilator/build.status)))
 
 # run_one: test, simulator, seed, command; prints one status line. The verilator notice after
 # $$finish is dropped so that the test's own last line is judged.
@@ -73,7 +84,7 @@ timeout $(TEST_TIMEOUT) $(4) > $$log 2> $$log.err || rc=$$?; time="$$((SECONDS -
 last=$$(grep -v -e '^- .*: Verilog \$$finish$$' $$log | tail -n 1 || true); \
 if [ $$rc -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then echo "PASS $(1) $(2) seed $(3) in $$time"; \
 elif [ $$rc -eq 124 ]; then echo "FAIL $(1) $(2) seed $(3): time-out after $(TEST_TIMEOUT) s"; \
-else echo "FAIL $(1) $(2) seed $(3) in $$time: exit $$rc, last line '$$last', see $$log"; fi
+else echo "FAIL $(1) $(2) seed $(3) in $$time: exit $$rc, last line '$$last', see $$log and $$log.err"; fi
 endef
 
 test: $(foreach test,$(TESTS),$(foreach sim,$(SIMULATORS),$(BUILD)/test/$(test)/$(sim).status))
@@ -89,29 +100,38 @@ test: $(foreach test,$(TESTS),$(foreach sim,$(SIMULATORS),$(BUILD)/test/$(test)/
 	  else \
 	    failed=$$((failed + 1)); echo "FAIL $$name $$rest"; \
 	  fi; \
-	done < <(cat /dev/null $^); \
-	if [ $$((passed + failed)) -eq 0 ] && [ -z "$(strip $(TESTS))" ]; then echo "no tests found"; failed=1; fi; \
+	done < <(grep -h -s '^BUILT' $(BUILD_STATUS) /dev/null; cat /dev/null $^); \
+	if [ -z "$(strip $(TESTS))" ]; then echo "no tests found"; failed=1; fi; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-$(BUILD)/test/%/verilator.status: FORCE
-	@mkdir -p $(@D)/verilator
+# one verilator build a folder; a build that fails is reported by every test of the folder
+$(BUILD)/test/%/verilator/build.status: FORCE
+	@mkdir -p $(@D)
 	@start=$$SECONDS; \
-	if $(VERILATOR_TEST) -f dv/$*/tb.f $(call c_sources,$*) -Mdir $(@D)/verilator \
-	    > $(@D)/verilator/build.log 2>&1; then \
+	if $(VERILATOR_TEST) -f dv/$*/tb.f $(call c_sources,$*) -Mdir $(@D) > $(@D)/build.log 2>&1; then \
 	  echo "BUILT $* verilator in $$((SECONDS - start)) s"; \
-	  for seed in $(SEEDS); do \
-	    $(call run_one,$*,verilator,$$seed,$(@D)/verilator/Vtb +seed=$$seed +verilator+seed+$$seed \
-	      +verilator+rand+reset+2 +verilator+quiet); \
-	  done; \
 	else \
-	  for seed in $(SEEDS); do echo "FAIL $* verilator seed $$seed: build failed, see $(@D)/verilator/build.log"; done; \
+	  echo "FAILED $* verilator build, see $(@D)/build.log"; \
 	fi > $@
+
+.SECONDEXPANSION:
+$(BUILD)/test/%/verilator.status: $(BUILD)/test/$$(call test_folder,$$*)/verilator/build.status FORCE
+	@mkdir -p $(@D)
+	@for seed in $(SEEDS); do \
+	  if grep -q '^BUILT' $<; then \
+	    $(call run_one,$*,verilator,$$seed,$(<D)/Vtb +seed=$$seed +verilator+seed+$$seed \
+	      +verilator+rand+reset+2 +verilator+quiet $(call test_args,$*)); \
+	  else \
+	    echo "FAIL $* verilator seed $$seed: build failed, see $(<D)/build.log"; \
+	  fi; \
+	done > $@
 
 $(BUILD)/test/%/$(SIM_NAME).status: FORCE
 	@mkdir -p $(@D)
 	@for seed in $(SEEDS); do \
-	  $(call run_one,$*,$(SIM_NAME),$$seed,$(call SIM_RUN,dv/$*/tb.f,$(call c_sources,$*),$$seed,$(call random_start,$*))); \
+	  $(call run_one,$*,$(SIM_NAME),$$seed,$(call SIM_RUN,dv/$(call test_folder,$*)/tb.f,$(call c_sources,$(call \
+	    test_folder,$*)),$$seed,$(call random_start,$(call test_folder,$*))) $(call test_args,$*)); \
 	done > $@
 
 # elaboration: no latch, loop, undriven or multiply driven net
