@@ -20,16 +20,19 @@ foreach word [lrange $argv 2 end] {
   }
 }
 
-# file lists
+# file lists, nested ones included
 set files {}
 set includes {}
 set defines {}
-foreach list $lists {
+proc read_list {list} {
+  global files includes defines
   set handle [open $list]
   foreach line [split [read $handle] "\n"] {
     set line [string trim $line]
     if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
       continue
+    } elseif {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      read_list $nested
     } elseif {[regexp {^\+incdir\+(.*)$} $line -> dir]} {
       lappend includes [string trimright $dir +]
     } elseif {[regexp {^\+define\+(.*)$} $line -> name]} {
@@ -39,6 +42,9 @@ foreach list $lists {
     }
   }
   close $handle
+}
+foreach list $lists {
+  read_list $list
 }
 lappend files {*}$sources
 
