@@ -79,6 +79,7 @@ class pnj_tests;
   endtask
 
   task backpressure();
+    if ($test$plusargs("no_backpressure")) return;
     env.rsp_ready_percent = 75;
     env.cpl_ready_percent = 60;
     env.long_stall_permille = 2;
@@ -895,7 +896,7 @@ class pnj_tests;
       prefix[127:120] = 8'h2A;
       routes.push_back(route(0, 1'b1, 127, prefix));
       c = route_add(id(), 1'b1, 0, 127, prefix, random_result());
-      if (i >= plusarg_int("snapshot_after", 300)) begin
+      if (i >= plusarg_int("snapshot_after", 0)) begin
         settle();
         read_occupancy(ahead);
       end
@@ -988,6 +989,14 @@ class pnj_tests;
     end
   endtask
 
+  // parity tests need the backdoor; without it they fail rather than pass
+  function bit backdoor_ready(int vrf, bit family);
+    logic [1023:0] word;
+    if (port.read_word(0, 2 * vrf + family, word)) return 1'b1;
+    env.fail($sformatf("cannot run: the VRF entry of vrf %0d reads back with bad parity through the backdoor", vrf));
+    return 1'b0;
+  endfunction
+
   task expect_parity_capture(int mem, int addr, int count);
     env.expect_reg(RegParityCount + 12'(4 * mem), 32'(count), $sformatf("PARITY_COUNT[%0d]", mem));
     env.expect_reg(RegErrMem, 32'h8000_0000 | 32'(mem), "ERR_MEM");
@@ -1009,6 +1018,7 @@ class pnj_tests;
     add_routes('{route(3, 1'b0, 0, '0), route(3, 1'b0, 7, 128'h0A00_0000), route(3, 1'b0, 8, 128'h0A00_0000),
                  route(3, 1'b0, 16, 128'h0A01_0000), route(3, 1'b0, 24, 128'h0A01_0200), route(4, 1'b0, 8, 128'h0A00_0000)});
     settle();
+    if (!backdoor_ready(3, 1'b0)) return;
 
     // vrf entry: no route and no default
     port.flip_bit(0, 6, 0);
@@ -1053,6 +1063,7 @@ class pnj_tests;
     start();
     add_routes('{route(8, 1'b0, 8, 128'h0100_0000), route(8, 1'b0, 8, 128'h0200_0000), route(8, 1'b0, 8, 128'h0300_0000)});
     settle();
+    if (!backdoor_ready(8, 1'b0)) return;
     root = vrf_entry_root(8, 1'b0);
     if (root < 0) begin
       env.fail("backdoor: no root word for vrf 8");
@@ -1348,6 +1359,17 @@ class pnj_tests;
     end
   endtask
 
+  // one stall of the response stream while lookups arrive at one per cycle
+  task test_response_stall();
+    start();
+    env.rsp_ready_percent = 100;
+    for (int i = 0; i < plusarg_int("lookups", 400); i++) look(0, 1'b0, {96'b0, env.next32()});
+    env.wait_cycles(plusarg_int("before", 40));
+    env.rsp_low_left = plusarg_int("hold", 300);
+    settle();
+    check_counters();
+  endtask
+
   task test_response_backpressure();
     start();
     load_case("concentrated_random_step", 100, 1'b1);
@@ -1549,6 +1571,7 @@ class pnj_tests;
       "mixed_churn": test_mixed_churn();
       "reset_mid_traffic": test_reset_mid_traffic();
       "response_backpressure": test_response_backpressure();
+      "response_stall": test_response_stall();
       "memstats": test_memstats();
       "alloc_fill": test_alloc_fill();
       // variants of one test differ in their plusargs only
