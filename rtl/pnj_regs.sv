@@ -88,6 +88,7 @@ module pnj_regs
   word_t                              word;
   logic                               mapped;
   data_t                              read_value;
+  data_t                              array_value;
   logic                               cmd_hit;
   logic                               parity_hit;
   logic                               occupancy_hit;
@@ -192,17 +193,27 @@ module pnj_regs
       WordMaxUpdateSlots: read_value = data_t'(max_slots_q);
       WordLastUpdateSlots: read_value = data_t'(last_slots_q);
       default: begin
-        if (cmd_hit) begin
-          read_value = cmd_count_q[cmd_index];
-        end else if (parity_hit) begin
-          read_value = parity_count_q[parity_index];
-        end else if (occupancy_hit) begin
-          read_value = occupancy_i[occupancy_index];
-        end else begin
-          mapped = 1'b0;
-        end
+        read_value = array_value;
+        mapped = cmd_hit || parity_hit || occupancy_hit;
       end
     endcase
+  end
+
+  // register arrays, selected as an and-or so that no read passes their last entry
+  always_comb begin
+    array_value = '0;
+    for (int unsigned status = 0; status < NumStatus; status++) begin
+      array_value |= {DataWidth{cmd_hit && (cmd_index == StatusIndexWidth'(status))}} &
+          cmd_count_q[status];
+    end
+    for (int unsigned mem = 0; mem < NumMem; mem++) begin
+      array_value |= {DataWidth{parity_hit && (parity_index == MemIdWidth'(mem))}} &
+          parity_count_q[mem];
+    end
+    for (int unsigned alloc = 0; alloc < NumAlloc; alloc++) begin
+      array_value |= {DataWidth{occupancy_hit && (occupancy_index == AllocIndexWidth'(alloc))}} &
+          occupancy_i[alloc];
+    end
   end
 
   // apb response without wait states; the read value is taken in the setup cycle
