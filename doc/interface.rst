@@ -113,9 +113,13 @@ parity_error 0       the lookup read at least one word with bad parity
 
 Every accepted request produces exactly one response, and responses leave in
 the order their requests were accepted. ``rsp_ready_i`` may be held low for
-any time. The block then stops accepting requests once 128 lookups and
-maintenance slots are in flight, so backpressure on the response stream
-reaches ``req_ready_o`` and never loses a response.
+any time. Admission into the pipeline needs one of 128 reorder credits,
+the next-hop resolver keeps room for every lookup it takes in its 8-entry
+response FIFO, and the 16-entry input FIFO holds requests waiting for
+admission. Backpressure on the response stream therefore reaches
+``req_ready_o`` once 153 requests are accepted and not answered (the input
+FIFO, one request in the admission register, 128 slots in flight and 8
+responses), and a response is never lost.
 
 Lookup semantics
 ----------------

@@ -418,7 +418,8 @@ module pnj_nexthop
       .count_o     (rsp_count)
   );
 
-  // output room: fifo entries plus lookups still in the stages
+  // output room: fifo entries plus lookups still in the stages. the reorder buffer registers
+  // its retirement, so one more lookup can arrive after room falls: keep a spare entry
   assign lookup_in = retire_valid_i && (retire_i.kind == SlotLookup);
   assign rsp_pop = rsp_valid_o && rsp_ready_i;
   assign reserved_d = reserved_q + ReserveWidth'(lookup_in) - ReserveWidth'(rsp_pop);
@@ -429,7 +430,7 @@ module pnj_nexthop
       room_q <= 1'b0;
     end else begin
       reserved_q <= reserved_d;
-      room_q <= (reserved_d < ReserveWidth'(OutputDepth));
+      room_q <= (reserved_d + ReserveWidth'(2) <= ReserveWidth'(OutputDepth));
     end
   end
 
@@ -484,7 +485,7 @@ module pnj_nexthop
   `PNJ_ASSUME_NEVER(retire_kind_a,
                     retire_valid_i && (retire_i.kind != SlotLookup) && (retire_i.kind != SlotMaint))
   `PNJ_ASSUME_NEVER(retire_in_sweep_a, retire_valid_i && !sweep_done_q)
-  `PNJ_ASSERT(room_honoured_a, lookup_in |-> room_o)
+  `PNJ_ASSERT(room_honoured_a, lookup_in |-> $past(room_o))
   `PNJ_ASSUME_NEVER(group_read_write_a, retire_valid_i && entry.group_read && entry.group_write)
   `PNJ_ASSUME_NEVER(group_wsrc_a,
                     retire_valid_i && entry.group_write && (retire_i.op.wr_src != WsrcFifo))
