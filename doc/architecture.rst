@@ -276,24 +276,59 @@ A result is 15 bits: ``ecmp`` in bit 14, then the next-hop index in 13:0, or
 the group in 9:0.
 
 The result RAM holds two results per word: result index ``i`` is in word
-``i >> 1``, even indices in bits 14:0 and odd in 29:15. Arrays start at an
-even index. Inserting or removing a result shifts the array by half a word,
-so result RAM writes take each half of the new word from a selectable
-source. Every result RAM write pops the write-data FIFO, whose entry is:
+``i >> 1``, even indices in bits 14:0 and odd in 29:15. The free mark is bit
+30. Arrays start at an even index.
+
+Inserting or removing a result shifts the array by half a word, so a result
+RAM write from the write-data FIFO takes each half of the new word from a
+selectable source. The FIFO entry is:
 
 =========== ======= =========================================================
 Field       Bits    Content
 =========== ======= =========================================================
-odd_src     35:33   source of bits 29:15
-even_src    32:30   source of bits 14:0
+odd_src     36:34   source of bits 29:15
+even_src    33:31   source of bits 14:0
+free_mark   30      free mark of the new word
 data        29:0    new results
 =========== ======= =========================================================
 
-The sources are 0 the matching half of ``data``, 1 the even half of the
-newest copy word, 2 its odd half, 3 the even half of the second newest copy
-word and 4 its odd half. A plain copy uses ``WsrcCopyLast`` or
-``WsrcCopyPrev`` as in the node RAMs. The result RAM write-data FIFO is 16
-entries deep, because every word of a shifted copy passes through it.
+======= ===============================================
+Source  Half written
+======= ===============================================
+0       the matching half of ``data``
+1       even half of the newest copy word
+2       odd half of the newest copy word
+3       even half of the second newest copy word
+4       odd half of the second newest copy word
+======= ===============================================
+
+The free mark is at the same bit in the entry as in the stored word, so the
+allocator's tag writes use sources 0 and 0 and keep the layout of every
+other memory. Build writes give a free mark of 0. A plain copy uses
+``WsrcCopyLast`` or ``WsrcCopyPrev`` as in the node RAMs and carries the free
+mark and parity state of the word it copies. A word with either half taken
+from a copy word with bad parity is written with bad parity. Lookups ignore
+the free mark. The FIFO is 16 entries deep, because every word of a shifted
+copy from the change on passes through it.
+
+A shifted copy keeps the new array at the bank parity of the old one, and
+each slot reads the old word one ahead of the new word it writes, in the
+direction of the copy, so the banks alternate. An insert runs upward: slot
+``t`` reads old word ``t``, if there is one, and writes new word ``t - 1``.
+New words below the inserted result are plain copies of the newest copy
+word. From the inserted result on, new word ``k`` takes the inserted result
+from ``data`` and its other halves from old words ``k - 1`` and ``k``, the
+second newest and newest copy words (old word ``k - 1`` is the newest when
+the old array ends before word ``k``). A removal runs downward, because its
+new word ``k`` needs old words ``k`` and ``k + 1``, and an upward copy cannot
+hold both in the copy register while the banks alternate. It first reads the
+old words that the top new word needs, the higher first, and then the slot
+that writes new word ``k`` reads old word ``k - 1``. From the top down to the
+removed result, new word ``k`` takes its halves from old words ``k`` and
+``k + 1``, the newest and second newest copy words, and the words below are
+plain copies of the newest. A half past the end of the new array is written
+as 0 from ``data``. An insert into an ``n``-word array takes ``n + 1``
+slots, and a removal ``n + 1`` or ``n + 2``.
 
 VRF entry, 32 bits, at index ``{vrf, family}``:
 

@@ -22,17 +22,46 @@ module pnj_result_stage
   localparam int unsigned BankDepth = Depth / NumBanks;
   localparam int unsigned WordAddrWidth = $clog2(Depth);
   localparam int unsigned BankAddrWidth = $clog2(BankDepth);
-  localparam int unsigned WdataDepth = 4;
+  localparam int unsigned WdataDepth = 16;
   localparam int unsigned WdataCountWidth = $clog2(WdataDepth + 1);
 
   typedef logic [WordAddrWidth-1:0] word_addr_t;
   typedef logic [BankAddrWidth-1:0] bank_addr_t;
-  typedef logic [ResultWordWidth-1:0] word_t;
+
+  // half-word sources of a fifo write
+  typedef enum logic [2:0] {
+    HalfData     = 3'd0,
+    HalfLastEven = 3'd1,
+    HalfLastOdd  = 3'd2,
+    HalfPrevEven = 3'd3,
+    HalfPrevOdd  = 3'd4
+  } half_src_e;
+
+  // stored word, with the allocator's free mark above the results
+  typedef struct packed {
+    logic    free;
+    result_t odd;
+    result_t even;
+  } word_t;
+
+  typedef struct packed {
+    half_src_e odd_src;
+    half_src_e even_src;
+    word_t     word;
+  } wdata_entry_t;
+
+  localparam int unsigned EntryWidth = $bits(wdata_entry_t);
 
   typedef struct packed {
     logic  perr;
-    word_t data;
+    word_t word;
   } copy_word_t;
+
+  // half of a written word, with the parity state of its source
+  typedef struct packed {
+    logic    perr;
+    result_t value;
+  } half_t;
 
   typedef struct packed {
     seq_t  seq;
@@ -59,13 +88,16 @@ module pnj_result_stage
   logic                               wdata_push;
   logic                               wdata_push_ready;
   logic                               wdata_pop;
-  word_t                              wdata_head;
+  wdata_entry_t                       wdata_head;
   logic                               wdata_waiting;
   logic         [WdataCountWidth-1:0] wdata_count;
   copy_word_t                         write_word_data;
   copy_word_t                         copy_last;
   copy_word_t                         copy_prev;
   copy_word_t   [                1:0] copy_q;
+  half_t        [                3:0] copy_halves;
+  half_t                              odd_half;
+  half_t                              even_half;
 
   // banks
   logic         [       NumBanks-1:0] bank_read;
@@ -124,35 +156,64 @@ module pnj_result_stage
 
   pnj_fifo #(
       .Depth        (WdataDepth),
-      .T            (word_t),
+      .T            (wdata_entry_t),
       .CreditChecked(1'b1)
   ) u_wdata_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(wdata_push),
       .push_ready_o(wdata_push_ready),
-      .push_data_i (wdata_i.data[ResultWordWidth-1:0]),
+      .push_data_i (wdata_entry_t'(wdata_i.data[EntryWidth-1:0])),
       .pop_valid_o (wdata_waiting),
       .pop_ready_i (wdata_pop),
       .pop_data_o  (wdata_head),
       .count_o     (wdata_count)
   );
 
+  function automatic half_t half_from(input half_src_e source, input result_t own,
+                                      input half_t [3:0] copies);
+    case (source)
+      HalfLastEven: return copies[0];
+      HalfLastOdd: return copies[1];
+      HalfPrevEven: return copies[2];
+      HalfPrevOdd: return copies[3];
+      default: return '{perr: 1'b0, value: own};
+    endcase
+  endfunction
+
   // A copy read in the slot just ahead lands on the ram outputs in this cycle, before it reaches
   // the copy register, so a copy write takes it from there.
   always_comb begin
     if (copy_read_q) begin
-      copy_last = '{perr: rperr, data: rdata};
+      copy_last = '{perr: rperr, word: rdata};
       copy_prev = copy_q[0];
     end else begin
       copy_last = copy_q[0];
       copy_prev = copy_q[1];
     end
 
+    copy_halves = '{
+        '{perr: copy_prev.perr, value: copy_prev.word.odd},
+        '{perr: copy_prev.perr, value: copy_prev.word.even},
+        '{perr: copy_last.perr, value: copy_last.word.odd},
+        '{perr: copy_last.perr, value: copy_last.word.even}
+    };
+    odd_half = half_from(wdata_head.odd_src, wdata_head.word.odd, copy_halves);
+    even_half = half_from(wdata_head.even_src, wdata_head.word.even, copy_halves);
+
+    // A half taken from a bad word poisons the whole new word, because which of its bits is
+    // wrong is not known.
     case (slot_i.op.wr_src)
       WsrcCopyLast: write_word_data = copy_last;
       WsrcCopyPrev: write_word_data = copy_prev;
-      default: write_word_data = '{perr: 1'b0, data: wdata_head};
+      default: begin
+        write_word_data.perr = odd_half.perr || even_half.perr;
+        write_word_data.word = '{
+            free: wdata_head.word.free,
+            odd: odd_half.value,
+            even: even_half.value
+        };
+      end
     endcase
   end
 
@@ -170,14 +231,14 @@ module pnj_result_stage
 
     pnj_ram_sp #(
         .Depth(BankDepth),
-        .Width(ResultWordWidth)
+        .Width($bits(word_t))
     ) u_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .req_i    (req),
         .we_i     (we),
         .addr_i   (addr),
-        .wdata_i  (write_word_data.data),
+        .wdata_i  (write_word_data.word),
         .wpoison_i(write_word_data.perr),
         .rdata_o  (bank_rdata[b]),
         .rperr_o  (bank_rperr[b])
@@ -224,13 +285,12 @@ module pnj_result_stage
   always_ff @(posedge clk_i) begin
     if (copy_read_q) begin
       copy_q[1] <= copy_q[0];
-      copy_q[0] <= '{perr: rperr, data: rdata};
+      copy_q[0] <= '{perr: rperr, word: rdata};
     end
   end
 
   // trie result
-  assign read_result = slot_q.best.value[0] ? rdata[ResultWordWidth-1:ResultWidth]
-                                            : rdata[ResultWidth-1:0];
+  assign read_result = slot_q.best.value[0] ? rdata.odd : rdata.even;
 
   always_comb begin
     entry_d = '0;
@@ -315,6 +375,8 @@ module pnj_result_stage
   `PNJ_ASSERT(wdata_room_a, wdata_push |-> wdata_push_ready)
   `PNJ_ASSERT(wdata_bound_a, wdata_count <= WdataCountWidth'(WdataDepth))
   `PNJ_ASSERT(write_source_a, maint_write |-> slot_i.op.wr_src != 2'd3)
+  `PNJ_ASSERT(half_source_a,
+              wdata_pop |-> wdata_head.odd_src <= HalfPrevOdd && wdata_head.even_src <= HalfPrevOdd)
   `PNJ_ASSERT(read_in_range_a, read |-> 32'(read_ptr) < Depth)
   `PNJ_ASSERT(write_in_range_a, maint_write |-> 32'(slot_i.op.wr_addr) < Depth)
 

@@ -9,14 +9,24 @@ module tb;
   localparam int unsigned VrfStored = VrfWordWidth + 1;
   localparam int unsigned ResultDepth = alloc_depth(AllocResult, Reduced);
   localparam int unsigned BankDepth = ResultDepth / 2;
-  localparam int unsigned ResultStored = ResultWordWidth + 1;
+  localparam int unsigned ResultStored = ResultWordWidth + 2;
   localparam int unsigned WdataDepth = 4;
+  localparam int unsigned ResultWdataDepth = 16;
   localparam int unsigned Latency = 2;
   localparam int unsigned PipeSize = 4;
-  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned WatchdogCycles = 2000000;
+
+  // result write-data entry: odd source, even source, free mark, two results
+  localparam int unsigned FreeBit = ResultWordWidth;
+  localparam int unsigned EvenSourceBit = ResultWordWidth + 1;
+  localparam int unsigned OddSourceBit = ResultWordWidth + 4;
+  localparam int unsigned EntryWidth = ResultWordWidth + 7;
+  localparam int unsigned NumSources = 5;
+  localparam int unsigned MaxWords = MaxBlock / 2;
 
   typedef logic [VrfWordWidth-1:0] vrf_word_t;
-  typedef logic [ResultWordWidth-1:0] result_word_t;
+  typedef logic [ResultWordWidth:0] result_word_t;
+  typedef logic [EntryWidth-1:0] result_entry_t;
 
   typedef struct {
     bit          busy;
@@ -37,6 +47,21 @@ module tb;
     result_word_t data;
     bit           bad;
   } copy_word_t;
+
+  // one slot of an array copy, in old and new array word indices
+  typedef struct {
+    bit          read;
+    int unsigned read_word;
+    bit          write;
+    int unsigned write_word;
+    wsrc_e       source;
+  } copy_step_t;
+
+  // a result of an array, and whether the word it was copied from is bad
+  typedef struct {
+    result_t value;
+    bit      bad;
+  } array_result_t;
 
   logic         clk;
   logic         rst_n;
@@ -153,7 +178,8 @@ module tb;
   result_word_t result_model[ResultDepth];
   bit result_known[ResultDepth];
   bit result_bad[ResultDepth];
-  result_word_t result_fifo[$];
+  result_entry_t result_fifo[$];
+  result_entry_t result_plan[$];
   copy_word_t copy_model[2];
   int unsigned copies_seen;
   result_expect_t result_expect[PipeSize];
@@ -167,6 +193,12 @@ module tb;
   int unsigned result_perrs;
   int unsigned copy_writes;
   int unsigned forwarded_copies;
+  int unsigned half_sources[NumSources];
+  int unsigned forwarded_halves;
+  int unsigned poisoned_halves;
+  int unsigned result_fifo_full;
+  int unsigned shifts;
+  int unsigned shift_slots;
   bit last_copy_read;
 
   function automatic void fail(string what);
@@ -211,24 +243,48 @@ module tb;
     return op;
   endfunction
 
-  // Write data bus: one push per cycle for any memory, at most four waiting per memory. A word
-  // popped in this cycle frees its place only in the next one.
+  function automatic result_entry_t make_entry(int unsigned odd_source, int unsigned even_source,
+                                               result_word_t word);
+    result_entry_t packed_entry = EntryWidth'(word);
+    packed_entry[OddSourceBit+:3]  = 3'(odd_source);
+    packed_entry[EvenSourceBit+:3] = 3'(even_source);
+    return packed_entry;
+  endfunction
+
+  // Random entries name only copy words that exist when they are pushed, and so also when they
+  // are popped.
+  function automatic int unsigned random_source();
+    if (chance(50) || copies_seen == 0) return 0;
+    return pick(1, (copies_seen == 1) ? 2 : NumSources - 1);
+  endfunction
+
+  // Write data bus: one push per cycle for any memory, at most four waiting per memory and
+  // sixteen for the result ram. A word popped in this cycle frees its place only in the next one.
+  // Entries planned for an array copy go ahead of random ones.
   function automatic void drive_wdata(int unsigned vrf_percent, int unsigned result_percent,
                                       int unsigned vrf_held, int unsigned result_held);
     wdata = '0;
     wdata.data = {32{rand32()}};
-    if (vrf_held < WdataDepth && chance(vrf_percent)) begin
+    if (result_held < ResultWdataDepth && result_plan.size() != 0) begin
+      wdata.valid = 1'b1;
+      wdata.mem = MemResult;
+      wdata.data[EntryWidth-1:0] = result_plan.pop_front();
+      result_fifo.push_back(wdata.data[EntryWidth-1:0]);
+    end else if (vrf_held < WdataDepth && chance(vrf_percent)) begin
       wdata.valid = 1'b1;
       wdata.mem   = MemVrf;
       vrf_fifo.push_back(wdata.data[VrfWordWidth-1:0]);
-    end else if (result_held < WdataDepth && chance(result_percent)) begin
+    end else if (result_held < ResultWdataDepth && chance(result_percent)) begin
       wdata.valid = 1'b1;
-      wdata.mem   = MemResult;
-      result_fifo.push_back(wdata.data[ResultWordWidth-1:0]);
+      wdata.mem = MemResult;
+      wdata.data[EntryWidth-1:0] =
+          make_entry(random_source(), random_source(), wdata.data[ResultWordWidth:0]);
+      result_fifo.push_back(wdata.data[EntryWidth-1:0]);
     end else if (chance(30)) begin
       wdata.valid = 1'b1;
       wdata.mem   = MemRoot + mem_id_t'(rand32() % 20);
     end
+    if (result_fifo.size() == ResultWdataDepth) result_fifo_full++;
   endfunction
 
   // vrf table: the slot of this cycle and what it must give two cycles later
@@ -335,6 +391,32 @@ module tb;
     return odd ? word[ResultWordWidth-1:ResultWidth] : word[ResultWidth-1:0];
   endfunction
 
+  // A write from the fifo takes each half from its source and the free mark as given. It is bad
+  // if either half comes from a bad copy word.
+  function automatic void fifo_write(int unsigned word, result_entry_t data);
+    int unsigned sources[2];
+    result_t halves[2];
+    copy_word_t copy;
+    bit bad = 1'b0;
+    sources[0] = 32'(data[EvenSourceBit+:3]);
+    sources[1] = 32'(data[OddSourceBit+:3]);
+    for (int unsigned h = 0; h < 2; h++) begin
+      if (sources[h] == 0 || sources[h] >= NumSources) begin
+        if (sources[h] != 0) fail($sformatf("testbench pushed source %0d", sources[h]));
+        halves[h] = half(data[ResultWordWidth:0], h[0]);
+      end else begin
+        copy = copy_model[sources[h]>2];
+        halves[h] = half(copy.data, sources[h] % 2 == 0);
+        bad |= copy.bad;
+        if (copy.bad) poisoned_halves++;
+        if (sources[h] <= 2 && last_copy_read) forwarded_halves++;
+      end
+      if (sources[h] < NumSources) half_sources[sources[h]]++;
+    end
+    result_model[word] = {data[FreeBit], halves[1], halves[0]};
+    result_bad[word]   = bad;
+  endfunction
+
   function automatic int unsigned known_word();
     return known_words[rand32()%known_words.size()];
   endfunction
@@ -417,8 +499,8 @@ module tb;
     if (slot.kind == SlotMaint && slot.op.wr_en && slot.op.wr_mem == MemResult) begin
       word = 32'(slot.op.wr_addr);
       if (slot.op.wr_src == WsrcFifo) begin
-        result_model[word] = result_fifo.pop_front();
-        result_bad[word] = 1'b0;
+        if (result_fifo.size() == 0) fail("result write issued ahead of its data");
+        else fifo_write(word, result_fifo.pop_front());
         result_pop_expect[(cycle+1)%PipeSize] = 1'b1;
       end else begin
         source = copy_model[slot.op.wr_src==WsrcCopyPrev];
@@ -573,8 +655,7 @@ module tb;
         word = known_word();
         position = rand32() % ResultStored;
         flip_result(word, position);
-        if (position < ResultWordWidth)
-          result_model[word][position] = !result_model[word][position];
+        if (position <= FreeBit) result_model[word][position] = !result_model[word][position];
         result_bad[word] = !result_bad[word];
       end
     end
@@ -654,6 +735,17 @@ module tb;
     end
   endtask
 
+  function automatic void store_result(int unsigned word, result_word_t data, bit bad);
+    learn(word);
+    result_model[word] = data;
+    result_bad[word]   = bad;
+    if (word % 2 == 0) begin
+      u_result.gen_bank[0].u_ram.gen_flops.mem_q[word/2] = {^data ^ bad, data};
+    end else begin
+      u_result.gen_bank[1].u_ram.gen_flops.mem_q[word/2] = {^data ^ bad, data};
+    end
+  endfunction
+
   // An array copy as the update engine issues it, with one word inserted at rank insert_at.
   // The read runs one word ahead of the write before the new word and two after it, so the
   // banks alternate and n words take n + 2 slots.
@@ -661,25 +753,12 @@ module tb;
     slot_t slot;
     int unsigned source;
     int unsigned target;
-    int unsigned word;
     source = 2 * pick(0, ResultDepth / 2 - 70);
     do begin
       target = 2 * pick(0, ResultDepth / 2 - 70);
     end while (target + 140 > source && source + 140 > target);
     for (int unsigned i = 0; i < length; i++) begin
-      word = source + i;
-      learn(word);
-      result_model[word] = result_word_t'(rand32());
-      result_bad[word]   = chance(5);
-      if (word % 2 == 0) begin
-        u_result.gen_bank[0].u_ram.gen_flops.mem_q[word/2] = {
-          ^result_model[word] ^ result_bad[word], result_model[word]
-        };
-      end else begin
-        u_result.gen_bank[1].u_ram.gen_flops.mem_q[word/2] = {
-          ^result_model[word] ^ result_bad[word], result_model[word]
-        };
-      end
+      store_result(source + i, result_word_t'(rand32()), chance(5));
     end
     while (result_fifo.size() == 0) step(1'b0, 1'b0, 100, idle_slot());
 
@@ -724,6 +803,239 @@ module tb;
     end
   endtask
 
+  // result array shifts, as the update engine plans them
+  copy_step_t copy_steps[$];
+
+  function automatic int old_index(int unsigned index, int unsigned rank, bit remove);
+    if (remove) return (index >= rank) ? int'(index) + 1 : int'(index);
+    if (index == rank) return -1;
+    return (index > rank) ? int'(index) - 1 : int'(index);
+  endfunction
+
+  // source of an old result in the copy register: 1 or 2 for the even or odd half of the newest
+  // copy word, 3 or 4 for the second newest
+  function automatic int unsigned copy_source(int unsigned index, int newest, int prev);
+    if (int'(index / 2) == newest) return 1 + index % 2;
+    if (int'(index / 2) == prev) return 3 + index % 2;
+    fail($sformatf("testbench schedule: result %0d is in neither copy word", index));
+    return 0;
+  endfunction
+
+  // Word k of the new array is a plain copy below the change. From the change on it is written
+  // from the fifo, with each half from a copy word, the inserted result or zero past the end.
+  function automatic wsrc_e plan_write(int unsigned k, int unsigned length, int unsigned rank,
+                                       bit remove, result_t inserted, int newest, int prev);
+    int unsigned new_length = remove ? length - 1 : length + 1;
+    int unsigned sources[2];
+    result_word_t data = '0;
+    int index;
+    if (2 * k + 1 < rank) begin
+      if (newest == int'(k)) return WsrcCopyLast;
+      if (prev == int'(k)) return WsrcCopyPrev;
+      fail($sformatf("testbench schedule: word %0d is in neither copy word", k));
+    end
+    for (int unsigned h = 0; h < 2; h++) begin
+      index = old_index(2 * k + h, rank, remove);
+      sources[h] = 0;
+      if (2 * k + h < new_length) begin
+        if (index < 0) data[h*ResultWidth+:ResultWidth] = inserted;
+        else sources[h] = copy_source(index, newest, prev);
+      end
+    end
+    result_plan.push_back(make_entry(sources[1], sources[0], data));
+    return WsrcFifo;
+  endfunction
+
+  // An insert runs upward and a removal downward, each reading one word ahead of the write in
+  // its own direction, so the newest two copy words always hold what the next write needs and
+  // the banks alternate with the new array at the old one's bank parity.
+  function automatic void plan_shift(int unsigned length, int unsigned rank, bit remove,
+                                     result_t inserted);
+    int unsigned old_words = (length + 1) / 2;
+    int unsigned new_length = remove ? length - 1 : length + 1;
+    int unsigned new_words = (new_length + 1) / 2;
+    int newest = -1;
+    int prev = -1;
+    int top;
+    copy_step_t planned;
+    copy_steps.delete();
+    if (!remove) begin
+      for (int unsigned t = 0; t <= new_words; t++) begin
+        planned = '{
+            read: t < old_words,
+            read_word: t,
+            write: t > 0,
+            write_word: (t > 0) ? t - 1 : 0,
+            source: WsrcFifo
+        };
+        if (planned.write)
+          planned.source = plan_write(t - 1, length, rank, remove, inserted, newest, prev);
+        if (planned.read) begin
+          prev   = newest;
+          newest = int'(t);
+        end
+        copy_steps.push_back(planned);
+      end
+    end else begin
+      top = old_index(2 * new_words - 2, rank, remove) / 2;
+      if (2 * new_words - 1 < new_length) top = old_index(2 * new_words - 1, rank, remove) / 2;
+      for (int w = top; w >= int'(new_words) - 1; w--) begin
+        copy_steps.push_back('{read: 1'b1, read_word: w, write: 1'b0, write_word: 0,
+                             source: WsrcFifo});
+        prev   = newest;
+        newest = w;
+      end
+      for (int k = int'(new_words) - 1; k >= 0; k--) begin
+        planned = '{
+            read: k > 0,
+            read_word: (k > 0) ? k - 1 : 0,
+            write: 1'b1,
+            write_word: k,
+            source: WsrcFifo
+        };
+        planned.source = plan_write(k, length, rank, remove, inserted, newest, prev);
+        if (planned.read) begin
+          prev   = newest;
+          newest = k - 1;
+        end
+        copy_steps.push_back(planned);
+      end
+    end
+  endfunction
+
+  // writes that use up random write data left in the fifo
+  task automatic drain_result_fifo();
+    slot_t slot;
+    while (result_fifo.size() != 0) begin
+      slot = '0;
+      slot.kind = SlotMaint;
+      slot.seq = seq_t'(rand32());
+      slot.op.mtag = mtag_t'(rand32());
+      slot.op.wr_en = 1'b1;
+      slot.op.wr_mem = MemResult;
+      slot.op.wr_addr = ptr_t'(rand32() % ResultDepth);
+      slot.op.wr_src = WsrcFifo;
+      step(1'b1, 1'b0, 0, slot);
+    end
+  endtask
+
+  // One result inserted or removed at rank in an array of length results. The new words are
+  // checked against the array shifted as a list of results, then read back.
+  task automatic result_shift(int unsigned length, int unsigned rank, bit remove);
+    int unsigned old_words = (length + 1) / 2;
+    int unsigned new_length = remove ? length - 1 : length + 1;
+    int unsigned new_words = (new_length + 1) / 2;
+    int unsigned source;
+    int unsigned target;
+    array_result_t results[$];
+    bit old_free[MaxWords];
+    result_t inserted;
+    result_word_t data;
+    result_word_t want;
+    bit bad;
+    bit want_bad;
+    slot_t slot;
+
+    drain_result_fifo();
+    source = pick(0, ResultDepth - MaxWords - 1);
+    do begin
+      target = pick(0, ResultDepth - MaxWords - 1);
+    end while (target % 2 != source % 2 ||
+               (target < source + MaxWords && source < target + MaxWords));
+
+    for (int unsigned w = 0; w < old_words; w++) begin
+      data = result_word_t'(rand32());
+      bad  = chance(4);
+      store_result(source + w, data, bad);
+      old_free[w] = data[FreeBit];
+      results.push_back('{value: half(data, 1'b0), bad: bad});
+      if (2 * w + 1 < length) results.push_back('{value: half(data, 1'b1), bad: bad});
+    end
+    inserted = result_t'(rand32());
+    if (remove) results.delete(rank);
+    else results.insert(rank, '{value: inserted, bad: 1'b0});
+
+    plan_shift(length, rank, remove, inserted);
+    if (copy_steps.size() > new_words + 2) begin
+      fail($sformatf("copy into %0d words takes %0d slots", new_words, copy_steps.size()));
+    end
+    while (result_plan.size() != 0 && result_fifo.size() < ResultWdataDepth) begin
+      step(1'b1, 1'b0, 0, idle_slot());
+    end
+
+    // the copy, slots back to back
+    foreach (copy_steps[i]) begin
+      slot = '0;
+      slot.kind = SlotMaint;
+      slot.seq = seq_t'(rand32());
+      slot.op.mtag = mtag_t'(rand32());
+      if (copy_steps[i].read) begin
+        slot.op.rd_en   = 1'b1;
+        slot.op.rd_copy = 1'b1;
+        slot.op.rd_mem  = MemResult;
+        slot.op.rd_addr = ptr_t'(source + copy_steps[i].read_word);
+      end
+      if (copy_steps[i].write) begin
+        slot.op.wr_en   = 1'b1;
+        slot.op.wr_mem  = MemResult;
+        slot.op.wr_addr = ptr_t'(target + copy_steps[i].write_word);
+        slot.op.wr_src  = copy_steps[i].source;
+      end
+      if (slot.op.rd_en && slot.op.wr_en && slot.op.rd_addr[0] == slot.op.wr_addr[0]) begin
+        fail("shift schedule reads and writes one bank");
+      end
+      step(1'b1, 1'b0, 0, slot);
+    end
+    shifts++;
+    shift_slots += copy_steps.size();
+
+    for (int unsigned k = 0; k < new_words; k++) begin
+      want = '0;
+      want[ResultWidth-1:0] = results[2*k].value;
+      want_bad = results[2*k].bad;
+      if (2 * k + 1 < new_length) begin
+        want[2*ResultWidth-1:ResultWidth] = results[2*k+1].value;
+        want_bad |= results[2*k+1].bad;
+      end
+      want[FreeBit] = (2 * k + 1 < rank) ? old_free[k] : 1'b0;
+      if (result_model[target+k] !== want || result_bad[target+k] != want_bad) begin
+        fail($sformatf(
+             "%s of rank %0d in %0d results: word %0d is %h%s, array says %h%s",
+             remove ? "removal" : "insert",
+             rank,
+             length,
+             k,
+             result_model[target+k],
+             result_bad[target+k] ? " bad" : "",
+             want,
+             want_bad ? " bad" : ""
+             ));
+      end
+    end
+
+    // every new word by a maintenance read, every new result by a lookup
+    for (int unsigned k = 0; k < new_words; k++) begin
+      slot = '0;
+      slot.kind = SlotMaint;
+      slot.seq = seq_t'(rand32());
+      slot.pass2 = chance(50);
+      slot.op.mtag = mtag_t'(rand32());
+      slot.op.rd_en = 1'b1;
+      slot.op.rd_mem = MemResult;
+      slot.op.rd_addr = ptr_t'(target + k);
+      step(1'b1, 1'b0, 0, slot);
+    end
+    for (int unsigned j = 0; j < new_length; j++) begin
+      slot = '0;
+      slot.kind = SlotLookup;
+      slot.seq = seq_t'(rand32());
+      slot.best.valid = 1'b1;
+      slot.best.len = len_t'(j);
+      slot.best.value = rptr_t'(2 * target + j);
+      step(1'b1, 1'b0, 0, slot);
+    end
+  endtask
+
   // watchdog
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
@@ -735,6 +1047,7 @@ module tb;
   initial begin
     int unsigned seed;
     int unsigned length;
+    int unsigned sources_missing;
     slot_t none;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
@@ -749,6 +1062,12 @@ module tb;
     result_perrs = 0;
     copy_writes = 0;
     forwarded_copies = 0;
+    forwarded_halves = 0;
+    poisoned_halves = 0;
+    result_fifo_full = 0;
+    shifts = 0;
+    shift_slots = 0;
+    for (int unsigned i = 0; i < NumSources; i++) half_sources[i] = 0;
     last_copy_read = 1'b0;
     none = idle_slot();
     vrf_slot_in = none;
@@ -780,6 +1099,15 @@ module tb;
       array_copy(length, pick(0, length));
     end
 
+    stage = "result inserts";
+    for (length = 1; length < MaxBlock; length++) begin
+      for (int unsigned rank = 0; rank <= length; rank++) result_shift(length, rank, 1'b0);
+    end
+    stage = "result removals";
+    for (length = 2; length <= MaxBlock; length++) begin
+      for (int unsigned rank = 0; rank < length; rank++) result_shift(length, rank, 1'b1);
+    end
+
     stage = "reset";
     for (int unsigned i = 0; i < 300; i++) step(1'b1, 1'b1, 40, none);
     reset_units(1'b1);
@@ -795,14 +1123,29 @@ module tb;
       length = pick(1, 64);
       array_copy(length, pick(0, length));
     end
+    for (int unsigned i = 0; i < 40; i++) begin
+      length = pick(2, MaxBlock - 1);
+      result_shift(length, pick(0, length - 1), chance(50));
+    end
     repeat (4) idle_step();
 
     $display("vrf lookups %0d, parity hits %0d; result reads %0d, parity hits %0d", vrf_lookups,
              vrf_perrs, result_reads, result_perrs);
     $display("copy writes %0d, from the ram outputs %0d", copy_writes, forwarded_copies);
+    $display("half sources %0d %0d %0d %0d %0d, from the ram outputs %0d, from bad words %0d",
+             half_sources[0], half_sources[1], half_sources[2], half_sources[3], half_sources[4],
+             forwarded_halves, poisoned_halves);
+    $display("array shifts %0d in %0d slots; result fifo full %0d times", shifts, shift_slots,
+             result_fifo_full);
     if (vrf_perrs == 0 || result_perrs == 0 || forwarded_copies == 0) begin
       fail("parity errors or forwarded copies never seen");
     end
+    sources_missing = 0;
+    for (int unsigned i = 0; i < NumSources; i++) if (half_sources[i] == 0) sources_missing++;
+    if (sources_missing != 0 || forwarded_halves == 0 || poisoned_halves == 0) begin
+      fail("a half source, a forwarded half or a poisoned half never seen");
+    end
+    if (result_fifo_full == 0) fail("result fifo never full");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
