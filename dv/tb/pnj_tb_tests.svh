@@ -272,9 +272,10 @@ class pnj_tests;
     settle();
     check_counters();
     if (env.stall_cycles == 0) env.fail("backpressure caused no request stall, STALL_CYCLES untested");
-    env.read(RegMaxUpdateSlots, most);
+    env.run(route_add(id(), 1'b0, 0, 40, '0, 0));
+    settle();
     env.read(RegLastUpdateSlots, last);
-    if (last != 0) env.fail($sformatf("LAST_UPDATE_SLOTS %0d after a malformed command", last));
+    if (last != 0) env.fail($sformatf("LAST_UPDATE_SLOTS %0d after a lone malformed command", last));
     env.run(route_add(id(), 1'b0, 1, 20, random_prefix(1'b0, 20), 5));
     env.wait_cycles(200);
     env.read(RegLastUpdateSlots, last);
@@ -516,7 +517,12 @@ class pnj_tests;
       env.fail($sformatf("%0d malformed completions for %0d malformed commands", env.status_count[StMalformed],
                          list.size()));
     env.expect_reg(RegIrqStatus, 32'h2, "IRQ_STATUS");
-    env.expect_reg(RegLastUpdateSlots, 0, "LAST_UPDATE_SLOTS after a malformed command");
+
+    // deferred releases of earlier commands have run by now, so a lone malformed command counts no slot
+    c = malformed('{{8'h09, 16'h00FF, 40'h0}}, RsOpcode, "lone opcode 0x09");
+    env.run(c);
+    settle();
+    env.expect_reg(RegLastUpdateSlots, 0, "LAST_UPDATE_SLOTS after a lone malformed command");
     walk_check("after the malformed commands");
   endtask
 
@@ -856,6 +862,40 @@ class pnj_tests;
       look(5, 1'b0, {96'b0, 8'(order[(i + 1) % 64]), 24'h123456});
     end
     walk_check("after the deletes");
+  endtask
+
+  // every root chunk at 64 children and every root result, added and deleted under traffic
+  task test_root_chunk_full();
+    route_t routes[$];
+    logic [31:0] slots;
+    start();
+    backpressure();
+    for (int p = 0; p < 256; p++) routes.push_back(route(5, 1'b0, 8, {96'b0, 8'(p), 24'b0}));
+    for (int len = 1; len < 8; len++)
+      for (int v = 0; v < (1 << len); v++) routes.push_back(route(5, 1'b0, len, {96'b0, 32'(v) << (32 - len)}));
+    for (int i = 0; i < 512; i++) env.add_pool(5, 1'b0, {96'b0, env.next32()});
+    env.write(RegMaxUpdateSlots, 0);
+    env.auto_lookups = 1 << 30;
+    foreach (routes[i]) begin
+      pnj_command c = route_add(id(), 1'b0, 5, routes[i].len, routes[i].prefix, random_result());
+      c.expect_completion(StOk);
+      load(c);
+    end
+    env.auto_lookups = 0;
+    walk_check("with full root chunks");
+    for (int p = 0; p < 256; p++) look_around(5, 1'b0, 8, {96'b0, 8'(p), 24'b0});
+    routes.shuffle();
+    env.auto_lookups = 1 << 30;
+    foreach (routes[i]) begin
+      pnj_command c = route_delete(id(), 1'b0, 5, routes[i].len, routes[i].prefix);
+      c.expect_completion(StOk);
+      load(c);
+    end
+    env.auto_lookups = 0;
+    walk_check("after the deletes");
+    env.read(RegMaxUpdateSlots, slots);
+    figure("max_update_slots_root_chunk_full", $sformatf("%0d", slots), "128");
+    if (slots > 104) env.fail($sformatf("MAX_UPDATE_SLOTS %0d over the 104 derived for any IPv4 update", slots));
   endtask
 
   task read_occupancy(output int values[NumAlloc]);
@@ -1559,6 +1599,7 @@ class pnj_tests;
       "route_edges": test_route_edges();
       "default_delete_traffic": test_default_delete_traffic();
       "last_prefix_shrink": test_last_prefix_shrink();
+      "root_chunk_full": test_root_chunk_full();
       "exhaustion_mid_insert": test_exhaustion_mid_insert();
       "recirc_subtree_update": test_recirc_subtree_update();
       "lookup_parity_inject": test_lookup_parity_inject();
