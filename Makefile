@@ -100,7 +100,7 @@ test: $(foreach test,$(TESTS),$(foreach sim,$(SIMULATORS),$(BUILD)/test/$(test)/
 	  else \
 	    failed=$$((failed + 1)); echo "FAIL $$name $$rest"; \
 	  fi; \
-	done < <(grep -h -s '^BUILT' $(BUILD_STATUS) /dev/null; cat /dev/null $^); \
+	done < <(grep -h -s '^BUILT' $(BUILD_STATUS) /dev/null || true; cat /dev/null $^); \
 	if [ -z "$(strip $(TESTS))" ]; then echo "no tests found"; failed=1; fi; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

@@ -60,6 +60,7 @@ module tb;
   logic               retire_valid;
   reorder_out_t       retire;
   logic               room;
+  logic               room_prev;
   logic               rsp_valid;
   logic               rsp_ready;
   lookup_rsp_t        rsp;
@@ -711,15 +712,18 @@ module tb;
     end
   endtask
 
+  // the reorder buffer registers its retirement, so it acts on room one cycle old
+  always_ff @(posedge clk) room_prev <= room;
+
   task automatic drive_slot();
     bit head_ready;
-    head_ready = work.size() > 0 && (work[0].lookup ? room :
+    head_ready = work.size() > 0 && (work[0].lookup ? room_prev :
         (!work[0].need_push || (work[0].pushed && work[0].pushed_cycle < cycle)));
     if (head_ready && (work[0].lookup || chance(maint_rate))) begin
       work_t item;
       item = work.pop_front();
       issue(item.slot, item.push_data);
-    end else if (random_lookups && room && chance(
+    end else if (random_lookups && room_prev && chance(
             lookup_rate
         ) && (work.size() == 0 || !work[0].lookup)) begin
       issue(make_lookup(), '0);
@@ -1095,7 +1099,7 @@ module tb;
     for (int n = 0; n < 40; n++) begin
       @(negedge clk);
       drive_idle();
-      if (room) begin
+      if (room_prev) begin
         issue(make_lookup(), '0);
         accepted++;
       end
