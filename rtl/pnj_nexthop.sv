@@ -48,7 +48,8 @@ module pnj_nexthop
   typedef logic [GroupCountWidth-1:0] offset_t;
   typedef logic [MemberAddrWidth-1:0] member_addr_t;
   typedef logic [BankAddrWidth-1:0] bank_addr_t;
-  typedef logic [MemberWordWidth-1:0] member_word_t;
+  // member word with the allocator's free mark on top
+  typedef logic [MemberWordWidth:0] member_word_t;
   typedef logic [NextHopWidth-1:0] next_hop_t;
 
   // slot as it moves through the resolver, filled in stage by stage
@@ -255,7 +256,7 @@ module pnj_nexthop
       .rst_ni      (rst_ni),
       .push_valid_i(wdata_i.valid && (wdata_i.mem == MemMember)),
       .push_ready_o(),
-      .push_data_i (wdata_i.data[MemberWordWidth-1:0]),
+      .push_data_i (wdata_i.data[MemberWordWidth:0]),
       .pop_valid_o (member_fifo_valid),
       .pop_ready_i (member_pop),
       .pop_data_o  (member_fifo_data),
@@ -352,7 +353,7 @@ module pnj_nexthop
 
     pnj_ram_sp #(
         .Depth(BankDepth),
-        .Width(MemberWordWidth)
+        .Width(MemberWordWidth + 1)
     ) u_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),

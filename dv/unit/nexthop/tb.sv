@@ -6,7 +6,7 @@ module tb;
 
   parameter bit Reduced = 1'b1;
   localparam int unsigned MemberDepth = alloc_depth(AllocMember, Reduced);
-  localparam int unsigned MemberWidth = MemberWordWidth;
+  localparam int unsigned MemberWidth = MemberWordWidth + 1;
   localparam int unsigned OutputDepth = 8;
   localparam int unsigned Latency = 6;
   localparam int unsigned GroupPopLatency = 2;
