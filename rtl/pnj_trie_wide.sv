@@ -65,8 +65,8 @@ module pnj_trie_wide
 
   assign match_o = |on_path;
 
-  // The masks of the lengths on the path nest, so their union is the mask below the longest
-  // match. Each level is taken whole under a deeper match and by the address mask at its own.
+  // the masks of the lengths on the path nest, so their union is the mask below the longest match
+  // (a level counts whole under a deeper match and through its address mask at its own length)
   always_comb begin
     logic deeper;
     deeper = 1'b0;
