@@ -25,7 +25,8 @@ module pnj_trie_root
   localparam int unsigned LenBits = $clog2(RootStride);
   localparam int unsigned Ipv4Width = 32;
 
-  typedef logic [RootWordWidth-1:0] root_word_t;
+  // stored word carries the allocator's free mark above the node
+  typedef logic [RootWordWidth:0] root_word_t;
 
   // decode
   logic                                 lookup_like;
@@ -137,7 +138,7 @@ module pnj_trie_root
       .rst_ni      (rst_ni),
       .push_valid_i(wdata_i.valid && (wdata_i.mem == MemRoot)),
       .push_ready_o(fifo_ready),
-      .push_data_i (wdata_i.data[RootWordWidth-1:0]),
+      .push_data_i (wdata_i.data[RootWordWidth:0]),
       .pop_valid_o (fifo_valid),
       .pop_ready_i (fifo_pop),
       .pop_data_o  (fifo_data),
@@ -148,7 +149,7 @@ module pnj_trie_root
 
   pnj_ram_sp #(
       .Depth(Depth),
-      .Width(RootWordWidth)
+      .Width(RootWordWidth + 1)
   ) u_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -186,7 +187,7 @@ module pnj_trie_root
   assign wdata_pop_o = wdata_pop_q;
 
   // select cycle: chunk, child bits and the longest internal prefix
-  assign node = root_node_t'(rdata);
+  assign node = root_node_t'(rdata[RootWordWidth-1:0]);
   assign chunk = position2_q[RootStride-1-:ChunkWidth];
   assign chunk_pos = position2_q[ChunkPosWidth-1:0];
   assign child_chunk = node.child_map[chunk*ChunkBits+:ChunkBits];

@@ -30,9 +30,13 @@ module pnj_trie_stage
   localparam int unsigned LenBits = $clog2(Stride);
   localparam int unsigned TailLenBits = $clog2(TailBits + 1);
 
+  // stored words carry the allocator's free mark above the node
+  localparam int unsigned WideStored = WideWordWidth + 1;
+  localparam int unsigned CompactStored = CompactWordWidth + 1;
+
   typedef struct packed {
     logic perr;
-    logic [WideWordWidth-1:0] data;
+    logic [WideStored-1:0] data;
   } copy_word_t;
 
   // lookup and maintenance decode
@@ -65,9 +69,9 @@ module pnj_trie_stage
   // memories
   logic                              wide_pop;
   logic                              compact_pop;
-  logic       [   WideWordWidth-1:0] wide_rdata;
+  logic       [      WideStored-1:0] wide_rdata;
   logic                              wide_rperr;
-  logic       [CompactWordWidth-1:0] compact_rdata;
+  logic       [   CompactStored-1:0] compact_rdata;
   logic                              compact_rperr;
   logic       [                 1:0] wdata_pop_q;
 
@@ -157,7 +161,7 @@ module pnj_trie_stage
 
   pnj_stage_mem #(
       .Depth(WideDepth),
-      .Width(WideWordWidth),
+      .Width(WideStored),
       .Mem  (WideMem)
   ) u_wide (
       .clk_i      (clk_i),
@@ -177,7 +181,7 @@ module pnj_trie_stage
 
   pnj_stage_mem #(
       .Depth(CompactDepth),
-      .Width(CompactWordWidth),
+      .Width(CompactStored),
       .Mem  (CompactMem)
   ) u_compact (
       .clk_i      (clk_i),
@@ -189,7 +193,7 @@ module pnj_trie_stage
       .wr_i       (maint_wr_compact),
       .wr_addr_i  (slot_i.op.wr_addr),
       .wr_fifo_i  (slot_i.op.wr_src == WsrcFifo),
-      .wr_data_i  (copy_source.data[CompactWordWidth-1:0]),
+      .wr_data_i  (copy_source.data[CompactStored-1:0]),
       .wr_poison_i(copy_source.perr),
       .rdata_o    (compact_rdata),
       .rperr_o    (compact_rperr)
@@ -228,7 +232,7 @@ module pnj_trie_stage
   // count and add cycle
   always_comb begin
     read_word.perr = read_wide_q ? wide_rperr : compact_rperr;
-    read_word.data = read_wide_q ? wide_rdata : WideWordWidth'(compact_rdata);
+    read_word.data = read_wide_q ? wide_rdata : WideStored'(compact_rdata);
   end
 
   always_ff @(posedge clk_i) begin
@@ -239,7 +243,7 @@ module pnj_trie_stage
   end
 
   pnj_trie_wide u_wide_node (
-      .node_i       (wide_node_t'(wide_rdata)),
+      .node_i       (wide_node_t'(wide_rdata[WideWordWidth-1:0])),
       .chunk_i      (chunk_q),
       .below_i      (below_q),
       .level_below_i(level_below_q),
@@ -250,7 +254,7 @@ module pnj_trie_stage
   );
 
   pnj_trie_compact u_compact_node (
-      .word_i     (compact_rdata),
+      .word_i     (compact_rdata[CompactWordWidth-1:0]),
       .chunk_i    (chunk_q),
       .window_i   (window_q),
       .next_o     (compact_next),

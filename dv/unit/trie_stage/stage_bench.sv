@@ -22,7 +22,9 @@ module stage_bench
   localparam int unsigned SomeCopies = 150;
   localparam int unsigned ErrorPrints = 20;
 
-  typedef logic [WideWordWidth-1:0] word_t;
+  localparam int unsigned WideStored = WideWordWidth + 1;
+  localparam int unsigned CompactStored = CompactWordWidth + 1;
+  typedef logic [WideStored-1:0] word_t;
   typedef logic [(($bits(slot_t) + 31) / 32)*32-1:0] slot_bits_t;
 
   // a stored word as the model sees it; compact words sit in the low bits
@@ -663,7 +665,7 @@ module stage_bench
         if (wide) begin
           wide_model[int'(slot.op.wr_addr)] = word;
         end else begin
-          word.data = word_t'(word.data[CompactWordWidth-1:0]);
+          word.data = word_t'(word.data[CompactStored-1:0]);
           compact_model[int'(slot.op.wr_addr)] = word;
         end
       end
@@ -742,7 +744,7 @@ module stage_bench
       end else begin
         dut.u_wide.gen_bank[1].u_ram.gen_flops.mem_q[row][flip.bit_index] ^= 1'b1;
       end
-      if (flip.bit_index < WideWordWidth) wide_model[flip.addr].data[flip.bit_index] ^= 1'b1;
+      if (flip.bit_index < WideStored) wide_model[flip.addr].data[flip.bit_index] ^= 1'b1;
       wide_model[flip.addr].bad ^= 1'b1;
     end else begin
       if (bank == 0) begin
@@ -750,7 +752,7 @@ module stage_bench
       end else begin
         dut.u_compact.gen_bank[1].u_ram.gen_flops.mem_q[row][flip.bit_index] ^= 1'b1;
       end
-      if (flip.bit_index < CompactWordWidth) begin
+      if (flip.bit_index < CompactStored) begin
         compact_model[flip.addr].data[flip.bit_index] ^= 1'b1;
       end
       compact_model[flip.addr].bad ^= 1'b1;
@@ -914,7 +916,7 @@ module stage_bench
     item = maint_item(slot);
     item.has_data = 1'b1;
     item.data_wide = wide;
-    item.data = wide ? data : word_t'(data[CompactWordWidth-1:0]);
+    item.data = wide ? data : word_t'(data[CompactStored-1:0]);
     return item;
   endfunction
 
@@ -1040,7 +1042,7 @@ module stage_bench
         flip_t flip;
         flip.wide = wide;
         flip.addr = $urandom_range(depth - 1);
-        flip.bit_index = $urandom_range(wide ? WideWordWidth : CompactWordWidth);
+        flip.bit_index = $urandom_range(wide ? WideStored : CompactStored);
         flip_q.push_back(flip);
         wait_cycles(1);
         for (int i = 0; i < 3; i++) begin
@@ -1086,7 +1088,7 @@ module stage_bench
     // sometimes a source word with bad parity, which the copy must keep bad
     if ($urandom_range(9) == 0) begin
       flip_q.push_back('{wide: wide, addr: source + $urandom_range(size - 1),
-                       bit_index: $urandom_range(wide ? WideWordWidth : CompactWordWidth)});
+                       bit_index: $urandom_range(wide ? WideStored : CompactStored)});
       while (flip_q.size() != 0) @(posedge clk_i);
       wait_cycles(1);
     end
@@ -1099,7 +1101,7 @@ module stage_bench
     end
     if (insert && rank == size) want.push_back('{data: new_word, bad: 1'b0});
     if (!wide) begin
-      foreach (want[i]) want[i].data = word_t'(want[i].data[CompactWordWidth-1:0]);
+      foreach (want[i]) want[i].data = word_t'(want[i].data[CompactStored-1:0]);
     end
 
     slots = 0;
