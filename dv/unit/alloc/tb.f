@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/pnj_pkg.sv
+rtl/pnj_alloc_defer.sv
+rtl/pnj_alloc_class.sv
+rtl/pnj_alloc_release.sv
+rtl/pnj_alloc_relist.sv
+rtl/pnj_alloc.sv
+dv/unit/alloc/tb.sv

@@ -1,0 +1,1024 @@
+module tb;
+  import pnj_pkg::*;
+
+  localparam bit Reduced = 1'b1;
+  localparam int unsigned MaxDepth = 4096;
+  localparam int unsigned TagBits = SizeWidth + PtrWidth;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned RandomCommands = 700;
+  localparam ptr_t NullLink = '1;
+
+  // block life in the model
+  typedef enum int {
+    BlockCurrent,
+    BlockLive,
+    BlockFreeing,
+    BlockDeferred,
+    BlockGone
+  } block_state_e;
+
+  typedef struct {
+    int unsigned  mem;
+    int unsigned  addr;
+    int unsigned  size;
+    block_state_e state;
+    mtag_t        mtag;
+    bit           released;
+  } block_t;
+
+  typedef struct {
+    int unsigned due;
+    mret_t       ret;
+  } pending_ret_t;
+
+  typedef struct {
+    int unsigned due;
+    mtag_t       mtag;
+  } pending_retire_t;
+
+  logic                              clk;
+  logic                              rst_n;
+  logic                              alloc_valid;
+  logic                              alloc_ready;
+  alloc_req_t                        alloc_req;
+  logic                              alloc_rsp_valid;
+  alloc_rsp_t                        alloc_rsp;
+  logic                              free_valid;
+  logic                              free_ready;
+  free_req_t                         free_req;
+  logic                              cmd_start;
+  logic                              cmd_commit;
+  mtag_t                             commit_mtag;
+  logic                              cmd_abort;
+  logic                              busy;
+  logic                              req_valid;
+  logic                              req_ready;
+  maint_op_t                         req_op;
+  key_t                              req_key;
+  logic       [WdataWidth-1:0]       req_wdata;
+  mtag_t                             issued_mtag;
+  mret_t      [    NumRet-1:0]       ret;
+  retire_t                           mretire;
+  logic       [  NumAlloc-1:0][31:0] occupancy;
+  logic                              lost_valid;
+  logic       [          15:0]       lost_words;
+
+  pnj_alloc #(
+      .Reduced(Reduced)
+  ) u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .alloc_valid_i    (alloc_valid),
+      .alloc_ready_o    (alloc_ready),
+      .alloc_i          (alloc_req),
+      .alloc_rsp_valid_o(alloc_rsp_valid),
+      .alloc_rsp_o      (alloc_rsp),
+      .free_valid_i     (free_valid),
+      .free_ready_o     (free_ready),
+      .free_i           (free_req),
+      .cmd_start_i      (cmd_start),
+      .cmd_commit_i     (cmd_commit),
+      .commit_mtag_i    (commit_mtag),
+      .cmd_abort_i      (cmd_abort),
+      .busy_o           (busy),
+      .req_valid_o      (req_valid),
+      .req_ready_i      (req_ready),
+      .req_op_o         (req_op),
+      .req_key_o        (req_key),
+      .req_wdata_o      (req_wdata),
+      .issued_mtag_i    (issued_mtag),
+      .ret_i            (ret),
+      .mretire_i        (mretire),
+      .occupancy_o      (occupancy),
+      .lost_valid_o     (lost_valid),
+      .lost_words_o     (lost_words)
+  );
+
+  // memory properties, written out independently of the design
+  function automatic int unsigned depth_of(input int unsigned mem);
+    return alloc_depth(mem, Reduced);
+  endfunction
+
+  function automatic bit banked(input int unsigned mem);
+    return mem >= 1 && mem <= 21;
+  endfunction
+
+  function automatic int unsigned reserve_of(input int unsigned mem);
+    if (mem == 0) return 1;
+    if (mem <= 20) return 64;
+    return 32;
+  endfunction
+
+  function automatic mem_id_t id_of(input int unsigned mem);
+    if (mem == 22) return mem_id_t'(24);
+    return mem_id_t'(mem + 1);
+  endfunction
+
+  function automatic int unsigned source_of(input int unsigned mem);
+    if (mem == 0) return 1;
+    if (mem <= 10) return mem + 1;
+    if (mem <= 20) return mem - 9;
+    if (mem == 21) return 12;
+    return 13;
+  endfunction
+
+  function automatic int unsigned width_of(input int unsigned mem);
+    if (mem == 0) return 999;
+    if (mem <= 10) return 249;
+    if (mem <= 20) return 49;
+    if (mem == 21) return 30;
+    return 28;
+  endfunction
+
+  function automatic int mem_of_id(input mem_id_t id);
+    for (int unsigned m = 0; m < NumAlloc; m++) begin
+      if (id_of(m) == id) return int'(m);
+    end
+    return -1;
+  endfunction
+
+  // behavioural memories: free mark, tag, parity and whether written since reset
+  logic            [TagBits:0] ram              [NumAlloc] [MaxDepth];
+  bit                          ram_bad          [NumAlloc] [MaxDepth];
+  bit                          ram_written      [NumAlloc] [MaxDepth];
+  int                          owner            [NumAlloc] [MaxDepth];
+
+  block_t                      blocks           [       $];
+  pending_ret_t                returns          [  NumRet] [       $];
+  pending_retire_t             retires          [       $];
+  int unsigned                 last_due         [  NumRet];
+
+  int unsigned                 seed;
+  int unsigned                 cycle;
+  int unsigned                 errors;
+  int unsigned                 ready_percent;
+  int unsigned                 latency_min;
+  int unsigned                 latency_span;
+  int unsigned                 mtag_counter;
+  int unsigned                 updater_counter;
+  int unsigned                 lost_total;
+  int unsigned                 spoiled          [NumAlloc];
+  int unsigned                 lost_all;
+  int unsigned                 lost_events;
+  int unsigned                 reads_seen;
+  int unsigned                 writes_seen;
+  int unsigned                 allocations;
+  int unsigned                 failures;
+  int unsigned                 releases_checked;
+  bit                          in_command;
+  bit                          checking;
+
+  string                       first_error;
+
+  // $error ends a Verilator run at once, so there the test runs on to its summary line
+  task automatic fail(input string message);
+    if (errors == 0) first_error = message;
+    errors++;
+    if (errors <= 20) $display("error at cycle %0d: %s", cycle, message);
+`ifndef VERILATOR
+    $error("%s", message);
+`endif
+  endtask
+
+  // clock, cycle count and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == WatchdogCycles) begin
+`ifndef VERILATOR
+      $error("watchdog");
+`endif
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  // slot port: the testbench accepts slots in order, applies writes at once and answers
+  // reads from the unit of the memory after a latency that keeps each unit in order
+  always @(negedge clk) begin
+    req_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && req_valid && req_ready) begin
+      maint_op_t op;
+      int m;
+      op = req_op;
+      if (op.walk || op.rd_copy || (op.rd_en == op.wr_en))
+        fail("slot is not a plain read or write");
+      if (op.rd_en) begin
+        m = mem_of_id(op.rd_mem);
+        if (m < 0) fail($sformatf("read of memory id %0d", op.rd_mem));
+        else accept_read(m, int'(op.rd_addr));
+      end else begin
+        m = mem_of_id(op.wr_mem);
+        if (op.wr_src != WsrcFifo) fail("allocator write does not take its data from the fifo");
+        if (m < 0) fail($sformatf("write to memory id %0d", op.wr_mem));
+        else accept_write(m, int'(op.wr_addr), req_wdata);
+      end
+      mtag_counter <= mtag_counter + 1;
+    end
+  end
+
+  assign issued_mtag = {1'b1, 7'(mtag_counter)};
+
+  task automatic accept_read(input int m, input int addr);
+    pending_ret_t entry;
+    int unsigned  src;
+    int unsigned  due;
+    reads_seen++;
+    if (addr < 0 || addr >= int'(depth_of(m))) begin
+      fail($sformatf("read past memory %0d: %0d", m, addr));
+      return;
+    end
+    if (!ram_written[m][addr]) begin
+      fail($sformatf("read of memory %0d word %0d never written", m, addr));
+      $display(
+          "debug: release state %0d mem %0d addr %0d size %0d, refill busy %b, bottom %0d top %0d",
+          u_dut.u_release.state_q, u_dut.u_release.mem_q, u_dut.u_release.addr_q,
+          u_dut.u_release.size_q, u_dut.refill_busy, u_dut.bottom[m], u_dut.top[m]);
+    end
+    src = source_of(m);
+    due = cycle + latency_min + $urandom_range(latency_span);
+    if (due <= last_due[src]) due = last_due[src] + 1;
+    last_due[src] = due;
+    entry.due = due;
+    entry.ret = '0;
+    entry.ret.valid = 1'b1;
+    entry.ret.mtag = issued_mtag;
+    entry.ret.mem = id_of(m);
+    entry.ret.addr = ptr_t'(addr);
+    entry.ret.perr = ram_bad[m][addr];
+    entry.ret.data[TagBits-1:0] = ram[m][addr][TagBits-1:0];
+    entry.ret.data[width_of(m)] = ram[m][addr][TagBits];
+    if (!ram[m][addr][TagBits]) begin
+      for (int unsigned b = TagBits; b < width_of(m); b++) entry.ret.data[b] = 1'($urandom);
+    end
+    returns[src].push_back(entry);
+  endtask
+
+  task automatic accept_write(input int m, input int addr, input logic [WdataWidth-1:0] data);
+    int unsigned width;
+    int o;
+    writes_seen++;
+    width = width_of(m);
+    if (addr < 0 || addr >= int'(depth_of(m))) begin
+      fail($sformatf("write past memory %0d: %0d", m, addr));
+      return;
+    end
+    if (!data[width]) fail("allocator write without the free mark");
+    for (int unsigned b = TagBits; b < WdataWidth; b++) begin
+      if (b != width && data[b]) begin
+        fail($sformatf("allocator write sets bit %0d", b));
+        break;
+      end
+    end
+    o = owner[m][addr];
+    if (checking && o >= 0 && blocks[o].state != BlockGone) begin
+      fail($sformatf(
+           "allocator writes memory %0d word %0d of a block in use (state %0d)",
+           m,
+           addr,
+           blocks[o].state
+           ));
+    end
+    ram[m][addr] = {1'b1, data[TagBits-1:0]};
+    ram_bad[m][addr] = 1'b0;
+    ram_written[m][addr] = 1'b1;
+  endtask
+
+  // returns, with other requesters' returns between them on the same ports
+  always @(negedge clk) begin
+    for (int unsigned s = 0; s < NumRet; s++) begin
+      ret[s] <= '0;
+      if (returns[s].size() != 0 && returns[s][0].due <= cycle) begin
+        ret[s] <= returns[s].pop_front().ret;
+      end else if ($urandom_range(15) == 0) begin
+        mret_t noise;
+        noise = '0;
+        noise.valid = 1'b1;
+        noise.mtag = {1'b0, 7'($urandom)};
+        noise.mem = (s >= 2 && s <= 11) ? mem_id_t'(s) : mem_id_t'($urandom_range(NumMem - 1));
+        noise.walk = 1'($urandom);
+        noise.data = {32{$urandom}};
+        ret[s] <= noise;
+      end
+    end
+  end
+
+  // retirement: commits in order after a delay, other slots between them
+  always @(negedge clk) begin
+    mretire <= '0;
+    if (retires.size() != 0 && retires[0].due <= cycle) begin
+      mretire.valid <= 1'b1;
+      mretire.mtag  <= retires[0].mtag;
+      retire_commit(retires.pop_front().mtag);
+    end else if ($urandom_range(3) == 0) begin
+      mtag_t noise;
+      noise = 8'($urandom);
+      foreach (retires[i]) if (retires[i].mtag == noise) noise[MtagWidth-1] = 1'b1;
+      foreach (retires[i]) if (retires[i].mtag == noise) noise = 8'h80;
+      mretire.valid <= 1'b1;
+      mretire.mtag  <= noise;
+    end
+  end
+
+  task automatic retire_commit(input mtag_t mtag);
+    foreach (blocks[i]) begin
+      if (blocks[i].state == BlockDeferred && blocks[i].mtag == mtag) begin
+        blocks[i].state = BlockGone;
+      end
+    end
+  endtask
+
+  int trace_mem = -1;
+  initial void'($value$plusargs("trace=%d", trace_mem));
+  always @(posedge clk) begin
+    if (rst_n && trace_mem >= 0) begin
+      if (u_dut.rel_start && u_dut.rel_start_mem == alloc_id_t'(trace_mem))
+        $display(
+            "trace %0d: release %0d+%0d bottom %0d top %0d",
+            cycle,
+            u_dut.rel_start_addr,
+            u_dut.rel_start_size,
+            u_dut.bottom[trace_mem],
+            u_dut.top[trace_mem]
+        );
+      if (u_dut.plan_valid_q && u_dut.req_q.mem == alloc_id_t'(trace_mem))
+        $display(
+            "trace %0d: allocate %0d ok %b at %0d bottom %0d top %0d",
+            cycle,
+            u_dut.req_q.size,
+            u_dut.plan_ok_q,
+            u_dut.plan_addr_q,
+            u_dut.bottom[trace_mem],
+            u_dut.top[trace_mem]
+        );
+      if (req_valid && req_ready && u_dut.issue_mem_q == alloc_id_t'(trace_mem))
+        $display(
+            "trace %0d: slot %s %0d size %0d value %0d",
+            cycle,
+            req_op.rd_en ? "read" : "write",
+            req_op.rd_en ? req_op.rd_addr : req_op.wr_addr,
+            u_dut.issue_head.size,
+            u_dut.issue_head.value
+        );
+      if (cmd_abort) $display("trace %0d: abort", cycle);
+      if (u_dut.relist_release_valid && u_dut.relist_mem == alloc_id_t'(trace_mem))
+        $display(
+            "trace %0d: undo %0d+%0d", cycle, u_dut.u_relist.record.addr, u_dut.u_relist.record.size
+        );
+      if (cmd_commit) $display("trace %0d: commit", cycle);
+    end
+  end
+
+  // every release or undo the allocator makes is of a block the model has given back, once
+  task automatic match_release(input int unsigned m, input int unsigned addr,
+                               input int unsigned size);
+    int found;
+    found = -1;
+    foreach (blocks[i]) begin
+      if (found < 0 && blocks[i].state == BlockGone && !blocks[i].released && blocks[i].mem == m &&
+          blocks[i].addr == addr && blocks[i].size == size)
+        found = i;
+    end
+    if (found < 0)
+      fail($sformatf(
+           "release of %0d+%0d in memory %0d that the model does not expect", addr, size, m));
+    else blocks[found].released = 1'b1;
+    releases_checked++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.rel_start) begin
+      match_release(u_dut.rel_start_mem, u_dut.rel_start_addr, u_dut.rel_start_size);
+    end
+    if (rst_n && u_dut.relist_release_valid) begin
+      match_release(u_dut.relist_mem, u_dut.u_relist.record.addr, u_dut.u_relist.record.size);
+    end
+  end
+
+  // between operations the occupancy counts exactly the words the model has not seen released
+  always @(posedge clk) begin
+    if (rst_n && checking && u_dut.rel_idle && !u_dut.rel_start && !u_dut.relist_active &&
+        !u_dut.relist_release_valid && !u_dut.plan_valid_q &&
+        !alloc_rsp_valid) begin
+      for (int unsigned m = 0; m < NumAlloc; m++) begin
+        if (occupancy[m] != words_held(m)) begin
+          fail($sformatf("occupancy of memory %0d is %0d, model %0d", m, occupancy[m], words_held(m)
+               ));
+          checking = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && lost_valid) begin
+      lost_total += 32'(lost_words);
+      lost_all += 32'(lost_words);
+      lost_events++;
+    end
+  end
+
+  // model of the free space
+  // words still held by the allocator: in use, or given back and not yet released
+  function automatic int unsigned words_held(input int unsigned m);
+    int unsigned total;
+    total = 0;
+    foreach (blocks[i]) begin
+      if (blocks[i].mem == m && (blocks[i].state != BlockGone || !blocks[i].released)) begin
+        total += blocks[i].size;
+      end
+    end
+    return total;
+  endfunction
+
+  function automatic int unsigned words_in_use(input int unsigned m);
+    int unsigned total;
+    total = 0;
+    foreach (blocks[i]) begin
+      if (blocks[i].mem == m && blocks[i].state != BlockGone) total += blocks[i].size;
+    end
+    return total;
+  endfunction
+
+  task automatic check_grant(input int unsigned m, input int unsigned size,
+                             input int unsigned addr);
+    block_t b;
+    if (addr + size > depth_of(m)) begin
+      fail($sformatf("block %0d+%0d past memory %0d", addr, size, m));
+      return;
+    end
+    if (banked(m) && size >= 2 && addr[0]) begin
+      fail($sformatf("block of %0d words at odd address %0d in memory %0d", size, addr, m));
+    end
+    for (int unsigned w = addr; w < addr + size; w++) begin
+      int o;
+      o = owner[m][w];
+      if (o >= 0 && blocks[o].state != BlockGone) begin
+        fail($sformatf("memory %0d word %0d handed out twice (state %0d)", m, w, blocks[o].state));
+      end
+      owner[m][w] = blocks.size();
+    end
+    b.mem = m;
+    b.addr = addr;
+    b.size = size;
+    b.state = BlockCurrent;
+    b.mtag = '0;
+    b.released = 1'b0;
+    blocks.push_back(b);
+  endtask
+
+  // updater side
+  task automatic start_command();
+    @(negedge clk);
+    cmd_start = 1'b1;
+    @(negedge clk);
+    cmd_start  = 1'b0;
+    in_command = 1'b1;
+  endtask
+
+  task automatic allocate(input int unsigned m, input int unsigned size, output bit ok,
+                          output int unsigned addr);
+    @(negedge clk);
+    alloc_valid = 1'b1;
+    alloc_req.mem = alloc_id_t'(m);
+    alloc_req.size = size_t'(size);
+    do @(posedge clk); while (!alloc_ready);
+    @(negedge clk);
+    alloc_valid = 1'b0;
+    alloc_req   = '0;
+    while (!alloc_rsp_valid) @(posedge clk);
+    ok   = alloc_rsp.ok;
+    addr = int'(alloc_rsp.addr);
+    allocations++;
+    if (ok) begin
+      check_grant(m, size, addr);
+    end else begin
+      failures++;
+      // a spoiled tag keeps its block from merging, so only a clean memory is held to this
+      if (checking && lost_total == 0 && spoiled[m] == 0 && words_held(
+              m
+          ) + size + 3 * reserve_of(
+              m
+          ) + 64 < depth_of(
+              m
+          ) / 2) begin
+        fail($sformatf("memory %0d refuses %0d words with %0d in use", m, size, words_in_use(m)));
+      end
+    end
+  endtask
+
+  task automatic free_block(input int index);
+    @(negedge clk);
+    free_valid = 1'b1;
+    free_req.mem = alloc_id_t'(blocks[index].mem);
+    free_req.addr = ptr_t'(blocks[index].addr);
+    free_req.size = size_t'(blocks[index].size);
+    do @(posedge clk); while (!free_ready);
+    @(negedge clk);
+    free_valid = 1'b0;
+    blocks[index].state = BlockFreeing;
+  endtask
+
+  // build writes clear the free marks; they reach the memory before any later allocator slot
+  task automatic build(input int index);
+    for (
+        int unsigned w = blocks[index].addr; w < blocks[index].addr + blocks[index].size; w++
+    ) begin
+      ram[blocks[index].mem][w] = {1'b0, TagBits'({$urandom, $urandom})};
+      ram_bad[blocks[index].mem][w] = 1'b0;
+      ram_written[blocks[index].mem][w] = 1'b1;
+    end
+  endtask
+
+  task automatic build_all();
+    foreach (blocks[i]) if (blocks[i].state == BlockCurrent) build(i);
+  endtask
+
+  task automatic commit(input int unsigned delay);
+    mtag_t mtag;
+    updater_counter += 1 + $urandom_range(5);
+    mtag = {1'b0, 7'(updater_counter)};
+    @(negedge clk);
+    cmd_commit  = 1'b1;
+    commit_mtag = mtag;
+    foreach (blocks[i]) begin
+      if (blocks[i].state == BlockCurrent) blocks[i].state = BlockLive;
+      if (blocks[i].state == BlockFreeing) begin
+        blocks[i].state = BlockDeferred;
+        blocks[i].mtag  = mtag;
+      end
+    end
+    retires.push_back('{due: cycle + delay, mtag: mtag});
+    @(negedge clk);
+    cmd_commit = 1'b0;
+    in_command = 1'b0;
+  endtask
+
+  task automatic abort();
+    @(negedge clk);
+    cmd_abort = 1'b1;
+    foreach (blocks[i]) begin
+      if (blocks[i].state == BlockCurrent) blocks[i].state = BlockGone;
+      if (blocks[i].state == BlockFreeing) blocks[i].state = BlockLive;
+    end
+    @(negedge clk);
+    cmd_abort  = 1'b0;
+    in_command = 1'b0;
+  endtask
+
+  task automatic wait_idle();
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < 8) begin
+      @(posedge clk);
+      if (!busy && retires.size() == 0) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  task automatic check_occupancy(input string where);
+    for (int unsigned m = 0; m < NumAlloc; m++) begin
+      if (occupancy[m] != words_in_use(m)) begin
+        fail(
+            $sformatf(
+            "%s: occupancy of memory %0d is %0d, model %0d", where, m, occupancy[m], words_in_use(m)
+            ));
+        foreach (blocks[i]) begin
+          if (blocks[i].mem == m && blocks[i].state == BlockGone && !blocks[i].released) begin
+            $display("  block %0d+%0d given back but never released", blocks[i].addr,
+                     blocks[i].size);
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic reset_model();
+    blocks.delete();
+    retires.delete();
+    for (int unsigned m = 0; m < NumAlloc; m++) begin
+      for (int unsigned w = 0; w < MaxDepth; w++) begin
+        owner[m][w] = -1;
+        ram_written[m][w] = 1'b0;
+      end
+    end
+    for (int unsigned s = 0; s < NumRet; s++) returns[s].delete();
+    lost_total = 0;
+    for (int unsigned m = 0; m < NumAlloc; m++) spoiled[m] = 0;
+  endtask
+
+  task automatic drive_idle();
+    alloc_valid = 1'b0;
+    alloc_req = '0;
+    free_valid = 1'b0;
+    free_req = '0;
+    cmd_start = 1'b0;
+    cmd_commit = 1'b0;
+    commit_mtag = '0;
+    cmd_abort = 1'b0;
+  endtask
+
+  // a whole command: optional frees, then allocations, builds and a commit or an abort
+  task automatic live_blocks_of(input int unsigned m, ref int list[$]);
+    list.delete();
+    foreach (blocks[i]) if (blocks[i].mem == m && blocks[i].state == BlockLive) list.push_back(i);
+  endtask
+
+  // directed: release held while a popped neighbour is still free-marked
+  task automatic case_hold();
+    bit ok;
+    int unsigned a, b, c, d;
+    int first;
+    $display("case: release beside a block handed out but not yet written");
+    first = blocks.size();
+    start_command();
+    allocate(11, 4, ok, a);
+    allocate(11, 4, ok, b);
+    allocate(11, 4, ok, c);
+    build_all();
+    commit(5);
+    wait_idle();
+    start_command();
+    free_block(first + 1);
+    commit(5);
+    wait_idle();
+    start_command();
+    free_block(first);
+    commit(400);
+    start_command();
+    allocate(11, 4, ok, d);
+    if (!ok || d != b) fail($sformatf("hold case: expected the listed block %0d, got %0d", b, d));
+    // the earlier commit retires now; its release must wait for this command's build writes
+    retires[0].due = cycle + 2;
+    repeat (150) @(posedge clk);
+    build_all();
+    commit(5);
+    wait_idle();
+    check_occupancy("hold case");
+  endtask
+
+  // directed: a one-word remainder stays free in place and the next release absorbs it
+  task automatic case_fragment();
+    bit ok;
+    int unsigned addr[16];
+    int unsigned got;
+    int first;
+    $display("case: one-word split remainder");
+    first = blocks.size();
+    start_command();
+    for (int i = 0; i < 15; i++) allocate(0, 4, ok, addr[i]);
+    allocate(0, 3, ok, got);
+    build_all();
+    commit(3);
+    wait_idle();
+    start_command();
+    free_block(first + 1);
+    commit(3);
+    wait_idle();
+    start_command();
+    allocate(0, 3, ok, got);
+    if (!ok || got != 4) fail($sformatf("fragment case: expected the split at 4, got %0d", got));
+    build_all();
+    commit(3);
+    wait_idle();
+    start_command();
+    free_block(first + 2);
+    commit(3);
+    wait_idle();
+    start_command();
+    allocate(0, 5, ok, got);
+    if (!ok || got != 7)
+      fail($sformatf("fragment case: expected the merged block at 7, got %0d", got));
+    build_all();
+    commit(3);
+    wait_idle();
+    check_occupancy("fragment case");
+  endtask
+
+  // directed: a release ready while a refill read is outstanding waits for it
+  task automatic case_refill();
+    bit ok;
+    int unsigned a[8];
+    int unsigned got[5];
+    int first;
+    $display("case: release while a refill is outstanding");
+    first = blocks.size();
+    start_command();
+    for (int i = 0; i < 8; i++) allocate(12, 6, ok, a[i]);
+    build_all();
+    commit(3);
+    wait_idle();
+    start_command();
+    free_block(first + 1);
+    free_block(first + 3);
+    free_block(first + 5);
+    commit(3);
+    wait_idle();
+    start_command();
+    free_block(first + 7);
+    commit(1000);
+    latency_min = 60;
+    start_command();
+    allocate(12, 6, ok, got[0]);
+    retires[0].due = cycle + 1;
+    for (int i = 1; i < 4; i++) allocate(12, 6, ok, got[i]);
+    build_all();
+    commit(3);
+    latency_min = 2;
+    wait_idle();
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < i; j++)
+      if (got[i] == got[j]) fail("refill case: a block handed out twice");
+    end
+    check_occupancy("refill case");
+  endtask
+
+  // directed: an abort returns every block and the same requests then get the same blocks
+  task automatic case_abort();
+    bit ok;
+    int unsigned sizes[6] = '{5, 2, 64, 1, 9, 2};
+    int unsigned mems[6] = '{13, 13, 13, 13, 22, 21};
+    int unsigned first_try[6];
+    int unsigned second_try[6];
+    int unsigned occupancy_before[NumAlloc];
+    $display("case: abort restores the free space");
+    wait_idle();
+    for (int unsigned m = 0; m < NumAlloc; m++) occupancy_before[m] = occupancy[m];
+    start_command();
+    for (int i = 0; i < 6; i++) begin
+      allocate(mems[i], sizes[i], ok, first_try[i]);
+      if (i == 3) build_all();
+    end
+    abort();
+    wait_idle();
+    for (int unsigned m = 0; m < NumAlloc; m++) begin
+      if (occupancy[m] != occupancy_before[m]) fail($sformatf("abort case: occupancy of %0d", m));
+    end
+    start_command();
+    for (int i = 0; i < 6; i++) begin
+      allocate(mems[i], sizes[i], ok, second_try[i]);
+      if (second_try[i] != first_try[i]) begin
+        fail($sformatf(
+             "abort case: request %0d got %0d, before the abort %0d", i, second_try[i], first_try[i]
+             ));
+      end
+    end
+    build_all();
+    commit(3);
+    wait_idle();
+    check_occupancy("abort case");
+  endtask
+
+  // directed: a bad link drops the rest of its list into the lost-word count
+  task automatic case_link_parity();
+    bit ok;
+    int unsigned got;
+    int first;
+    int unsigned lost_before;
+    int unsigned lost_events_before;
+    $display("case: free-list link with bad parity");
+    first = blocks.size();
+    start_command();
+    for (int i = 0; i < 10; i++) allocate(14, 8, ok, got);
+    build_all();
+    commit(3);
+    wait_idle();
+    start_command();
+    for (int i = 0; i < 10; i += 2) free_block(first + i);
+    commit(3);
+    wait_idle();
+    // released in order, so the list is 8, 6, 4, 2, 0 from the head; spoil block 6's link
+    ram_bad[14][blocks[first+6].addr] = 1'b1;
+    lost_before = lost_total;
+    lost_events_before = lost_events;
+    start_command();
+    allocate(14, 8, ok, got);
+    if (got != blocks[first+8].addr) fail("link case: head of the list expected");
+    repeat (100) @(posedge clk);
+    allocate(14, 8, ok, got);
+    if (got != blocks[first+6].addr) fail("link case: the block behind the head expected");
+    allocate(14, 8, ok, got);
+    if (got == blocks[first+4].addr || got == blocks[first+2].addr || got == blocks[first].addr) begin
+      fail("link case: a block behind a bad link was handed out");
+    end
+    build_all();
+    commit(3);
+    wait_idle();
+    if (lost_events != lost_events_before + 1 || lost_total != lost_before + 24) begin
+      fail($sformatf(
+           "link case: lost %0d words in %0d reports, expected 24 in one",
+           lost_total - lost_before,
+           lost_events - lost_events_before
+           ));
+    end
+    check_occupancy("link case");
+  endtask
+
+  // directed: a full memory still serves a command whose frees cover what it takes
+  task automatic case_reserve();
+    bit ok;
+    int unsigned got;
+    int list[$];
+    int victim;
+    $display("case: reserve in a full memory");
+    // fill with 32-word blocks, then single words, a few per command
+    for (int size = 32; size >= 1; size -= 31) begin
+      ok = 1'b1;
+      while (ok) begin
+        start_command();
+        for (int i = 0; i < 16 && ok; i++) allocate(22, size, ok, got);
+        build_all();
+        commit(3);
+        wait_idle();
+      end
+    end
+    live_blocks_of(22, list);
+    victim = -1;
+    foreach (list[i]) if (blocks[list[i]].size == 32) victim = list[i];
+    start_command();
+    allocate(22, 20, ok, got);
+    if (ok) fail("reserve case: a command without frees took the reserve");
+    abort();
+    wait_idle();
+    start_command();
+    free_block(victim);
+    allocate(22, 31, ok, got);
+    if (!ok) fail("reserve case: a delete could not use the reserve");
+    build_all();
+    commit(20);
+    wait_idle();
+    start_command();
+    allocate(22, 2, ok, got);
+    build_all();
+    commit(3);
+    wait_idle();
+    check_occupancy("reserve case");
+  endtask
+
+  // random commands over a few memories so that requests meet
+  task automatic random_commands(input int unsigned count);
+    int unsigned mems[5] = '{0, 1, 11, 21, 22};
+    for (int unsigned n = 0; n < count; n++) begin
+      int list[$];
+      int unsigned m;
+      int unsigned allocs;
+      bit ok;
+      int unsigned addr;
+      m = mems[$urandom_range(4)];
+      start_command();
+      live_blocks_of(m, list);
+      for (int unsigned f = $urandom_range(3); f > 0 && list.size() != 0; f--) begin
+        int pick;
+        pick = $urandom_range(list.size() - 1);
+        free_block(list[pick]);
+        list.delete(pick);
+      end
+      allocs = $urandom_range(3);
+      if (words_in_use(m) > depth_of(m) * 3 / 4) allocs = $urandom_range(1);
+      for (int unsigned a = 0; a < allocs; a++) begin
+        int unsigned size;
+        int unsigned other;
+        other = ($urandom_range(3) == 0) ? mems[$urandom_range(4)] : m;
+        case ($urandom_range(
+            3
+        ))
+          0: size = 1;
+          1: size = 2 + $urandom_range(6);
+          2: size = 2 + $urandom_range(62);
+          default: size = 64;
+        endcase
+        if (other == 0) size = 1 + $urandom_range(3);
+        if (other >= 21) size = 1 + $urandom_range(31);
+        allocate(other, size, ok, addr);
+        if (!ok) break;
+        if ($urandom_range(1) != 0) build(blocks.size() - 1);
+      end
+      repeat ($urandom_range(20)) @(posedge clk);
+      if ($urandom_range(9) == 0) begin
+        if ($urandom_range(1) != 0) build_all();
+        abort();
+      end else begin
+        build_all();
+        commit($urandom_range(3) == 0 ? 150 + $urandom_range(150) : 5 + $urandom_range(60));
+      end
+      if ($urandom_range(40) == 0) begin
+        // a spoiled free word: the allocator must not trust it
+        int unsigned w;
+        m = mems[$urandom_range(4)];
+        w = $urandom_range(depth_of(m) - 1);
+        if (owner[m][w] < 0 || blocks[owner[m][w]].state == BlockGone) begin
+          if (ram_written[m][w] && ram[m][w][TagBits]) begin
+            ram_bad[m][w] = 1'b1;
+            spoiled[m]++;
+          end
+        end
+      end
+      if (n % 100 == 99) begin
+        wait_idle();
+        check_occupancy($sformatf("after %0d random commands", n + 1));
+      end
+    end
+  endtask
+
+  // reset in mid-traffic: the allocator starts over on memories that keep their contents
+  task automatic reset_in_traffic();
+    bit ok;
+    int unsigned addr;
+    $display("case: reset in mid-traffic");
+    start_command();
+    allocate(11, 9, ok, addr);
+    allocate(21, 2, ok, addr);
+    fork
+      begin
+        allocate(22, 3, ok, addr);
+      end
+      begin
+        repeat (1 + $urandom_range(3)) @(posedge clk);
+      end
+    join_any
+    #2 rst_n = 1'b0;
+    disable fork;
+    drive_idle();
+    reset_model();
+    in_command = 1'b0;
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
+    // a request in the first cycle after reset
+    start_command();
+    allocate(11, 5, ok, addr);
+    if (!ok || addr != 0) fail($sformatf("first block after reset at %0d", addr));
+    build_all();
+    commit(3);
+    wait_idle();
+    check_occupancy("after reset");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("seed %0d", seed);
+    cycle = 0;
+    errors = 0;
+    ready_percent = 70;
+    latency_min = 2;
+    latency_span = 12;
+    mtag_counter = 0;
+    updater_counter = 0;
+    lost_events = 0;
+    lost_all = 0;
+    reads_seen = 0;
+    writes_seen = 0;
+    allocations = 0;
+    failures = 0;
+    releases_checked = 0;
+    in_command = 1'b0;
+    checking = 1'b1;
+    for (int unsigned s = 0; s < NumRet; s++) last_due[s] = 0;
+    for (int unsigned m = 0; m < NumAlloc; m++) begin
+      for (int unsigned w = 0; w < MaxDepth; w++) begin
+        ram[m][w] = TagBits'({$urandom, $urandom});
+        ram_bad[m][w] = 1'($urandom);
+      end
+    end
+    reset_model();
+    drive_idle();
+    ret = '0;
+    mretire = '0;
+    req_ready = 1'b0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #2 rst_n = 1'b1;
+
+    case_hold();
+    case_fragment();
+    case_refill();
+    case_abort();
+    case_link_parity();
+    case_reserve();
+    reset_in_traffic();
+    latency_span  = 40;
+    ready_percent = 40;
+    random_commands(RandomCommands / 2);
+    reset_in_traffic();
+    latency_span  = 8;
+    ready_percent = 90;
+    random_commands(RandomCommands / 2);
+    wait_idle();
+    check_occupancy("end");
+
+    $display("%0d allocations (%0d refused), %0d reads, %0d writes, %0d lost words in %0d reports",
+             allocations, failures, reads_seen, writes_seen, lost_all, lost_events);
+    if (reads_seen == 0 || writes_seen == 0) fail("no slots seen");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
+    $finish;
+  end
+
+endmodule

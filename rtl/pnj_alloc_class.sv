@@ -1,0 +1,512 @@
+`include "pnj_assert.svh"
+
+module pnj_alloc_class
+  import pnj_pkg::*;
+#(
+    parameter int unsigned Depth = 512,
+    parameter bit Banked = 1'b1,
+    parameter int unsigned Reserve = 64,
+    localparam int unsigned NumLists = MaxBlock + 1,
+    localparam int unsigned ListWidth = $clog2(NumLists),
+    localparam int unsigned FreeTagWidth = SizeWidth + PtrWidth
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // allocation: the plan is formed from the held request and applied in a later cycle
+    input size_t plan_size_i,
+    input logic plan_priv_i,
+    output logic plan_wait_o,
+    output logic plan_ok_o,
+    output ptr_t plan_addr_o,
+    output logic plan_lead_o,
+    output ptr_t plan_lead_addr_o,
+    output logic plan_bump_o,
+    output logic plan_larger_o,
+    output logic [ListWidth-1:0] plan_list_o,
+    output ptr_t plan_whole_o,
+    output ptr_t plan_last_o,
+    input logic alloc_apply_i,
+    input logic apply_bump_i,
+
+    // list state for the release engine
+    input  logic [ListWidth-1:0] query_list_i,
+    output ptr_t                 query_head_o,
+    output ptr_t                 query_next_o,
+    output logic                 query_known_o,
+    output ptr_t                 query_count_o,
+    output ptr_t                 bottom_o,
+    output ptr_t                 top_o,
+    output logic [ NumLists-1:0] taint_o,
+
+    // list changes from the release engine or an abort; addresses and sizes arrive as full pointers, of
+    // which a memory uses its own low bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                  unlink_valid_i,
+    input logic  [ListWidth-1:0] unlink_list_i,
+    input logic  [          1:0] unlink_kind_i,
+    input ptr_t                  unlink_link_i,
+    input ptr_t                  unlink_size_i,
+    input logic                  push_valid_i,
+    input logic  [ListWidth-1:0] push_list_i,
+    input ptr_t                  push_addr_i,
+    input ptr_t                  push_size_i,
+    input logic                  replace_valid_i,
+    input ptr_t                  replace_addr_i,
+    input ptr_t                  replace_size_i,
+    input logic                  bottom_valid_i,
+    input ptr_t                  bottom_i,
+    input logic                  top_raise_i,
+    input logic                  release_valid_i,
+    input size_t                 release_size_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // refill reads
+    input  logic                    block_i,
+    output logic                    refill_req_o,
+    output ptr_t                    refill_addr_o,
+    output logic                    refill_pair_o,
+    input  logic                    refill_grant_i,
+    output logic                    refill_busy_o,
+    input  logic                    ret_valid_i,
+    input  logic                    ret_bad_i,
+    input  logic [FreeTagWidth-1:0] ret_tag_i,
+
+    output logic        lost_valid_o,
+    output ptr_t        lost_words_o,
+    input  logic        lost_ack_i,
+    output logic [31:0] occupancy_o
+);
+
+  localparam int unsigned WordAddrWidth = $clog2(Depth);
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned LargeList = MaxBlock;
+  localparam int unsigned ValueWidth = PtrWidth;
+  localparam logic [CountWidth-1:0] DepthWords = CountWidth'(Depth);
+  localparam logic [CountWidth-1:0] ReserveWords = CountWidth'(Reserve);
+
+  localparam logic [1:0] UnlinkHead = 2'd0;
+  localparam logic [1:0] UnlinkNext = 2'd1;
+  localparam logic [1:0] UnlinkMiddle = 2'd2;
+  localparam logic [1:0] UnlinkPop = 2'd3;
+
+  typedef logic [WordAddrWidth-1:0] addr_t;
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [ListWidth-1:0] list_t;
+
+  // list registers
+  addr_t                 head_q            [NumLists];
+  addr_t                 next_q            [NumLists];
+  count_t                count_q           [NumLists];
+  logic   [NumLists-1:0] known_q;
+  logic   [NumLists-1:0] taint_q;
+  count_t                large_size_q;
+  count_t                large_words_q;
+  logic   [NumLists-1:0] nonempty;
+
+  // bump pointers and word counts
+  count_t                bottom_q;
+  count_t                top_q;
+  count_t                gap_q;
+  count_t                free_q;
+  count_t                used_q;
+
+  // refill
+  logic                  refill_busy_q;
+  list_t                 refill_list_q;
+  logic                  refill_second_q;
+  logic                  refill_head_bad_q;
+  logic   [NumLists-1:0] refill_need;
+  logic                  refill_found;
+  list_t                 refill_pick;
+
+  // lost-word report
+  logic                  lost_calc_q;
+  count_t                lost_count_q;
+  count_t                lost_unit_q;
+  logic                  lost_valid_q;
+  logic                  lost_new_q;
+  count_t                lost_words_q;
+
+  function automatic ptr_t widen(input count_t value);
+    return ptr_t'(value);
+  endfunction
+
+  function automatic list_t list_of(input count_t size);
+    return (size > count_t'(MaxBlock)) ? list_t'(LargeList) : list_t'(size - 1'b1);
+  endfunction
+
+  // a list needs its next register unless it holds at most one block; the large list also
+  // needs the size of its head
+  function automatic logic known_after(input int unsigned list, input count_t count);
+    if (list == LargeList) return count == '0;
+    return count <= count_t'(1);
+  endfunction
+
+  for (genvar k = 0; k < NumLists; k++) begin : gen_nonempty
+    assign nonempty[k] = count_q[k] != '0;
+    if (k == LargeList) begin : gen_large
+      assign refill_need[k] = nonempty[k] && !known_q[k];
+    end else begin : gen_class
+      assign refill_need[k] = (count_q[k] >= count_t'(2)) && !known_q[k];
+    end
+  end
+
+  // allocation plan
+  list_t                 own_list;
+  logic                  own_parity;
+  logic                  own_ready;
+  logic                  align;
+  logic   [NumLists-1:0] larger_mask;
+  logic   [NumLists-1:0] larger;
+  logic                  larger_found;
+  list_t                 larger_list;
+  count_t                larger_size;
+  logic                  larger_ready;
+  count_t                need;
+  count_t                reserve_need;
+  logic                  gate_ok;
+  logic                  bump_ok;
+  logic                  bump_lead;
+  count_t                split_base;
+  logic                  take_own;
+  logic                  take_bump;
+  logic                  take_larger;
+  logic                  lead;
+
+  assign own_list = list_t'(plan_size_i - 1'b1);
+  assign align = Banked && (plan_size_i >= size_t'(2));
+  assign own_parity = !align || !head_q[own_list][0];
+  assign own_ready = known_q[own_list] || (count_q[own_list] == count_t'(1));
+  assign reserve_need = plan_priv_i ? '0 : ReserveWords;
+  assign need = count_t'(plan_size_i) + reserve_need;
+  assign gate_ok = free_q >= need;
+  assign bump_lead = align && bottom_q[0];
+  assign bump_ok = (plan_size_i == size_t'(1)) ? (gap_q >= count_t'(1) + reserve_need)
+                                               : (gap_q >= need + count_t'(bump_lead));
+
+  always_comb begin
+    larger_mask = '0;
+    for (int unsigned k = 0; k < NumLists; k++) begin
+      larger_mask[k] = k > 32'(own_list);
+    end
+  end
+  assign larger = nonempty & larger_mask;
+
+  always_comb begin
+    larger_found = 1'b0;
+    larger_list  = '0;
+    for (int k = NumLists - 1; k >= 0; k--) begin
+      if (larger[k]) begin
+        larger_found = 1'b1;
+        larger_list  = list_t'(k);
+      end
+    end
+  end
+  assign larger_size = (larger_list == list_t'(LargeList)) ? large_size_q
+                                                           : count_t'(larger_list) + 1'b1;
+  assign larger_ready = (larger_list == list_t'(LargeList)) ? known_q[larger_list]
+                      : (known_q[larger_list] || (count_q[larger_list] == count_t'(1)));
+
+  always_comb begin
+    take_own = 1'b0;
+    take_bump = 1'b0;
+    take_larger = 1'b0;
+    plan_wait_o = 1'b0;
+    if (gate_ok) begin
+      if (nonempty[own_list] && own_parity) begin
+        take_own = own_ready;
+        plan_wait_o = !own_ready;
+      end else if (bump_ok) begin
+        take_bump = 1'b1;
+      end else if (larger_found) begin
+        take_larger = larger_ready;
+        plan_wait_o = !larger_ready;
+      end
+    end
+  end
+
+  // a larger block is split from its low end; a wrong bank parity costs its first word
+  assign lead = take_bump ? (plan_size_i != size_t'(1)) && bump_lead
+                          : take_larger && align && head_q[larger_list][0];
+  assign split_base = count_t'(head_q[larger_list]) + count_t'(lead);
+
+  always_comb begin
+    plan_ok_o   = take_own || take_bump || take_larger;
+    plan_addr_o = '0;
+    if (take_own) begin
+      plan_addr_o = widen(count_t'(head_q[own_list]));
+    end else if (take_bump) begin
+      plan_addr_o = (plan_size_i == size_t'(1)) ? widen(top_q - 1'b1) :
+          widen(bottom_q + count_t'(bump_lead));
+    end else if (take_larger) begin
+      plan_addr_o = widen(split_base);
+    end
+  end
+
+  assign plan_lead_o = lead;
+  assign plan_lead_addr_o = take_bump ? widen(bottom_q) : widen(count_t'(head_q[larger_list]));
+  assign plan_bump_o = take_bump;
+  assign plan_larger_o = take_larger;
+  assign plan_list_o = take_larger ? larger_list : own_list;
+  assign plan_whole_o = widen(larger_size);
+  assign plan_last_o = widen(count_t'(head_q[larger_list]) + larger_size - 1'b1);
+
+  // list queries
+  assign query_head_o = widen(count_t'(head_q[query_list_i]));
+  assign query_next_o = widen(count_t'(next_q[query_list_i]));
+  assign query_known_o = known_q[query_list_i];
+  assign query_count_o = widen(count_q[query_list_i]);
+  assign bottom_o = widen(bottom_q);
+  assign top_o = widen(top_q);
+  assign taint_o = taint_q;
+
+  // list and pointer updates
+  logic do_unlink;
+  list_t unlink_list;
+  logic [1:0] unlink_kind;
+  addr_t unlink_link;
+  count_t unlink_words;
+  logic do_push;
+  list_t push_list;
+  addr_t push_addr;
+  count_t push_words;
+  logic do_replace;
+  addr_t replace_addr;
+  count_t replace_words;
+  count_t alloc_words;
+  logic apply_lead;
+
+  assign do_unlink = unlink_valid_i;
+  assign unlink_list = unlink_list_i;
+  assign unlink_kind = unlink_kind_i;
+  assign unlink_link = (unlink_kind_i == UnlinkPop) ? next_q[unlink_list_i] : addr_t'(unlink_link_i);
+  assign unlink_words = count_t'(unlink_size_i);
+  assign do_push = push_valid_i;
+  assign push_list = push_list_i;
+  assign push_addr = addr_t'(push_addr_i);
+  assign push_words = count_t'(push_size_i);
+  assign do_replace = replace_valid_i;
+  assign replace_addr = addr_t'(replace_addr_i);
+  assign replace_words = count_t'(replace_size_i);
+  assign alloc_words = count_t'(plan_size_i);
+  assign apply_lead = Banked && (plan_size_i >= size_t'(2)) && bottom_q[0];
+
+  // word counts
+  count_t alloc_taken;
+  count_t released;
+  count_t lost_taken;
+  count_t bump_taken;
+  count_t bump_returned;
+
+  assign alloc_taken = alloc_apply_i ? alloc_words : '0;
+  assign released = release_valid_i ? count_t'(release_size_i) : '0;
+  assign lost_taken = lost_new_q ? lost_words_q : '0;
+  assign bump_taken = !(alloc_apply_i && apply_bump_i) ? '0
+                    : (plan_size_i == size_t'(1)) ? count_t'(1)
+                    : alloc_words + count_t'(apply_lead);
+  assign bump_returned = (bottom_valid_i ? bottom_q - count_t'(bottom_i) : '0) +
+                         count_t'(top_raise_i);
+
+  // refill returns
+  logic ret_take;
+  logic ret_ok;
+  logic [SizeWidth-1:0] ret_size;
+  logic [ValueWidth-1:0] ret_value;
+  logic refill_first;
+  logic refill_large;
+
+  assign ret_take = refill_busy_q && ret_valid_i;
+  assign ret_size = ret_tag_i[FreeTagWidth-1-:SizeWidth];
+  assign ret_value = ret_tag_i[ValueWidth-1:0];
+  assign refill_large = refill_list_q == list_t'(LargeList);
+  assign refill_first = refill_large && !refill_second_q;
+
+  // a link is trusted only from a free word of the expected kind with good parity
+  always_comb begin
+    ret_ok = !ret_bad_i;
+    if (refill_first) begin
+      ret_ok = ret_ok && (ret_size == '0) && (ret_value > ValueWidth'(MaxBlock)) &&
+               (ret_value <= ValueWidth'(Depth));
+    end else if (refill_large) begin
+      ret_ok = ret_ok && (ret_size == '0);
+    end else begin
+      ret_ok = ret_ok && (ret_size == SizeWidth'(refill_list_q) + 1'b1);
+    end
+    if (!refill_first && (count_q[refill_list_q] >= count_t'(2))) begin
+      ret_ok = ret_ok && (ret_value < ValueWidth'(Depth));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned k = 0; k < NumLists; k++) begin
+        head_q[k]  <= '0;
+        next_q[k]  <= '0;
+        count_q[k] <= '0;
+      end
+      known_q <= '1;
+      taint_q <= '0;
+      large_size_q <= '0;
+      large_words_q <= '0;
+      bottom_q <= '0;
+      top_q <= DepthWords;
+      gap_q <= DepthWords;
+      free_q <= DepthWords;
+      used_q <= '0;
+      refill_busy_q <= 1'b0;
+      refill_list_q <= '0;
+      refill_second_q <= 1'b0;
+      refill_head_bad_q <= 1'b0;
+      lost_calc_q <= 1'b0;
+      lost_count_q <= '0;
+      lost_unit_q <= '0;
+      lost_valid_q <= 1'b0;
+      lost_new_q <= 1'b0;
+      lost_words_q <= '0;
+    end else begin
+      lost_calc_q <= 1'b0;
+      lost_new_q  <= 1'b0;
+
+      // unlink, of which a pop is the head case
+      if (do_unlink) begin
+        count_q[unlink_list] <= count_q[unlink_list] - 1'b1;
+        if (unlink_list == list_t'(LargeList)) begin
+          large_words_q <= large_words_q - unlink_words;
+        end
+        case (unlink_kind)
+          UnlinkHead, UnlinkPop: begin
+            head_q[unlink_list]  <= unlink_link;
+            known_q[unlink_list] <= known_after(32'(unlink_list), count_q[unlink_list] - 1'b1);
+          end
+          UnlinkNext: next_q[unlink_list] <= unlink_link;
+          UnlinkMiddle: ;
+          default: ;
+        endcase
+      end
+
+      // push in front of the head, whose address becomes the next register
+      if (do_push) begin
+        head_q[push_list]  <= push_addr;
+        next_q[push_list]  <= head_q[push_list];
+        count_q[push_list] <= count_q[push_list] + 1'b1;
+        known_q[push_list] <= 1'b1;
+        if (push_list == list_t'(LargeList)) begin
+          large_size_q  <= push_words;
+          large_words_q <= large_words_q + push_words;
+        end
+      end
+
+      // a large head split into a large remainder keeps its place and its next
+      if (do_replace) begin
+        head_q[LargeList] <= replace_addr;
+        large_size_q <= replace_words;
+        large_words_q <= large_words_q - large_size_q + replace_words;
+      end
+
+      // bump pointers and word counts
+      used_q <= used_q + alloc_taken - released;
+      free_q <= free_q - alloc_taken + released - lost_taken;
+      gap_q  <= gap_q - bump_taken + bump_returned;
+      if (alloc_apply_i && apply_bump_i) begin
+        if (plan_size_i == size_t'(1)) begin
+          top_q <= top_q - 1'b1;
+        end else begin
+          bottom_q <= bottom_q + alloc_words + count_t'(apply_lead);
+        end
+      end
+      if (bottom_valid_i) begin
+        bottom_q <= count_t'(bottom_i);
+      end
+      if (top_raise_i) begin
+        top_q <= top_q + 1'b1;
+      end
+
+      // refill: one list at a time, two reads for the large list
+      if (refill_grant_i) begin
+        refill_busy_q   <= 1'b1;
+        refill_list_q   <= refill_pick;
+        refill_second_q <= 1'b0;
+      end
+      // a pair of reads is judged once both have returned
+      if (ret_take && refill_first) begin
+        refill_second_q   <= 1'b1;
+        refill_head_bad_q <= !ret_ok;
+        if (ret_ok) large_size_q <= count_t'(ret_value);
+      end
+      if (ret_take && !refill_first) begin
+        refill_busy_q <= 1'b0;
+        refill_second_q <= 1'b0;
+        refill_head_bad_q <= 1'b0;
+        if (refill_large && refill_head_bad_q) begin
+          // the head's size is unknown: the whole list is lost
+          lost_calc_q <= 1'b1;
+          lost_count_q <= large_words_q;
+          lost_unit_q <= count_t'(1);
+          count_q[LargeList] <= '0;
+          large_words_q <= '0;
+          known_q[LargeList] <= 1'b1;
+          taint_q[LargeList] <= 1'b1;
+        end else if (ret_ok || (count_q[refill_list_q] == count_t'(1))) begin
+          next_q[refill_list_q]  <= addr_t'(ret_value);
+          known_q[refill_list_q] <= 1'b1;
+        end else begin
+          // keep the head, drop the blocks behind it
+          lost_calc_q <= 1'b1;
+          lost_count_q <= refill_large ? large_words_q - large_size_q
+                                       : count_q[refill_list_q] - 1'b1;
+          lost_unit_q <= refill_large ? count_t'(1) : count_t'(refill_list_q) + 1'b1;
+          count_q[refill_list_q] <= count_t'(1);
+          known_q[refill_list_q] <= 1'b1;
+          taint_q[refill_list_q] <= 1'b1;
+          if (refill_large) large_words_q <= large_size_q;
+        end
+      end
+
+      // lost words: multiplied a cycle later, taken from the free count the cycle after
+      if (lost_calc_q) begin
+        lost_valid_q <= 1'b1;
+        lost_new_q   <= 1'b1;
+        lost_words_q <= lost_count_q * lost_unit_q;
+      end else if (lost_ack_i) begin
+        lost_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // refill requests
+  always_comb begin
+    refill_found = 1'b0;
+    refill_pick  = '0;
+    for (int k = NumLists - 1; k >= 0; k--) begin
+      if (refill_need[k]) begin
+        refill_found = 1'b1;
+        refill_pick  = list_t'(k);
+      end
+    end
+  end
+
+  assign refill_req_o = refill_found && !refill_busy_q && !block_i && !lost_calc_q && !lost_valid_q;
+  assign refill_addr_o = widen(count_t'(head_q[refill_pick]));
+  assign refill_pair_o = refill_pick == list_t'(LargeList);
+  assign refill_busy_o = refill_busy_q;
+
+  assign lost_valid_o = lost_valid_q;
+  assign lost_words_o = widen(lost_words_q);
+  assign occupancy_o = 32'(used_q);
+
+  // invariants
+  `PNJ_ASSERT(words_balance_a, (32'(used_q) + 32'(free_q) <= Depth))
+  `PNJ_ASSERT(bump_order_a, (bottom_q <= top_q) && (gap_q == top_q - bottom_q))
+  `PNJ_ASSERT(single_op_a, !(do_unlink && do_push && (unlink_list == push_list)))
+  `PNJ_ASSERT(unlink_nonempty_a, do_unlink |-> nonempty[unlink_list])
+  `PNJ_ASSERT(refill_grant_a, refill_grant_i |-> refill_req_o)
+  `PNJ_ASSERT(apply_planned_a, alloc_apply_i |-> plan_ok_o && (apply_bump_i == plan_bump_o))
+  `PNJ_ASSERT(
+      no_refill_during_change_a,
+      refill_busy_q |-> !(unlink_valid_i || push_valid_i || replace_valid_i || alloc_apply_i))
+  `PNJ_ASSERT(ret_expected_a, ret_valid_i |-> refill_busy_q)
+  `PNJ_ASSERT(one_owner_a, !(alloc_apply_i && (bottom_valid_i || top_raise_i || release_valid_i)))
+  `PNJ_ASSERT(replace_large_a, replace_valid_i |-> known_q[LargeList] && nonempty[LargeList])
+
+endmodule
