@@ -1444,6 +1444,7 @@ class pnj_tests;
   task envelope_run(string kind, int cycles, bit updates);
     route_t churn[$];
     bit present[$];
+    address_t candidates[$];
     logic [31:0] value;
     longint stop;
     int recirc_clusters = 16;
@@ -1461,9 +1462,13 @@ class pnj_tests;
         a.vrf = 0;
         a.family = 1'b1;
         a.addr = base | (128'h1 << 30) | (env.random128() >> 100);
-        if (pnj_model_recirculates(0, longint'(a.addr[127:64]), longint'(a.addr[63:0]))) env.recirc_pool.push_back(a);
+        candidates.push_back(a);
       end
     end
+    settle();
+    foreach (candidates[k])
+      if (pnj_model_recirculates(0, longint'(candidates[k].addr[127:64]), longint'(candidates[k].addr[63:0])) != 0)
+        env.recirc_pool.push_back(candidates[k]);
     for (int i = env.pool.size() - 1; i >= 0; i--)
       if (env.pool[i].family && pnj_model_recirculates(int'(env.pool[i].vrf), longint'(env.pool[i].addr[127:64]),
                                                        longint'(env.pool[i].addr[63:0])))
