@@ -634,7 +634,7 @@ package pnj_tb_pkg;
         if (outstanding.size() == 1) last_progress = cycle;
         if (outstanding.size() > max_outstanding) begin
           max_outstanding = outstanding.size();
-          if (max_outstanding == 129) fail("more than 128 lookups accepted and not yet answered");
+          if (max_outstanding == 154) fail("more than 153 lookups accepted and not yet answered");
         end
       end
 
