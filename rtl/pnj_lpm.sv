@@ -120,6 +120,8 @@ module pnj_lpm
   logic [NumAlloc-1:0][31:0] occupancy;
   logic lost_valid;
   logic [15:0] lost_words;
+  logic route_pending_q;
+  logic [2:0] zero_slots_q;
 
   pnj_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -156,8 +158,8 @@ module pnj_lpm
       .cpl_status_i  (cpl_event_status),
       .lost_valid_i  (lost_valid),
       .lost_words_i  (lost_words),
-      .slots_valid_i (slots_valid),
-      .slots_i       (slots_count),
+      .slots_valid_i (slots_valid || zero_slots_q[2]),
+      .slots_i       (slots_valid ? slots_count : '0),
       .occupancy_i   (occupancy)
   );
 
@@ -407,6 +409,22 @@ module pnj_lpm
       .lost_words_o     (lost_words)
   );
 
+  // a command that reaches no updater uses no slot. its zero count is reported three cycles
+  // after its completion, behind the count of the route command before it
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      route_pending_q <= 1'b0;
+      zero_slots_q <= '0;
+    end else begin
+      if (cpl_event) begin
+        route_pending_q <= 1'b0;
+      end else if (route_valid && route_ready) begin
+        route_pending_q <= 1'b1;
+      end
+      zero_slots_q <= {zero_slots_q[1:0], cpl_event && !route_pending_q};
+    end
+  end
+
   pnj_update_slots #(
       .NumReq(NumReq)
   ) u_update_slots (
@@ -430,6 +448,7 @@ module pnj_lpm
       .slots_o      (slots_count)
   );
 
+  `PNJ_ASSUME_NEVER(slot_counts_collide_a, slots_valid && zero_slots_q[2])
   `PNJ_ASSERT(rsp_stable_a, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
   `PNJ_ASSERT(cpl_stable_a, cpl_tvalid_o && !cpl_tready_i |=> cpl_tvalid_o && $stable(cpl_tdata_o))
 
