@@ -469,9 +469,9 @@ module tb;
     for (int unsigned p = 0; p < NumRet; p++) begin
       ret[p] = '0;
       if ((ret_queue[p].size() != 0) && (ret_queue[p][0].due <= cycle)) begin
-        pending_ret_t entry = ret_queue[p].pop_front();
-        ret[p] = entry.ret;
-        if (!entry.ret.walk) reads_in_flight--;
+        ret[p] = ret_queue[p][0].ret;
+        void'(ret_queue[p].pop_front());
+        if (!ret[p].walk) reads_in_flight--;
       end
     end
   end
@@ -797,6 +797,16 @@ module tb;
   place_t kept_wide[$];
   int unsigned shape_counts[string];
 
+  // a chain above a node kept wide cannot take that node's single prefix as its tail
+  function automatic bit kept_wide_below(node_t node);
+    foreach (kept_wide[i]) begin
+      if ((kept_wide[i].vrf == node.vrf) && (kept_wide[i].family == node.family) &&
+          (kept_wide[i].depth > node.depth) &&
+          (top_bits(kept_wide[i].path, offset_of(node.depth)) == node.path)) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit kept_wide_allowed(node_t node);
     foreach (kept_wide[i]) begin
       if ((kept_wide[i].vrf == node.vrf) && (kept_wide[i].family == node.family) &&
@@ -1055,7 +1065,8 @@ module tb;
       end
       if (shape_counts.exists(actual)) shape_counts[actual]++;
       else shape_counts[actual] = 1;
-      if ((actual != expected) && !((actual == "wide") && kept_wide_allowed(node))) begin
+      if ((actual != expected) && !((actual == "wide") && kept_wide_allowed(node)) &&
+          !((actual == "chain") && (expected == "tail") && kept_wide_below(node))) begin
         fail($sformatf("%s: node at depth %0d of vrf %0d family %0d path %h is %s, canonical %s",
                        context_name, node.depth, node.vrf, node.family, node.path, actual, expected));
       end
