@@ -56,12 +56,12 @@ VRF table                       2              4
 S0 root                         3              7
 merge into S1                   1              8
 S1 to S10, pass 1               2 each, 20     28
-recirculation queue and merge   2              (30)
-S1 to S10, pass 2               20             (50)
-result stage                    2              30 (52)
-reorder and join                1              31 (53)
-next-hop resolver               5              36 (58)
-output register                 1              37 (59)
+recirculation into S1           1              (29)
+S1 to S10, pass 2               20             (49)
+result stage                    2              30 (51)
+reorder and join                1              31 (52)
+next-hop resolver               5              36 (57)
+output register                 1              37 (58)
 =============================== ============== ==========================
 
 Figures in parentheses are for a recirculated lookup. A stride-6 stage spends
@@ -95,9 +95,13 @@ Recirculation
 ~~~~~~~~~~~~~
 
 At S10 exit a lookup or walk with ``pass2 = 0``, family IPv6 and a next node
-other than ``FmtNone`` goes to the recirculation queue with ``pass2 = 1``,
-carrying its sequence number, key, next node, best match and parity flag. It
-re-enters at S1, where depths 11 to 20 sit in the same stage memories as
+other than ``FmtNone`` is sent back with ``pass2 = 1``, carrying its
+sequence number, key, next node, best match and parity flag. The S10 output
+register is its only queue: it takes S1 in the next cycle, ahead of any slot
+from S0, which then waits in the merge FIFO. The scheduler owes one idle slot
+for each recirculation that kept a slot from S1 (S0 delivered a slot or the
+merge FIFO held one), and none for a recirculation that filled an idle
+position. It re-enters at S1, where depths 11 to 20 sit in the same stage memories as
 depths 1 to 10. It reaches the result stage once, at the end of pass 2. It
 keeps its reorder entry, so a full reorder buffer never blocks it.
 

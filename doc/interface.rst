@@ -663,10 +663,10 @@ Latency
 
 A lookup that is not recirculated and does not wait takes 37 cycles from the
 cycle its request is accepted to the first cycle its response is valid. An
-IPv6 lookup that recirculates takes 59. A lookup accepted one cycle after a
+IPv6 lookup that recirculates takes 58. A lookup accepted one cycle after a
 recirculated one leaves one cycle after it, so the latency target of at most
 64 cycles for every lookup that is not recirculated holds while queueing after
-acceptance stays within 5 cycles. That bound holds inside the envelope below,
+acceptance stays within 6 cycles. That bound holds inside the envelope below,
 with ``rsp_ready_i`` high.
 
 Rate and no-stall envelope
@@ -704,7 +704,7 @@ input FIFO                   6     one cycle in its register plus at most 5 of
 merge FIFO                   4     one entry per recirculation whose idle slot
                                    has not yet reached the merge; the loop is
                                    shorter than 16 requests
-recirculation queue          2     at most one arrival per cycle, served first
+recirculation                0     served in the cycle after it leaves S10
 ============================ ===== ===========================================
 
 A recirculating IPv6 walk of the update engine counts in the envelope as a

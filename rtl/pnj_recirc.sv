@@ -3,8 +3,7 @@
 module pnj_recirc
   import pnj_pkg::*;
 #(
-    parameter int unsigned MergeDepth = 8,
-    parameter int unsigned QueueDepth = 2
+    parameter int unsigned MergeDepth = 8
 ) (
     input  logic  clk_i,
     input  logic  rst_ni,
@@ -17,7 +16,6 @@ module pnj_recirc
 );
 
   localparam int unsigned MergeCountWidth = $clog2(MergeDepth + 1);
-  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
 
   logic                             s0_busy;
   logic                             merge_push;
@@ -30,10 +28,6 @@ module pnj_recirc
   logic                             s10_walks;
   logic                             recirc_push;
   slot_t                            recirc_slot;
-  logic                             recirc_waiting;
-  slot_t                            recirc_head;
-  logic       [QueueCountWidth-1:0] recirc_count;
-  logic                             recirc_push_ready;
 
   slot_t                            s1_d;
   slot_kind_e                       s1_kind_q;
@@ -55,27 +49,12 @@ module pnj_recirc
     end
   end
 
-  pnj_fifo #(
-      .Depth        (QueueDepth),
-      .T            (slot_t),
-      .CreditChecked(1'b1)
-  ) u_recirc_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(recirc_push),
-      .push_ready_o(recirc_push_ready),
-      .push_data_i (recirc_slot),
-      .pop_valid_o (recirc_waiting),
-      .pop_ready_i (1'b1),
-      .pop_data_o  (recirc_head),
-      .count_o     (recirc_count)
-  );
-
-  // merge into s1
+  // merge into s1: a recirculation takes s1 in the cycle after it leaves s10, so it never waits
   assign s0_busy = s0_slot_i.kind != SlotIdle;
-  assign merge_pop = merge_waiting && !recirc_waiting;
-  assign merge_push = s0_busy && (recirc_waiting || merge_waiting);
-  assign bubble_o = recirc_waiting;
+  assign merge_pop = merge_waiting && !recirc_push;
+  assign merge_push = s0_busy && (recirc_push || merge_waiting);
+  // an idle slot is owed only when the recirculation keeps a slot from s1
+  assign bubble_o = recirc_push && (s0_busy || merge_waiting);
 
   pnj_fifo #(
       .Depth        (MergeDepth),
@@ -94,8 +73,8 @@ module pnj_recirc
   );
 
   always_comb begin
-    if (recirc_waiting) begin
-      s1_d = recirc_head;
+    if (recirc_push) begin
+      s1_d = recirc_slot;
     end else if (merge_waiting) begin
       s1_d = merge_head;
     end else begin
@@ -127,11 +106,8 @@ module pnj_recirc
   assign recirc_o = recirc_q;
 
   `PNJ_ASSERT(merge_bound_a, merge_count <= MergeCountWidth'(MergeDepth))
-  `PNJ_ASSERT(queue_bound_a, recirc_count <= QueueCountWidth'(QueueDepth))
   `PNJ_ASSERT(merge_room_a, merge_push |-> merge_push_ready)
-  `PNJ_ASSERT(queue_room_a, recirc_push |-> recirc_push_ready)
   `PNJ_ASSERT(merge_holds_work_a, merge_waiting |-> merge_head.kind != SlotIdle)
-  `PNJ_ASSERT(queue_holds_pass2_a, recirc_waiting |-> recirc_head.pass2)
   `PNJ_ASSERT(pass2_is_ipv6_a,
               s10_slot_i.kind != SlotIdle && s10_slot_i.pass2 |-> s10_slot_i.key.family == FamIpv6)
 

@@ -8,7 +8,6 @@ module tb;
   localparam int unsigned InputDepth = 16;
   localparam int unsigned MaintDepth = 2;
   localparam int unsigned MergeDepth = 8;
-  localparam int unsigned QueueDepth = 2;
   localparam int unsigned FrontLatency = 5;
   localparam int unsigned StageLatency = 20;
   localparam int unsigned PassLatency = 8;
@@ -133,8 +132,7 @@ module tb;
   );
 
   pnj_recirc #(
-      .MergeDepth(MergeDepth),
-      .QueueDepth(QueueDepth)
+      .MergeDepth(MergeDepth)
   ) u_recirc (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -515,7 +513,18 @@ module tb;
   function automatic void model_merge(slot_t s0, slot_t s10, output bit bubble_due,
                                       output slot_t done);
     bit walks;
-    bubble_due = recirc_queue.size() != 0;
+    walks = s10.kind == SlotLookup || (s10.kind == SlotMaint && s10.op.walk);
+    done = s10;
+    model_recirc = 1'b0;
+    if (walks && !s10.pass2 && s10.key.family == FamIpv6 && s10.next.fmt != FmtNone) begin
+      done.kind = SlotIdle;
+      s10.pass2 = 1'b1;
+      recirc_queue.push_back(s10);
+      model_recirc = s10.kind == SlotLookup;
+    end
+
+    // a recirculation takes s1 in the cycle it leaves s10
+    bubble_due = recirc_queue.size() != 0 && (s0.kind != SlotIdle || merge_queue.size() != 0);
     if (recirc_queue.size() != 0) begin
       model_s1 = recirc_queue.pop_front();
       if (s0.kind != SlotIdle) merge_queue.push_back(s0);
@@ -525,16 +534,6 @@ module tb;
       if (s0.kind != SlotIdle) merge_queue.push_back(s0);
     end else begin
       model_s1 = s0;
-    end
-
-    walks = s10.kind == SlotLookup || (s10.kind == SlotMaint && s10.op.walk);
-    done = s10;
-    model_recirc = 1'b0;
-    if (walks && !s10.pass2 && s10.key.family == FamIpv6 && s10.next.fmt != FmtNone) begin
-      done.kind = SlotIdle;
-      s10.pass2 = 1'b1;
-      recirc_queue.push_back(s10);
-      model_recirc = s10.kind == SlotLookup;
     end
 
     while (grant_times.size() != 0 && grant_times[0] + RecircWindow <= cycle) begin
