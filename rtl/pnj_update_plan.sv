@@ -138,92 +138,46 @@ module pnj_update_plan
     cmd_dx = len_depth(cmd_i.length);
   end
 
-  // heap of the command's prefix in its own node
-  logic   [7:0] setup_xbit;
-  heap_t        setup_xheap;
-  depth_t       setup_k;
-  logic         setup_k_valid;
+  // the prefix's own heap, and the node at the deepest depth the key reaches
+  logic          [7:0] setup_xbit;
+  heap_t               setup_xheap;
+  depth_t              setup_k;
+  logic                setup_k_valid;
+  logic                k_is_root;
+  logic                k_is_wide;
+  logic                k_is_tail;
+  logic                k_is_leaf;
+  logic                k_present;
+  compact_tail_t       k_tail;
+  compact_word_t       k_replaced;
 
-  always_comb begin
-    logic [2:0] inner_len;
-    logic [8:0] root_heap;
-    inner_len = 3'(len_q - depth_offset(dx_q));
-    root_heap = (9'd1 << len_q[2:0]) |
-        9'(key_q[AddrWidth-1-:RootStride] >> (RootStride - 32'(len_q[2:0])));
-    setup_xheap = heap_index(inner_len, key_chunk(key_q, dx_q));
-    setup_xbit = (dx_q == '0) ? 8'(root_heap - 9'd1) : {2'b00, setup_xheap - 1'b1};
-    setup_k = '0;
-    setup_k_valid = 1'b0;
-    for (int unsigned d = 0; d < NumDepth; d++) begin
-      if (node_valid_i[d] && (d <= 32'(dx_q))) begin
-        setup_k = depth_t'(d);
-        setup_k_valid = 1'b1;
-      end
-    end
-  end
+  pnj_update_locate u_locate (
+      .len_i          (len_q),
+      .key_i          (key_q),
+      .dx_i           (dx_q),
+      .k_i            (k_q),
+      .xbit_i         (xbit_q),
+      .xheap_i        (xheap_q),
+      .result_i       (result_q),
+      .node_valid_i   (node_valid_i),
+      .node_fmt_i     (node_fmt_i),
+      .node_word_i    (node_word_i),
+      .root_internal_i(root_i.internal_map),
+      .xbit_o         (setup_xbit),
+      .xheap_o        (setup_xheap),
+      .k_o            (setup_k),
+      .k_valid_o      (setup_k_valid),
+      .k_is_root_o    (k_is_root),
+      .k_is_wide_o    (k_is_wide),
+      .k_is_tail_o    (k_is_tail),
+      .k_is_leaf_o    (k_is_leaf),
+      .k_present_o    (k_present),
+      .k_tail_o       (k_tail),
+      .k_replaced_o   (k_replaced)
+  );
 
   // node words are viewed through every format and read only in the fields of theirs
   /* verilator lint_off UNUSEDSIGNAL */
-
-  // node at the deepest depth the key reaches
-  node_word_t     k_word;
-  wide_node_t     k_wide;
-  compact_leaf_t  k_leaf;
-  compact_chain_t k_chain;
-  compact_tail_t  k_tail;
-  logic           k_is_root;
-  logic           k_is_wide;
-  logic           k_is_tail;
-  logic           k_present;
-  compact_word_t  k_replaced;
-
-  always_comb begin
-    logic           [ LenWidth-1:0] tail_len;
-    logic           [ TailBits-1:0] tail_mask;
-    compact_tail_t                  replaced_tail;
-    compact_leaf_t                  replaced_leaf;
-    compact_chain_t                 replaced_chain;
-    logic           [        255:0] root_internal;
-    logic           [ChunkSize-1:0] wide_internal;
-    k_word = node_word_i[depth_index(k_q)];
-    k_wide = wide_node_t'(k_word);
-    k_leaf = compact_leaf_t'(k_word[CompactWordWidth-1:0]);
-    k_chain = compact_chain_t'(k_word[CompactWordWidth-1:0]);
-    k_tail = compact_tail_t'(k_word[CompactWordWidth-1:0]);
-    root_internal = {1'b0, root_i.internal_map};
-    wide_internal = {1'b0, k_wide.internal_map};
-    k_is_root = (k_q == '0);
-    k_is_wide = !k_is_root && (node_fmt_i[depth_index(k_q)] == FmtWide);
-    k_is_tail = !k_is_root && !k_is_wide && (k_tail.kind == CompactTail);
-    tail_len = len_q - depth_offset(k_q);
-    tail_mask = ~({TailBits{1'b1}} >> k_tail.tail_len);
-    k_present = 1'b0;
-    if (k_is_tail) begin
-      k_present = (32'(tail_len) <= TailBits) && (tail_len[4:0] == k_tail.tail_len) &&
-          ((k_tail.tail_bits & tail_mask) == key_tail(key_q, k_q));
-    end else if (k_q == dx_q) begin
-      if (k_is_root) begin
-        k_present = root_internal[xbit_q];
-      end else if (k_is_wide) begin
-        k_present = wide_internal[xbit_q[5:0]];
-      end else if (k_leaf.kind == CompactLeaf) begin
-        k_present = (k_leaf.pos0 == xheap_q) || (k_leaf.pos1 == xheap_q);
-      end else begin
-        k_present = (k_chain.pos == xheap_q);
-      end
-    end
-    // replacing a result keeps the word and changes the field of the matching prefix
-    replaced_tail = k_tail;
-    replaced_leaf = k_leaf;
-    replaced_chain = k_chain;
-    replaced_tail.result = result_q;
-    replaced_chain.result = result_q;
-    if (k_leaf.pos0 == xheap_q) replaced_leaf.result0 = result_q;
-    else replaced_leaf.result1 = result_q;
-    k_replaced = k_is_tail ? compact_word_t'(replaced_tail) :
-        (k_leaf.kind == CompactLeaf) ? compact_word_t'(replaced_leaf) :
-        compact_word_t'(replaced_chain);
-  end
 
   // node view at the step's depth
   view_t load_view;
@@ -358,7 +312,7 @@ module pnj_update_plan
 
   // command id, the vrf entry's own flags and the upper bits of a return are not needed here
   logic unused_inputs;
-  assign unused_inputs = ^{cmd_i.cmd_id, vrf_i.root_valid, vrf_i.pad,
+  assign unused_inputs = ^{k_tail.kind, k_tail.pad, cmd_i.cmd_id, vrf_i.root_valid, vrf_i.pad,
                            rdata_i[WideWordWidth-1:CompactWordWidth]};
 
   // reads
@@ -546,8 +500,7 @@ module pnj_update_plan
               replace_q <= 1'b1;
               state_q <= PlanLoad;
             end else begin
-              level_q[k_q].kind <= k_is_tail ? KindTail :
-                  (k_leaf.kind == CompactLeaf) ? KindLeaf : KindChain;
+              level_q[k_q].kind <= k_is_tail ? KindTail : k_is_leaf ? KindLeaf : KindChain;
               commit_q.kind <= CommitLevel;
               commit_q.depth <= k_q;
               state_q <= PlanDone;

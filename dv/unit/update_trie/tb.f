@@ -2,6 +2,7 @@
 rtl/pnj_pkg.sv
 rtl/pnj_update_trie_pkg.sv
 rtl/pnj_update_node.sv
+rtl/pnj_update_locate.sv
 rtl/pnj_update_view.sv
 rtl/pnj_update_shape.sv
 rtl/pnj_update_walk.sv

@@ -1309,8 +1309,14 @@ module tb;
     endcase
   endfunction
 
-  // parity test: poison the first word of the compact array below a wide node at the root
-  int unsigned poisoned_stage;
+  // parity tests: poison a word that the next command reads, through a copy, a read or its walk
+  typedef enum int unsigned {
+    PoisonCopy,
+    PoisonRead,
+    PoisonWalk
+  } poison_e;
+
+  mem_id_t     poisoned_mem;
   int unsigned poisoned_addr;
 
   function automatic bit poison_for(item_t item);
@@ -1321,10 +1327,28 @@ module tb;
         popcount(root.child_map & ~root.compact_map & below(position) & ~below(64 * (position >> 6)));
     wide_node_t wide = wide_m[0][where];
     if (!entry.root_valid || !root.child_map[position] || root.compact_map[position]) return 0;
-    poisoned_stage = 1;
-    poisoned_addr = wide.compact_base;
-    compact_bad[poisoned_stage][poisoned_addr] = 1;
+    case (poison_e'(item.param))
+      PoisonCopy: begin
+        poisoned_mem = compact_mem(2);
+        poisoned_addr = wide.compact_base;
+      end
+      PoisonRead: begin
+        poisoned_mem = MemResult;
+        poisoned_addr = wide.result_base >> 1;
+      end
+      default: begin
+        poisoned_mem = MemRoot;
+        poisoned_addr = entry.root_ptr;
+      end
+    endcase
+    set_poison(1);
     return 1;
+  endfunction
+
+  function automatic void set_poison(bit bad);
+    if (poisoned_mem == MemRoot) root_bad[poisoned_addr] = bad;
+    else if (poisoned_mem == MemResult) result_bad[poisoned_addr] = bad;
+    else compact_bad[poisoned_mem-MemCompactBase][poisoned_addr] = bad;
   endfunction
 
   // runs one command; reset_after > 0 resets the block that many cycles into it instead
@@ -1404,10 +1428,10 @@ module tb;
         refuse_at = -1;
       end
       ItemParity: begin
-        if (detail != 8'(compact_mem(poisoned_stage + 1))) begin
-          fail($sformatf("PARITY names memory %0d", detail));
+        if (detail != 8'(poisoned_mem)) begin
+          fail($sformatf("PARITY names memory %0d, expected %0d", detail, poisoned_mem));
         end
-        compact_bad[poisoned_stage][poisoned_addr] = 0;
+        set_poison(0);
       end
       ItemKeepWide: begin
         refuse_at = -1;
@@ -1603,9 +1627,14 @@ module tb;
       items.push_back(item);
     end
     add(1, FamIpv4, 17, leaf_base | (128'h3 << 111), 15'h17);
-    item = route_item(OpRouteAdd, 1, FamIpv4, 14, v4 | (128'd1 << 114), 15'h44, 1);
-    item.kind = ItemParity;
-    items.push_back(item);
+    for (int unsigned what = PoisonCopy; what <= PoisonWalk; what++) begin
+      item = (what == PoisonRead) ?
+          route_item(OpRouteAdd, 1, FamIpv4, 10, v4 | (128'd1 << 118), 15'h45, 1) :
+          route_item(OpRouteAdd, 1, FamIpv4, 14, v4 | (128'd1 << 114), 15'h44, 1);
+      item.kind = ItemParity;
+      item.param = what;
+      items.push_back(item);
+    end
     add(1, FamIpv4, 20, pair_base | (128'h3 << 108), 15'h21);
     add(1, FamIpv4, 20, pair_base | (128'h7 << 108), 15'h22);
     item = route_item(OpRouteDelete, 1, FamIpv4, 20, pair_base | (128'h3 << 108), '0, 1);
