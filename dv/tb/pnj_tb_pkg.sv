@@ -338,6 +338,7 @@ package pnj_tb_pkg;
     longint latency_count;
     longint parity_responses;
     int max_outstanding;
+    bit trace_commands;
 
     // response backpressure
     int rsp_ready_percent = 100;
@@ -485,6 +486,8 @@ package pnj_tb_pkg;
       foreach (status_count[i]) status_count[i] = 0;
       first_accept_cycle = -1;
       first_beat_cycle = -1;
+      no_memory_count = 0;
+      no_memory_detail = -1;
     endfunction
 
     // completions
@@ -514,6 +517,9 @@ package pnj_tb_pkg;
         end
         status_count[status]++;
         cpl_checked++;
+        if (trace_commands)
+          note($sformatf("command %0d completed %0d: %s (first beat at cycle %0d)", s.index, status, s.command.name,
+                         s.first_cycle));
       end
     endfunction
 
@@ -561,9 +567,10 @@ package pnj_tb_pkg;
               int'(rec.item.req.protocol), int'(rec.item.req.src_port), int'(rec.item.req.dst_port),
               int'(rec.item.req.dscp), rec.seed, rec.first_optional, rec.item.route_limit, int'(r.route_hit),
               int'(r.next_hop), int'(r.match_len), int'(r.acl_hit), int'(r.acl_rule), int'(r.acl_action)))
-        fail($sformatf("tag %h vrf %0d %s dst %h: %s", r.tag, rec.item.req.vrf, rec.item.req.family ? "ipv6" : "ipv4",
-                       rec.item.req.family ? rec.item.req.dst : {96'b0, rec.item.req.dst[31:0]},
-                       pnj_model_message()));
+        fail($sformatf("tag %h vrf %0d %s dst %h accepted at cycle %0d after %0d completions: %s", r.tag,
+                       rec.item.req.vrf, rec.item.req.family ? "ipv6" : "ipv4",
+                       rec.item.req.family ? rec.item.req.dst : {96'b0, rec.item.req.dst[31:0]}, rec.accept_cycle,
+                       rec.first_optional, pnj_model_message()));
     endfunction
 
     // one clock edge: monitors on the values before the edge, then the drivers

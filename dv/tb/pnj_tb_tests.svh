@@ -870,7 +870,8 @@ class pnj_tests;
     logic [31:0] slots;
     start();
     backpressure();
-    for (int p = 0; p < 256; p++) routes.push_back(route(5, 1'b0, 8, {96'b0, 8'(p), 24'b0}));
+    if (!$test$plusargs("root_results_only"))
+      for (int p = 0; p < 256; p++) routes.push_back(route(5, 1'b0, 8, {96'b0, 8'(p), 24'b0}));
     for (int len = 1; len < 8; len++)
       for (int v = 0; v < (1 << len); v++) routes.push_back(route(5, 1'b0, len, {96'b0, 32'(v) << (32 - len)}));
     for (int i = 0; i < 512; i++) env.add_pool(5, 1'b0, {96'b0, env.next32()});
@@ -1538,9 +1539,15 @@ class pnj_tests;
       if (env.no_memory_count > 0) env.fail($sformatf("case %s does not fit the configuration at %0d prefixes", name, count));
       if (walker.walk_tables() != 0) continue;
       bits = walker.trie_bits() / real'(walker.walk_prefixes[kind <= 8 ? 0 : 1]);
-      figure({"bits_per_prefix_", name}, $sformatf("%0.1f", bits), name == "concentrated_random_step" ? "96" : "none");
-      if (name == "concentrated_random_step" && bits > 96.0)
-        env.fail($sformatf("%0.1f bits per prefix in the /24-concentrated random-step case", bits));
+      figure($sformatf("bits_per_prefix_%s_%0d", name, case_count), $sformatf("%0.1f", bits),
+             name == "concentrated_random_step" ? "96" : "none");
+      // the target is stated for 256k prefixes in the default configuration
+      if (name == "concentrated_random_step") begin
+        if (reduced || case_count < 262144)
+          env.note($sformatf("bits per prefix not judged against 96: %0d prefixes in the %s configuration", case_count,
+                             reduced ? "reduced" : "default"));
+        else if (bits > 96.0) env.fail($sformatf("%0.1f bits per prefix in the /24-concentrated random-step case", bits));
+      end
     end
   endtask
 

@@ -114,6 +114,7 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 20000000;
     env = new(u_if, seed);
+    env.trace_commands = $test$plusargs("trace_commands");
     port = new();
     walker = new(env, port);
     tests = new(env, walker, port, Reduced, seed);
