@@ -1142,6 +1142,8 @@ module tb;
   // ---------------------------------------------------------------------------------------------
   // slot counts: every command within the limit, every copy within its words plus two
   int unsigned max_slots;
+  longint unsigned max_cycles;
+  longint unsigned total_cycles;
   string       max_slots_cmd;
   int unsigned copies_checked;
 
@@ -1388,6 +1390,8 @@ module tb;
     end
     status = route_status;
     detail = route_detail;
+    total_cycles += cycle - start_cycle;
+    if (cycle - start_cycle > max_cycles) max_cycles = cycle - start_cycle;
     repeat (2) @(posedge clk);
   endtask
 
@@ -1709,6 +1713,8 @@ module tb;
 
     $display("commands %0d, slots at most %0d (%s), copies checked %0d, deletes kept wide %0d",
              commands_run, max_slots, max_slots_cmd, copies_checked, retried_deletes);
+    $display("cycles per command: at most %0d, %0d on average", max_cycles,
+             total_cycles / longint'(commands_run));
     foreach (status_counts[s]) $display("  status %s: %0d", s.name(), status_counts[s]);
     foreach (shape_counts[k]) $display("  nodes checked as %s: %0d", k, shape_counts[k]);
     if (errors == 0) begin
