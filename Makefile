@@ -27,7 +27,7 @@ has_top = $(filter rtl/pnj_lpm.sv,$(call list_files,$(1)))
 list_tops = $(if $(call has_top,$(1)),pnj_lpm,$(call list_modules,$(call list_files,$(1))))
 macro_tops = $(if $(call has_top,rtl/lpm.f),pnj_lpm,pnj_ram_sp pnj_rf_1r1w)
 
-.PHONY: all check-tools lint test elab model mutants synth-stage synth FORCE
+.PHONY: all check-tools lint test elab model mutants figures synth-stage synth FORCE
 all: lint test elab
 
 check-tools:
@@ -133,6 +133,14 @@ $(BUILD)/test/%/$(SIM_NAME).status: FORCE
 	  $(call run_one,$*,$(SIM_NAME),$$seed,$(call SIM_RUN,dv/$(call test_folder,$*)/tb.f,$(call c_sources,$(call \
 	    test_folder,$*)),$$seed,$(call random_start,$(call test_folder,$*))) $(call test_args,$*)); \
 	done > $@
+
+# measured figures: the measurement cases of the top-level testbench, one seed, FIGURE lines collected
+FIGURE_CASES := latency rate_share rate_burst memstats alloc_fill
+figures: SEEDS = 1
+figures: $(foreach case,$(FIGURE_CASES),$(BUILD)/test/tb/$(case)/$(SIM_NAME).status)
+	@cat $^
+	@grep -h '^FIGURE' $(foreach case,$(FIGURE_CASES),$(BUILD)/test/tb/$(case)/$(SIM_NAME)-1.log) \
+	  | tee $(BUILD)/figures.txt
 
 # elaboration: no latch, loop, undriven or multiply driven net
 ELAB_RUNS := $(foreach top,$(call list_tops,rtl/lpm.f),lpm/$(top)) $(foreach top,$(call macro_tops),macros/$(top))
