@@ -4,38 +4,40 @@ module pnj_update_plan
   import pnj_pkg::*;
   import pnj_update_trie_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           start_i,
-    input  logic                           abort_i,
-    input  route_cmd_t                     cmd_i,
-    input  logic                           keep_wide_i,
-    output logic                           done_o,
-    output plan_status_e                   status_o,
-    input  vrf_entry_t                     vrf_i,
-    input  root_node_t                     root_i,
-    input  logic          [  NumDepth-1:0] node_valid_i,
-    input  node_fmt_e     [  NumDepth-1:0] node_fmt_i,
-    input  node_word_t    [  NumDepth-1:0] node_word_i,
-    output logic                           root_write_o,
-    output root_node_t                     root_word_o,
-    output logic                           node_write_o,
-    output depth_t                         node_depth_o,
-    output node_word_t                     node_word_o,
-    output logic                           rd_valid_o,
-    input  logic                           rd_ready_i,
-    output mem_id_t                        rd_mem_o,
-    output ptr_t                           rd_addr_o,
-    input  logic                           slots_idle_i,
-    input  logic                           rdata_valid_i,
-    input  mem_id_t                        rdata_mem_i,
-    input  ptr_t                           rdata_addr_i,
-    input  node_word_t                     rdata_i,
-    output level_t        [  NumDepth-1:0] level_o,
-    output arr_op_t                        root_block_o,
-    output commit_t                        commit_o,
-    output result_t       [MaxResults-1:0] results_o,
-    output compact_word_t                  sibling_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                start_i,
+    input  logic                                abort_i,
+    input  route_cmd_t                          cmd_i,
+    input  logic                                keep_wide_i,
+    output logic                                done_o,
+    output plan_status_e                        status_o,
+    input  vrf_entry_t                          vrf_i,
+    input  root_node_t                          root_i,
+    input  logic          [       NumDepth-1:0] node_valid_i,
+    input  node_fmt_e     [       NumDepth-1:0] node_fmt_i,
+    input  node_word_t    [       NumDepth-1:0] node_word_i,
+    output logic                                root_write_o,
+    output root_node_t                          root_word_o,
+    output logic                                node_write_o,
+    output depth_t                              node_depth_o,
+    output node_word_t                          node_word_o,
+    output logic                                rd_valid_o,
+    input  logic                                rd_ready_i,
+    output mem_id_t                             rd_mem_o,
+    output ptr_t                                rd_addr_o,
+    input  logic                                slots_idle_i,
+    input  logic                                rdata_valid_i,
+    input  mem_id_t                             rdata_mem_i,
+    input  node_word_t                          rdata_i,
+    input  logic                                result_valid_i,
+    input  ptr_t                                result_addr_i,
+    input  logic          [ResultWordWidth-1:0] result_i,
+    output level_t        [       NumDepth-1:0] level_o,
+    output arr_op_t                             root_block_o,
+    output commit_t                             commit_o,
+    output result_t       [     MaxResults-1:0] results_o,
+    output compact_word_t                       sibling_o
 );
 
   typedef enum logic [4:0] {
@@ -317,7 +319,7 @@ module pnj_update_plan
 
   // reads
   logic [ChunkWidth-2:0] read_word;
-  assign read_word = (ChunkWidth - 1)'(rdata_addr_i - rd_base_q);
+  assign read_word = (ChunkWidth - 1)'(result_addr_i - rd_base_q);
 
   logic rd_fire;
   logic rd_more;
@@ -754,10 +756,11 @@ module pnj_update_plan
         counts_q <= node_counts;
       end
       PlanRead, PlanReadWait: begin
-        if (rdata_valid_i && (rdata_mem_i == MemResult)) begin
-          results_q[2*read_word]   <= rdata_i[ResultWidth-1:0];
-          results_q[2*read_word+1] <= rdata_i[2*ResultWidth-1:ResultWidth];
-        end else if (rdata_valid_i) begin
+        if (result_valid_i) begin
+          results_q[2*read_word]   <= result_i[ResultWidth-1:0];
+          results_q[2*read_word+1] <= result_i[2*ResultWidth-1:ResultWidth];
+        end
+        if (rdata_valid_i && (rdata_mem_i != MemVrf)) begin
           sibling_q <= rdata_i[CompactWordWidth-1:0];
         end
       end

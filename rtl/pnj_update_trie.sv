@@ -75,62 +75,66 @@ module pnj_update_trie
   assign out_fire = out_valid_q && req_ready_i;
 
   // walk and returns
-  addr_t                     key_bits;
-  logic                      walk_busy;
-  logic                      reads_idle;
-  logic                      perr;
-  mem_id_t                   perr_mem;
-  logic                      rdata_valid;
-  mem_id_t                   rdata_mem;
-  ptr_t                      rdata_addr;
-  node_word_t                rdata;
-  vrf_entry_t                path_vrf;
-  root_node_t                path_root;
-  logic       [NumDepth-1:0] path_valid;
-  node_fmt_e  [NumDepth-1:0] path_fmt;
-  ptr_t       [NumDepth-1:0] path_addr;
-  node_word_t [NumDepth-1:0] path_word;
-  logic                      root_write;
-  root_node_t                root_word;
-  logic                      node_write;
-  depth_t                    node_depth;
-  node_word_t                node_word;
-  logic                      clear;
-  logic                      slots_idle;
+  addr_t                            key_bits;
+  logic                             walk_busy;
+  logic                             reads_idle;
+  logic                             perr;
+  mem_id_t                          perr_mem;
+  logic                             rdata_valid;
+  mem_id_t                          rdata_mem;
+  node_word_t                       rdata;
+  logic                             result_valid;
+  ptr_t                             result_addr;
+  logic       [ResultWordWidth-1:0] result_word;
+  vrf_entry_t                       path_vrf;
+  root_node_t                       path_root;
+  logic       [       NumDepth-1:0] path_valid;
+  node_fmt_e  [       NumDepth-1:0] path_fmt;
+  ptr_t       [       NumDepth-1:0] path_addr;
+  node_word_t [       NumDepth-1:0] path_word;
+  logic                             root_write;
+  root_node_t                       root_word;
+  logic                             node_write;
+  depth_t                           node_depth;
+  node_word_t                       node_word;
+  logic                             clear;
+  logic                             slots_idle;
 
   assign key_bits = (cmd_q.family == FamIpv4) ? {cmd_q.prefix[31:0], 96'b0} : cmd_q.prefix;
   assign clear = (state_q == TrieStart) && !alloc_busy_i;
   assign slots_idle = !out_valid_q && reads_idle;
 
   pnj_update_walk u_walk (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear),
-      .walk_start_i (out_fire && out_op_q.walk),
-      .walk_mtag_i  (issued_mtag_i),
-      .key_bits_i   (key_bits),
-      .family_i     (cmd_q.family),
-      .walk_busy_o  (walk_busy),
-      .read_issued_i(out_fire && out_op_q.rd_en),
-      .reads_idle_o (reads_idle),
-      .perr_o       (perr),
-      .perr_mem_o   (perr_mem),
-      .ret_i        (ret_i),
-      .rdata_valid_o(rdata_valid),
-      .rdata_mem_o  (rdata_mem),
-      .rdata_addr_o (rdata_addr),
-      .rdata_o      (rdata),
-      .vrf_o        (path_vrf),
-      .root_o       (path_root),
-      .node_valid_o (path_valid),
-      .node_fmt_o   (path_fmt),
-      .node_addr_o  (path_addr),
-      .node_word_o  (path_word),
-      .root_write_i (root_write),
-      .root_word_i  (root_word),
-      .node_write_i (node_write),
-      .node_depth_i (node_depth),
-      .node_word_i  (node_word)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear),
+      .walk_start_i  (out_fire && out_op_q.walk),
+      .walk_mtag_i   (issued_mtag_i),
+      .key_bits_i    (key_bits),
+      .family_i      (cmd_q.family),
+      .walk_busy_o   (walk_busy),
+      .read_issued_i (out_fire && out_op_q.rd_en),
+      .reads_idle_o  (reads_idle),
+      .perr_o        (perr),
+      .perr_mem_o    (perr_mem),
+      .ret_i         (ret_i),
+      .rdata_valid_o (rdata_valid),
+      .rdata_mem_o   (rdata_mem),
+      .rdata_o       (rdata),
+      .result_valid_o(result_valid),
+      .result_addr_o (result_addr),
+      .result_o      (result_word),
+      .vrf_o         (path_vrf),
+      .root_o        (path_root),
+      .node_valid_o  (path_valid),
+      .node_fmt_o    (path_fmt),
+      .node_addr_o   (path_addr),
+      .node_word_o   (path_word),
+      .root_write_i  (root_write),
+      .root_word_i   (root_word),
+      .node_write_i  (node_write),
+      .node_depth_i  (node_depth),
+      .node_word_i   (node_word)
   );
 
   // plan
@@ -153,38 +157,40 @@ module pnj_update_trie
   assign plan_abort = (state_q == TriePlan) && perr;
 
   pnj_update_plan u_plan (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (plan_start),
-      .abort_i      (plan_abort),
-      .cmd_i        (cmd_q),
-      .keep_wide_i  (keep_wide_q),
-      .done_o       (plan_done),
-      .status_o     (plan_status),
-      .vrf_i        (path_vrf),
-      .root_i       (path_root),
-      .node_valid_i (path_valid),
-      .node_fmt_i   (path_fmt),
-      .node_word_i  (path_word),
-      .root_write_o (root_write),
-      .root_word_o  (root_word),
-      .node_write_o (node_write),
-      .node_depth_o (node_depth),
-      .node_word_o  (node_word),
-      .rd_valid_o   (plan_rd_valid),
-      .rd_ready_i   (plan_rd_ready),
-      .rd_mem_o     (plan_rd_mem),
-      .rd_addr_o    (plan_rd_addr),
-      .slots_idle_i (slots_idle),
-      .rdata_valid_i(rdata_valid),
-      .rdata_mem_i  (rdata_mem),
-      .rdata_addr_i (rdata_addr),
-      .rdata_i      (rdata),
-      .level_o      (levels),
-      .root_block_o (root_block),
-      .commit_o     (commit),
-      .results_o    (results),
-      .sibling_o    (sibling)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (plan_start),
+      .abort_i       (plan_abort),
+      .cmd_i         (cmd_q),
+      .keep_wide_i   (keep_wide_q),
+      .done_o        (plan_done),
+      .status_o      (plan_status),
+      .vrf_i         (path_vrf),
+      .root_i        (path_root),
+      .node_valid_i  (path_valid),
+      .node_fmt_i    (path_fmt),
+      .node_word_i   (path_word),
+      .root_write_o  (root_write),
+      .root_word_o   (root_word),
+      .node_write_o  (node_write),
+      .node_depth_o  (node_depth),
+      .node_word_o   (node_word),
+      .rd_valid_o    (plan_rd_valid),
+      .rd_ready_i    (plan_rd_ready),
+      .rd_mem_o      (plan_rd_mem),
+      .rd_addr_o     (plan_rd_addr),
+      .slots_idle_i  (slots_idle),
+      .rdata_valid_i (rdata_valid),
+      .rdata_mem_i   (rdata_mem),
+      .rdata_i       (rdata),
+      .result_valid_i(result_valid),
+      .result_addr_i (result_addr),
+      .result_i      (result_word),
+      .level_o       (levels),
+      .root_block_o  (root_block),
+      .commit_o      (commit),
+      .results_o     (results),
+      .sibling_o     (sibling)
   );
 
   // blocks

@@ -4,34 +4,36 @@ module pnj_update_walk
   import pnj_pkg::*;
   import pnj_update_trie_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      clear_i,
-    input  logic                      walk_start_i,
-    input  mtag_t                     walk_mtag_i,
-    input  addr_t                     key_bits_i,
-    input  family_e                   family_i,
-    output logic                      walk_busy_o,
-    input  logic                      read_issued_i,
-    output logic                      reads_idle_o,
-    output logic                      perr_o,
-    output mem_id_t                   perr_mem_o,
-    input  mret_t      [  NumRet-1:0] ret_i,
-    output logic                      rdata_valid_o,
-    output mem_id_t                   rdata_mem_o,
-    output ptr_t                      rdata_addr_o,
-    output node_word_t                rdata_o,
-    output vrf_entry_t                vrf_o,
-    output root_node_t                root_o,
-    output logic       [NumDepth-1:0] node_valid_o,
-    output node_fmt_e  [NumDepth-1:0] node_fmt_o,
-    output ptr_t       [NumDepth-1:0] node_addr_o,
-    output node_word_t [NumDepth-1:0] node_word_o,
-    input  logic                      root_write_i,
-    input  root_node_t                root_word_i,
-    input  logic                      node_write_i,
-    input  depth_t                    node_depth_i,
-    input  node_word_t                node_word_i
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             clear_i,
+    input  logic                             walk_start_i,
+    input  mtag_t                            walk_mtag_i,
+    input  addr_t                            key_bits_i,
+    input  family_e                          family_i,
+    output logic                             walk_busy_o,
+    input  logic                             read_issued_i,
+    output logic                             reads_idle_o,
+    output logic                             perr_o,
+    output mem_id_t                          perr_mem_o,
+    input  mret_t      [         NumRet-1:0] ret_i,
+    output logic                             rdata_valid_o,
+    output mem_id_t                          rdata_mem_o,
+    output node_word_t                       rdata_o,
+    output logic                             result_valid_o,
+    output ptr_t                             result_addr_o,
+    output logic       [ResultWordWidth-1:0] result_o,
+    output vrf_entry_t                       vrf_o,
+    output root_node_t                       root_o,
+    output logic       [       NumDepth-1:0] node_valid_o,
+    output node_fmt_e  [       NumDepth-1:0] node_fmt_o,
+    output ptr_t       [       NumDepth-1:0] node_addr_o,
+    output node_word_t [       NumDepth-1:0] node_word_o,
+    input  logic                             root_write_i,
+    input  root_node_t                       root_word_i,
+    input  logic                             node_write_i,
+    input  depth_t                           node_depth_i,
+    input  node_word_t                       node_word_i
 );
 
   localparam int unsigned ReturnCountWidth = $clog2(NumRet + 1);
@@ -80,7 +82,7 @@ module pnj_update_walk
         walk_hit = 1'b1;
         walk_ret = ret_i[i];
       end
-      if (read_match[i]) begin
+      if (read_match[i] && (ret_i[i].mem != MemResult)) begin
         read_hit = 1'b1;
         read_ret = ret_i[i];
       end
@@ -224,8 +226,12 @@ module pnj_update_walk
   assign perr_mem_o = perr_mem_q;
   assign rdata_valid_o = read_hit;
   assign rdata_mem_o = read_ret.mem;
-  assign rdata_addr_o = read_ret.addr;
   assign rdata_o = read_ret.data[WideWordWidth-1:0];
+
+  // result words come on their own return, so a result read and a node read may land together
+  assign result_valid_o = read_match[RetResult] && (ret_i[RetResult].mem == MemResult);
+  assign result_addr_o = ret_i[RetResult].addr;
+  assign result_o = ret_i[RetResult].data[ResultWordWidth-1:0];
   assign vrf_o = vrf_q;
   assign root_o = root_q;
   assign node_valid_o = node_valid_q;

@@ -296,11 +296,21 @@ module tb;
 
   assign issued_mtag = {1'b0, mtag_count};
 
+  // latencies are fixed for a run and drawn from its seed, so that returns of different
+  // memories meet in some runs
+  int unsigned latency[NumRet];
+  int unsigned pass2_latency;
+
+  function automatic void draw_latencies();
+    latency[0] = pick(3, 5);
+    latency[1] = latency[0] + pick(2, 4);
+    for (int unsigned p = 2; p < PortResult; p++) latency[p] = latency[p-1] + 2;
+    latency[PortResult] = pick(14, 40);
+    pass2_latency = latency[PortResult-1] + pick(2, 6);
+  endfunction
+
   function automatic int unsigned latency_of(int unsigned port, bit pass2);
-    if (port == 0) return 4;
-    if (port == 1) return 7;
-    if (port == PortResult) return 32;
-    return pass2 ? 32 + 2 * (port - 1) : 8 + 2 * (port - 1);
+    return pass2 ? pass2_latency + latency[port] - latency[1] : latency[port];
   endfunction
 
   function automatic void push_return(int unsigned port, mtag_t mtag, mem_id_t mem,
@@ -349,6 +359,18 @@ module tb;
     mem_read(MemVrf, index, data, bad);
     push_return(0, mtag, MemVrf, index, 1, 0, FmtNone, bad, data);
     entry = vrf_entry_t'(data[VrfWordWidth-1:0]);
+    // a result-stage word that the walk reads on its way out; the updater does not use it
+    if (chance(50)) begin
+      pending_ret_t extra;
+      extra.due = cycle + 2 * pass2_latency + 8;
+      extra.ret = '0;
+      extra.ret.valid = 1'b1;
+      extra.ret.mtag = mtag;
+      extra.ret.mem = MemResult;
+      extra.ret.walk = 1'b1;
+      extra.ret.data = 1024'(rand32());
+      ret_queue[PortResult].push_back(extra);
+    end
     if (!entry.root_valid) return;
     mem_read(MemRoot, entry.root_ptr, data, bad);
     push_return(1, mtag, MemRoot, entry.root_ptr, 1, 0, FmtWide, bad, data);
@@ -1670,6 +1692,7 @@ module tb;
     verbose = $test$plusargs("verbose");
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
     void'(rand32());
+    draw_latencies();
     for (int unsigned v = 0; v < 4; v++) begin
       bases[v][0] = rand128() & ~({128{1'b1}} >> 32);
       bases[v][1] = rand128();
