@@ -780,6 +780,51 @@ class pnj_tests;
     check_counters();
   endtask
 
+  // a capacity case loaded through the command port, then every generated lookup
+  task test_capacity();
+    int vrf;
+    int family;
+    longint hi;
+    longint lo;
+    start();
+    load_case(plusarg_string("case", "capacity_single_vrf"), plusarg_int("count", 256), 1'b0);
+    settle();
+    if (env.status_count[StOk] != case_count)
+      env.fail($sformatf("%0d of %0d prefixes loaded", env.status_count[StOk], case_count));
+    for (int i = 0; i < 3 * case_count; i++) begin
+      pnj_gen_lookup(i, vrf, family, hi, lo);
+      look(vrf, 1'(family), {hi, lo});
+      if (i % 64 == 63) env.wait_idle();
+    end
+    walk_check("with the case loaded");
+    figure($sformatf("%s_loaded", plusarg_string("case", "capacity_single_vrf")), $sformatf("%0d", env.status_count[StOk]),
+           $sformatf("%0d", case_count));
+  endtask
+
+  // an add and a delete of one prefix back to back, with lookups between and around them
+  task test_add_delete_back_to_back();
+    start();
+    backpressure();
+    for (int round = 0; round < plusarg_int("rounds", 60); round++) begin
+      bit family = 1'(env.range(0, 1));
+      int len = family ? env.range(1, 127) : env.range(1, 32);
+      logic [127:0] prefix = random_prefix(family, len);
+      pnj_command c;
+      if (env.range(0, 1)) env.send(route_add(id(), family, 1, len > 1 ? len - 1 : len, prefix, random_result()));
+      c = route_add(id(), family, 1, len, prefix, random_result());
+      c.expect_completion(StOk);
+      env.send(c);
+      for (int i = 0; i < env.range(0, 3); i++) look(1, family, prefix);
+      c = route_delete(id(), family, 1, len, prefix);
+      c.expect_completion(StOk);
+      env.send(c);
+      for (int i = 0; i < 20; i++) look_around(1, family, len, prefix);
+      env.wait_cycles(env.range(0, 100));
+    end
+    walk_check("after the adds and deletes");
+    check_counters();
+  endtask
+
   task test_default_delete_traffic();
     route_t routes[$];
     start();
@@ -1610,6 +1655,9 @@ class pnj_tests;
       "route_basic": test_route_basic();
       "route_edges": test_route_edges();
       "default_delete_traffic": test_default_delete_traffic();
+      "add_delete_back_to_back": test_add_delete_back_to_back();
+      "capacity_single_vrf": test_capacity();
+      "capacity_spread_vrf": test_capacity();
       "last_prefix_shrink": test_last_prefix_shrink();
       "root_chunk_full": test_root_chunk_full();
       "exhaustion_mid_insert": test_exhaustion_mid_insert();
