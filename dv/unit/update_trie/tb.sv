@@ -1236,6 +1236,7 @@ module tb;
   item_t       items[$];
   int unsigned status_counts[status_e];
   int unsigned commands_run;
+  int unsigned resets_done;
   int unsigned retried_deletes;
 
   function automatic route_cmd_t make_cmd(opcode_e opcode, vrf_t vrf, family_e family,
@@ -1402,6 +1403,7 @@ module tb;
         @(negedge clk);
         rst_n = 1'b1;
         was_reset = 1;
+        resets_done++;
         return;
       end
       if (route_done) break;
@@ -1516,7 +1518,7 @@ module tb;
           int unsigned len = random_len(FamIpv4);
           item = route_item(OpRouteAdd, vrf, FamIpv4, len, random_bits(vrf, FamIpv4, len), 15'h1, 1);
           item.kind = ItemReset;
-          reset_after = pick(1, 60);
+          reset_after = pick(1, 300);
         end
         default: ;
       endcase
@@ -1730,12 +1732,13 @@ module tb;
     random_ops(400, 65, 1);
     random_ops(300, 45, 1);
     delete_all();
-    reset_in_traffic(4);
+    reset_in_traffic(8);
     random_ops(200, 60, 1);
     drive();
 
     $display("commands %0d, slots at most %0d (%s), copies checked %0d, deletes kept wide %0d",
              commands_run, max_slots, max_slots_cmd, copies_checked, retried_deletes);
+    $display("resets in the middle of a command: %0d", resets_done);
     $display("cycles per command: at most %0d, %0d on average", max_cycles,
              total_cycles / longint'(commands_run));
     foreach (status_counts[s]) $display("  status %s: %0d", s.name(), status_counts[s]);
