@@ -1,0 +1,87 @@
+// each acl module takes only the names it needs
+/* verilator lint_off UNUSEDPARAM */
+package pnj_acl_pkg;
+
+  import pnj_pkg::*;
+
+  // fields
+  localparam int unsigned NumFields = 6;
+  localparam int unsigned NumRangeFields = 4;
+  localparam int unsigned FieldSrcAddr = 0;
+  localparam int unsigned FieldDstAddr = 1;
+  localparam int unsigned FieldSrcPort = 2;
+  localparam int unsigned FieldDstPort = 3;
+  localparam int unsigned FieldProto = 4;
+  localparam int unsigned FieldDscp = 5;
+
+  // boundary search tree
+  localparam int unsigned NumLevels = 9;
+  localparam int unsigned LevelWidth = 4;
+  localparam int unsigned IndexWidth = NumLevels - 1;
+  localparam int unsigned ClassWidth = 9;
+  localparam int unsigned RefcountWidth = 11;
+  localparam int unsigned BoundExtraWidth = 1 + RefcountWidth + ClassWidth;
+  localparam int unsigned AddrBoundWidth = AddrWidth + BoundExtraWidth;
+  localparam logic [ClassWidth-1:0] BaseClass = '0;
+
+  // tables, vectors and actions
+  localparam int unsigned ProtoDepth = 1 << ProtoWidth;
+  localparam int unsigned DscpDepth = 1 << DscpWidth;
+  localparam int unsigned ClassDepth = 1 << ClassWidth;
+  localparam int unsigned VectorWidth = NumAclRules;
+  localparam int unsigned ActionDepth = NumAclRules;
+  localparam int unsigned AclAddrWidth = AclRuleWidth;
+
+  // The rule-valid vector needs a memory id so that its writes are maintenance slots. The
+  // package has none yet, so it takes the first id past the action table.
+  localparam mem_id_t MemAclValid = 7'd77;
+  localparam int unsigned NumAclMem = int'(MemAclValid) - int'(MemAclBoundBase) + 1;
+  localparam int unsigned NumBoundMem = NumRangeFields * NumLevels;
+  localparam int unsigned NumClassifierMem = NumBoundMem + 2;
+  localparam int unsigned NumMatcherMem = NumAclMem - NumClassifierMem;
+
+  // sweep and timing
+  localparam int unsigned SweepCycles = ActionDepth;
+  localparam int unsigned SweepWidth = $clog2(SweepCycles);
+  localparam int unsigned SearchCycles = 2 * NumLevels;
+
+  localparam int unsigned WdataDepth = 4;
+
+  typedef logic [ClassWidth-1:0] class_t;
+  typedef logic [LevelWidth-1:0] level_t;
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [AclRuleWidth-1:0] rule_t;
+  typedef logic [AclActionWidth-1:0] action_t;
+  typedef logic [AclAddrWidth-1:0] acl_addr_t;
+  typedef logic [SweepWidth-1:0] sweep_index_t;
+  typedef logic [VectorWidth-1:0] vector_t;
+
+  // first word with bad parity that a lookup read
+  typedef struct packed {
+    logic      valid;
+    mem_id_t   mem;
+    acl_addr_t addr;
+  } acl_fault_t;
+
+  function automatic mem_id_t bound_mem(input int unsigned field, input int unsigned level);
+    return mem_id_t'(int'(MemAclBoundBase) + NumLevels * field + level);
+  endfunction
+
+  function automatic mem_id_t vector_mem(input int unsigned field);
+    return mem_id_t'(int'(MemAclVectorBase) + field);
+  endfunction
+
+  function automatic int unsigned vector_depth(input int unsigned field);
+    case (field)
+      FieldProto: return ProtoDepth;
+      FieldDscp: return DscpDepth;
+      default: return ClassDepth;
+    endcase
+  endfunction
+
+  // bit of wdata_pop_o and of the push decode for a memory id
+  function automatic int unsigned acl_mem_index(input mem_id_t mem);
+    return int'(mem) - int'(MemAclBoundBase);
+  endfunction
+
+endpackage
