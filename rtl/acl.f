@@ -1,0 +1,10 @@
++incdir+rtl
+rtl/pnj_pkg.sv
+rtl/pnj_acl_pkg.sv
+rtl/pnj_ram_sp.sv
+rtl/pnj_acl_first.sv
+rtl/pnj_acl_wdata.sv
+rtl/pnj_acl_search.sv
+rtl/pnj_acl_classifier.sv
+rtl/pnj_acl_matcher.sv
+rtl/pnj_acl.sv
