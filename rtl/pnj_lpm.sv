@@ -262,7 +262,10 @@ module pnj_lpm
       .perr_o       (perr[RetResult])
   );
 
-  // host table and acl are not built yet: one empty result per admitted slot
+  // host table and acl are not in the top level yet: one empty result per admitted slot
+  assign ret[RetHost] = '0;
+  assign perr[RetHost] = '0;
+
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       host_valid_q <= 1'b0;
