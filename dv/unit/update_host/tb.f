@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/pnj_pkg.sv
+rtl/pnj_host_pkg.sv
+rtl/pnj_crc16.sv
+rtl/pnj_update_host.sv
+dv/unit/update_host/tb.sv
