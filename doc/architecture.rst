@@ -357,21 +357,102 @@ Host table
 Each of the two ways is a RAM of 5,120 buckets of two entries. An entry is
 157 bits: ``valid`` 156, ``family`` 155, ``vrf`` 154:143, ``address``
 142:15 and ``result`` 14:0. Entry 0 of a bucket is in bits 156:0 and entry 1
-in 313:157. An eight-entry stash in flops is compared in parallel.
+in 313:157. An eight-entry stash in flops is compared in parallel, and each
+stash entry carries its own parity bit.
 
 The bucket of way ``w`` is ``(crc_w * 5120) >> 16``, where ``crc_w`` is a
 CRC-16 without reflection or final XOR, initial value 0xFFFF, over the 19
 bytes ``{4'b0, vrf[11:8]}``, ``vrf[7:0]``, ``{7'b0, family}`` and the 16
 address bytes, most significant first. Way 0 uses polynomial 0x1021 and way 1
-polynomial 0x8BB7.
+polynomial 0x8BB7. The upper 96 address bits of an IPv4 key are taken as 0,
+both in the hash and in the compare, and IPv4 entries hold them as 0.
 
-An add of a new key reads both buckets and, with no free entry, searches for
-a displacement path of at most eight moves by reads. It then moves entries
-from the free end of the path backward, so that each key stays findable in at
-least one place throughout. Without a path the key goes to the stash, and with
-the stash full the command completes TABLE_FULL unchanged. Each write of a
-bucket is one slot, and the last write that makes the new key findable is the
-commit.
+Lookup
+~~~~~~
+
+A lookup compares VRF, family and address with both entries of its two
+buckets and with every stash entry, and a hit gives the entry's result. A key
+held in two places during a move has the same result in both, so the order in
+which hits are taken (way 0, way 1, stash) makes no difference. The unit is a
+fixed pipeline on ``admit_t``:
+
+===== ==================================================================
+Cycle Step
+===== ==================================================================
+0     both CRCs of the key, decode of the maintenance operation
+1     bucket indices (the multiply), write word taken from its FIFO
+2     RAM access, stash compare, stash write
+3     bucket compare, return registered
+4     bucket and stash results joined
+===== ==================================================================
+
+Every slot other than idle gives one result on ``host_valid_o`` five cycles
+after its admission, a maintenance slot with hit 0. A return leaves ``ret_o``
+four cycles after admission. A bucket read with bad parity holds no entry for
+the lookup, and a stash entry with bad parity never matches. Either sets the
+result's ``perr``. Every lookup reads the whole stash, so a bad stash entry
+marks every lookup until it is rewritten. ``perr_o`` carries one event per way
+(memory ids 25 and 26), and way 0 reports its bucket ahead of the stash, so a
+lookup counts at most once per memory.
+
+Maintenance slots
+~~~~~~~~~~~~~~~~~
+
+Memory ids 25 (way 0) and 26 (way 1) address the buckets from 0. The stash
+takes the way 0 addresses just past the buckets, one entry per address
+(5,120 to 5,127, or 256 to 263 in the reduced configuration). A write pops the
+write-data FIFO of its way (four words of 314 bits) and writes the whole
+bucket, or for the stash the entry in bits 156:0 of the word. A read of a
+bucket returns the bucket word. A read of a stash address returns a status
+word, for which the stash is compared with the slot's key:
+
+========= ========= ======================================================
+Field     Bits      Content
+========= ========= ======================================================
+bad       180:173   bit ``i`` set when stash entry ``i`` has bad parity
+match     172:165   entry ``i`` is valid, has good parity and holds the key
+valid     164:157   valid bit of entry ``i`` as stored
+entry     156:0     the entry at the address read
+========= ========= ======================================================
+
+The return has ``perr`` set when any stash entry has bad parity. A slot may
+read one way and write the other, but never reads and writes way 0 (stash
+included) together. Walk slots are not host lookups and give hit 0 and no
+return.
+
+After reset the unit clears its write word registers in one cycle, then
+writes an empty bucket to both ways per cycle and clears the stash.
+``sweep_done_o`` rises 5,121 cycles after reset (257 in the reduced
+configuration).
+
+Updates
+~~~~~~~
+
+``pnj_update_host`` runs host add and delete as a requester of
+``pnj_update_slots``. Every command starts with three reads: the key's bucket
+in way 0, its bucket in way 1 and the stash, whose status word tells whether
+the key is there and which entries are free. The key is then replaced in
+place, deleted by writing its entry as 0 (NOT_FOUND when absent), or added to
+the first free entry of its two buckets, way 0 first. Each of these is one
+write, which is the commit.
+
+With both buckets full the add searches breadth first for a bucket with a free
+entry. The first level holds the other buckets of the four entries just read,
+and the second level the other buckets of the entries of each first-level
+bucket, twelve candidates in all. Each candidate costs one read slot, and a
+candidate equal to a bucket already read is skipped together with its
+children. The first candidate in breadth-first order with a free entry ends
+the search, so a path has at most two moves. The writes run from the free end:
+the entry above moves into the free entry, the entry above that into the
+place just left, and the new key into its own bucket last, which is the
+commit. Every key stays findable after every write. Without a path the key
+goes into the lowest free stash entry, and with the stash full the command
+completes TABLE_FULL with nothing written.
+
+No write is issued before every read has returned. A read with bad parity
+makes the command complete PARITY with nothing written, with the memory id of
+the first such read in ``detail``. A command uses at most 18 slots: three
+probe reads, twelve search reads and three writes.
 
 ACL
 ---
@@ -599,8 +680,7 @@ trie-updater slot that carries only a write to another memory or bank. This
 changes the slot issuer and is not yet adopted. ``MAX_UPDATE_SLOTS`` in the target
 run reports the measured figure.
 
-Host updates use at most 2 bucket reads, 8 path reads, 9 writes and the
-commit. An ECMP write of ``m`` members uses ``ceil(m/2)`` member words, one
+Host updates use at most 18 slots (see `Host table`_). An ECMP write of ``m`` members uses ``ceil(m/2)`` member words, one
 group read, the commit, one allocation and one release, at most 46 slots.
 
 Allocator
