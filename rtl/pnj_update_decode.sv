@@ -20,6 +20,12 @@ module pnj_update_decode
     input  logic              route_done_i,
     input  status_e           route_status_i,
     input  logic       [ 7:0] route_detail_i,
+    output logic              host_valid_o,
+    input  logic              host_ready_i,
+    output route_cmd_t        host_o,
+    input  logic              host_done_i,
+    input  status_e           host_status_i,
+    input  logic       [ 7:0] host_detail_i,
     output logic              cpl_event_o,
     output status_e           cpl_event_status_o,
     output logic              busy_o
@@ -134,6 +140,8 @@ module pnj_update_decode
   logic                upper_q;
   len_t                mask_len_q;
   completion_t         cpl_q;
+  route_cmd_t          command;
+  logic                to_updater;
 
   cmd_header_t         header;
   route_body_t         header_route;
@@ -323,7 +331,7 @@ module pnj_update_decode
   // nothing after these can lower the reason, so the rest of the command is dropped unchecked
   assign final_fault = fault.opcode || fault.beats || fault.count;
 
-  // updater handshake; host, acl and ecmp updaters join here
+  // updater handshake; acl and ecmp updaters join here
   always_comb begin
     exec_ready  = 1'b0;
     exec_done   = 1'b0;
@@ -334,9 +342,17 @@ module pnj_update_decode
         exec_ready = route_ready_i;
         exec_done  = route_done_i;
       end
+      KindHost: begin
+        exec_ready  = host_ready_i;
+        exec_done   = host_done_i;
+        exec_status = host_status_i;
+        exec_detail = host_detail_i;
+      end
       default: ;
     endcase
   end
+
+  assign to_updater = ((state_q == StHeader) ? header_kind : kind_q) inside {KindRoute, KindHost};
 
   assign collecting = (state_q == StHeader) || (state_q == StBody) || (state_q == StDrop);
   assign cmd_tready_o = sweep_done_i && collecting && !cpl_valid_q;
@@ -354,7 +370,7 @@ module pnj_update_decode
           if (reason != ReasonNone) begin
             complete = 1'b1;
             state_d  = StHeader;
-          end else if (((state_q == StHeader) ? header_kind : kind_q) == KindRoute) begin
+          end else if (to_updater) begin
             state_d = StIssue;
           end else begin
             complete = 1'b1;
@@ -461,14 +477,19 @@ module pnj_update_decode
     end
   end
 
+  // route and host commands share one record
+  assign command.opcode = opcode_e'(opcode_q);
+  assign command.cmd_id = cmd_id_q;
+  assign command.family = family_q;
+  assign command.vrf = vrf_q;
+  assign command.length = length_q;
+  assign command.result = result_q;
+  assign command.prefix = prefix_q;
+
   assign route_valid_o = (state_q == StIssue) && (kind_q == KindRoute);
-  assign route_o.opcode = opcode_e'(opcode_q);
-  assign route_o.cmd_id = cmd_id_q;
-  assign route_o.family = family_q;
-  assign route_o.vrf = vrf_q;
-  assign route_o.length = length_q;
-  assign route_o.result = result_q;
-  assign route_o.prefix = prefix_q;
+  assign route_o = command;
+  assign host_valid_o = (state_q == StIssue) && (kind_q == KindHost);
+  assign host_o = command;
 
   assign cpl_tvalid_o = cpl_valid_q;
   assign cpl_tdata_o = cpl_q;
@@ -484,6 +505,12 @@ module pnj_update_decode
   `PNJ_ASSERT(route_hold_a, route_valid_o && !route_ready_i |=> route_valid_o && $stable(route_o))
   `PNJ_ASSUME_NEVER(route_done_unexpected_a,
                     route_done_i && !(state_q == StWait || (state_q == StIssue && route_ready_i)))
+  `PNJ_ASSERT(host_hold_a, host_valid_o && !host_ready_i |=> host_valid_o && $stable(host_o))
+  `PNJ_ASSUME_NEVER(host_done_unexpected_a,
+                    host_done_i && !(state_q == StWait || (state_q == StIssue && host_ready_i)))
+  `PNJ_ASSUME_NEVER(done_of_other_kind_a,
+                    (route_done_i && kind_q != KindRoute) || (host_done_i && kind_q != KindHost))
+  `PNJ_ASSERT(one_updater_a, !(route_valid_o && host_valid_o))
   `PNJ_ASSUME_NEVER(beat_during_completion_a, beat && cpl_valid_q)
   `PNJ_ASSUME_NEVER(completion_overrun_a, complete && cpl_valid_q)
   `PNJ_ASSUME_NEVER(beat_before_sweep_a, beat && !sweep_done_i)

@@ -32,6 +32,7 @@ module tb;
     bit                 intent_known;
     string              label;
     bit                 to_updater;
+    bit                 to_host;
     status_e            status;
     logic        [ 7:0] detail;
     route_cmd_t         route_cmd;
@@ -301,10 +302,11 @@ module tb;
       reason = lowest_reason(faults);
 
       to_updater = 1'b0;
+      to_host = (kind == KindHost);
       detail = 8'(reason);
       if (reason != 0) begin
         status = StatusMalformed;
-      end else if (kind == KindRoute) begin
+      end else if (kind == KindRoute || kind == KindHost) begin
         to_updater = 1'b1;
         status = StatusOk;
       end else begin
@@ -316,7 +318,7 @@ module tb;
       route_cmd.vrf = head[38:27];
       route_cmd.length = head[26:19];
       route_cmd.result = head[14:0];
-      if (received >= expected && kind == KindRoute) begin
+      if (received >= expected && (kind == KindRoute || kind == KindHost)) begin
         route_cmd.prefix = ipv6 ? {beats[1], beats[2]} : {64'd0, beats[1]};
       end else begin
         route_cmd.prefix = '0;
@@ -347,6 +349,12 @@ module tb;
   logic               route_done;
   status_e            route_status;
   logic        [ 7:0] route_detail;
+  logic               host_valid;
+  logic               host_ready;
+  route_cmd_t         host;
+  logic               host_done;
+  status_e            host_status;
+  logic        [ 7:0] host_detail;
   logic               cpl_event;
   status_e            cpl_event_status;
   logic               busy;
@@ -355,8 +363,9 @@ module tb;
   int unsigned        cycle;
   int unsigned        idle_cycles;
   int unsigned        errors;
-  command             pending             [             $];
-  command             inflight            [             $];
+  string              first_error;
+  command             pending                 [             $];
+  command             inflight                [             $];
   command             current;
   int unsigned        next_beat;
   bit                 beat_taken;
@@ -371,6 +380,7 @@ module tb;
 
   // updater stub
   bit                 stub_busy;
+  bit                 stub_host;
   int unsigned        stub_wait;
   bit                 stub_start;
   bit                 stub_finish;
@@ -387,10 +397,12 @@ module tb;
   bit                 first_cycle;
 
   // coverage
-  int unsigned        reasons_seen        [NumReasonCodes];
-  int unsigned        unsupported_seen    [             8];
+  int unsigned        reasons_seen            [NumReasonCodes];
+  int unsigned        unsupported_seen        [             8];
   int unsigned        answered_seen;
   int unsigned        same_cycle_answers;
+  int unsigned        host_answers;
+  int unsigned        same_cycle_host_answers;
   int unsigned        resets_in_command;
   int unsigned        resets_in_execute;
   int unsigned        first_cycle_headers;
@@ -415,6 +427,12 @@ module tb;
       .route_done_i      (route_done),
       .route_status_i    (route_status),
       .route_detail_i    (route_detail),
+      .host_valid_o      (host_valid),
+      .host_ready_i      (host_ready),
+      .host_o            (host),
+      .host_done_i       (host_done),
+      .host_status_i     (host_status),
+      .host_detail_i     (host_detail),
       .cpl_event_o       (cpl_event),
       .cpl_event_status_o(cpl_event_status),
       .busy_o            (busy)
@@ -425,6 +443,7 @@ module tb;
   endfunction
 
   function automatic void fail(input string message);
+    if (errors == 0) first_error = $sformatf("cycle %0d: %s", cycle, message);
     if (errors < MaxErrorsShown) $display("cycle %0d: %s", cycle, message);
     errors++;
   endfunction
@@ -771,8 +790,11 @@ module tb;
       fail($sformatf("cmd_tready %b, sweep %b, command done %b", cmd_tready, sweep_done, front_done
            ));
     end
-    if (route_valid !== (front_done && front.to_updater && !front.issued)) begin
+    if (route_valid !== (front_done && front.to_updater && !front.to_host && !front.issued)) begin
       fail($sformatf("route_valid %b unexpected", route_valid));
+    end
+    if (host_valid !== (front_done && front.to_updater && front.to_host && !front.issued)) begin
+      fail($sformatf("host_valid %b unexpected", host_valid));
     end
     if (cpl_tvalid !== (front_done && (!front.to_updater || front.answered))) begin
       fail($sformatf("cpl_tvalid %b unexpected", cpl_tvalid));
@@ -802,23 +824,46 @@ module tb;
       end
     end
 
-    // updater stub
+    // updater stubs: the route updater and the host updater, one command at a time
     if (route_valid && route_ready && front != null) begin
       if (route !== front.route_cmd) begin
         fail($sformatf("%s: route command %h, expected %h", front.label, route, front.route_cmd));
       end
       front.issued = 1'b1;
+      stub_host = 1'b0;
       if (route_done) same_cycle_answers++;
       else stub_start = 1'b1;
     end
+    if (host_valid && host_ready && front != null) begin
+      if (host !== front.route_cmd) begin
+        fail($sformatf("%s: host command %h, expected %h", front.label, host, front.route_cmd));
+      end
+      front.issued = 1'b1;
+      stub_host = 1'b1;
+      if (host_done) same_cycle_host_answers++;
+      else stub_start = 1'b1;
+    end
     if (route_valid && front == null) fail("route_valid without a command");
+    if (host_valid && front == null) fail("host_valid without a command");
     if (route_done) begin
-      if (front == null || !front.issued || front.answered) fail("route_done without a command");
-      else begin
+      if (front == null || !front.issued || front.answered || front.to_host) begin
+        fail("route_done without a route command");
+      end else begin
         front.answered = 1'b1;
         front.answer_status = route_status;
         front.answer_detail = route_detail;
         answered_seen++;
+      end
+      stub_finish = 1'b1;
+    end
+    if (host_done) begin
+      if (front == null || !front.issued || front.answered || !front.to_host) begin
+        fail("host_done without a host command");
+      end else begin
+        front.answered = 1'b1;
+        front.answer_status = host_status;
+        front.answer_detail = host_detail;
+        host_answers++;
       end
       stub_finish = 1'b1;
     end
@@ -877,6 +922,9 @@ module tb;
     route_ready  <= percent(route_ready_percent);
     route_status <= status_e'($urandom_range(0, 7));
     route_detail <= 8'($urandom);
+    host_ready   <= percent(route_ready_percent);
+    host_status  <= status_e'($urandom_range(0, 7));
+    host_detail  <= 8'($urandom);
     answer_now = percent(25);
   endtask
 
@@ -895,8 +943,13 @@ module tb;
   // a same-cycle answer follows the handshake of the cycle; a later one counts down
   always_comb begin
     route_done = 1'b0;
-    if (rst_n && stub_busy && stub_wait == 0) route_done = 1'b1;
+    host_done  = 1'b0;
+    if (rst_n && stub_busy && stub_wait == 0) begin
+      if (stub_host) host_done = 1'b1;
+      else route_done = 1'b1;
+    end
     if (rst_n && !stub_busy && route_valid && route_ready && answer_now) route_done = 1'b1;
+    if (rst_n && !stub_busy && host_valid && host_ready && answer_now) host_done = 1'b1;
   end
 
   task automatic start_reset();
@@ -957,6 +1010,12 @@ module tb;
     route_ready = 1'b0;
     route_status = StatusOk;
     route_detail = '0;
+    host_ready = 1'b0;
+    host_status = StatusOk;
+    host_detail = '0;
+    stub_host = 1'b0;
+    host_answers = 0;
+    same_cycle_host_answers = 0;
 
     // directed cases back to back without stalls, again with gaps and backpressure, then random
     add_directed();
@@ -1042,25 +1101,30 @@ module tb;
     $display(
         "seed %0d: %0d completions, %0d route answers (%0d same cycle), %0d resets in a command,",
         seed, completions, answered_seen, same_cycle_answers, resets_in_command);
+    $display("  %0d host answers (%0d same cycle)", host_answers, same_cycle_host_answers);
     $display(
         "  %0d resets while executing, %0d headers in the first cycle after reset, %0d stalled completion cycles",
         resets_in_execute, first_cycle_headers, stalled_completions);
     for (int code = 1; code < NumReasonCodes; code++) begin
       if (reasons_seen[code] == 0) fail($sformatf("reason %0d never seen", code));
     end
-    for (int opcode = 3; opcode <= 7; opcode++) begin
+    for (int opcode = 5; opcode <= 7; opcode++) begin
       if (unsupported_seen[opcode] == 0)
         fail($sformatf("opcode %0d never completed unsupported", opcode));
     end
+    for (int opcode = 3; opcode <= 4; opcode++) begin
+      if (unsupported_seen[opcode] != 0)
+        fail($sformatf("opcode %0d completed unsupported", opcode));
+    end
     if (answered_seen == 0 || same_cycle_answers == 0) fail("route answers not covered");
+    if (host_answers == 0 || same_cycle_host_answers == 0) fail("host answers not covered");
     if (resets_in_command == 0 || resets_in_execute == 0 || first_cycle_headers < 2) begin
       fail("resets not covered");
     end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
-      $error("%0d errors", errors);
-      $display("TEST FAILED: %0d errors", errors);
+      $display("TEST FAILED: %0d errors, the first at %s", errors, first_error);
     end
     $finish;
   end
