@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/pnj_pkg.sv
 rtl/pnj_update_trie_pkg.sv
+rtl/pnj_host_pkg.sv
 rtl/pnj_rst_sync.sv
 rtl/pnj_fifo.sv
 rtl/pnj_ram_sp.sv
@@ -19,6 +20,8 @@ rtl/pnj_recirc.sv
 rtl/pnj_result_stage.sv
 rtl/pnj_reorder.sv
 rtl/pnj_nexthop.sv
+rtl/pnj_host_table.sv
+rtl/pnj_update_host.sv
 rtl/pnj_update_decode.sv
 rtl/pnj_update_slots.sv
 rtl/pnj_update_walk.sv

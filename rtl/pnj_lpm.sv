@@ -32,10 +32,18 @@ module pnj_lpm
     output logic        irq_o
 );
 
-  localparam int unsigned NumPerr = NumRet;
-  localparam int unsigned NumReq = 2;
+  // the host table reports each way on its own parity event
+  localparam int unsigned NumPerr = NumRet + 1;
+  localparam int unsigned PerrHostWay1 = NumRet;
+
+  // requester 1 is unused so that the trie updater alone has a clear top tag bit and the
+  // allocator and host updater, which also filter on the memory, share a set one
+  localparam int unsigned NumReq = 4;
   localparam int unsigned ReqTrie = 0;
-  localparam int unsigned ReqAlloc = 1;
+  localparam int unsigned ReqSpare = 1;
+  localparam int unsigned ReqAlloc = 2;
+  localparam int unsigned ReqHost = 3;
+  localparam int unsigned RequesterWidth = 2;
 
   logic rst_n;
 
@@ -79,7 +87,16 @@ module pnj_lpm
   logic entry_valid;
   seq_t entry_seq;
   trie_result_t entry;
-  logic host_valid_q;
+  logic host_valid;
+  host_result_t host_result;
+  logic [1:0] host_pop;
+  logic host_sweep_done;
+  logic host_cmd_valid;
+  logic host_cmd_ready;
+  route_cmd_t host_cmd;
+  logic host_done;
+  status_e host_status;
+  logic [7:0] host_detail;
   logic acl_valid_q;
   logic nh_room;
   logic retire_valid;
@@ -129,7 +146,7 @@ module pnj_lpm
       .rst_no(rst_n)
   );
 
-  assign sweep_done = vrf_sweep_done && nexthop_sweep_done;
+  assign sweep_done = vrf_sweep_done && nexthop_sweep_done && host_sweep_done;
 
   // registers
   pnj_regs #(
@@ -262,16 +279,27 @@ module pnj_lpm
       .perr_o       (perr[RetResult])
   );
 
-  // host table and acl are not in the top level yet: one empty result per admitted slot
-  assign ret[RetHost] = '0;
-  assign perr[RetHost] = '0;
+  // host table
+  pnj_host_table #(
+      .Reduced(Reduced)
+  ) u_host_table (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .admit_i     (admit),
+      .host_valid_o(host_valid),
+      .host_o      (host_result),
+      .wdata_i     (wdata),
+      .wdata_pop_o (host_pop),
+      .ret_o       (ret[RetHost]),
+      .perr_o      ({perr[PerrHostWay1], perr[RetHost]}),
+      .sweep_done_o(host_sweep_done)
+  );
 
+  // the acl is not in the top level yet: one empty result per admitted slot
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      host_valid_q <= 1'b0;
       acl_valid_q <= 1'b0;
     end else begin
-      host_valid_q <= (admit.kind != SlotIdle);
       acl_valid_q <= (admit.kind != SlotIdle);
     end
   end
@@ -283,8 +311,8 @@ module pnj_lpm
       .entry_valid_i (entry_valid),
       .entry_seq_i   (entry_seq),
       .entry_i       (entry),
-      .host_valid_i  (host_valid_q),
-      .host_i        ('0),
+      .host_valid_i  (host_valid),
+      .host_i        (host_result),
       .acl_valid_i   (acl_valid_q),
       .acl_i         ('0),
       .nh_room_i     (nh_room),
@@ -324,6 +352,8 @@ module pnj_lpm
     wdata_pop[MemResult] = result_pop;
     wdata_pop[MemGroup] = nexthop_pop[0];
     wdata_pop[MemMember] = nexthop_pop[1];
+    wdata_pop[MemHostBase] = host_pop[0];
+    wdata_pop[MemHostBase+1] = host_pop[1];
   end
 
   // update engine
@@ -345,6 +375,12 @@ module pnj_lpm
       .route_done_i      (route_done),
       .route_status_i    (route_status),
       .route_detail_i    (route_detail),
+      .host_valid_o      (host_cmd_valid),
+      .host_ready_i      (host_cmd_ready),
+      .host_o            (host_cmd),
+      .host_done_i       (host_done),
+      .host_status_i     (host_status),
+      .host_detail_i     (host_detail),
       .cpl_event_o       (cpl_event),
       .cpl_event_status_o(cpl_event_status),
       .busy_o            (engine_busy)
@@ -380,6 +416,33 @@ module pnj_lpm
       .cmd_abort_o     (cmd_abort),
       .alloc_busy_i    (alloc_busy)
   );
+
+  pnj_update_host #(
+      .Reduced       (Reduced),
+      .Requester     (ReqHost),
+      .RequesterWidth(RequesterWidth)
+  ) u_update_host (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .host_valid_i (host_cmd_valid),
+      .host_ready_o (host_cmd_ready),
+      .host_i       (host_cmd),
+      .host_done_o  (host_done),
+      .host_status_o(host_status),
+      .host_detail_o(host_detail),
+      .req_valid_o  (req_valid[ReqHost]),
+      .req_ready_i  (req_ready[ReqHost]),
+      .req_op_o     (req_op[ReqHost]),
+      .req_key_o    (req_key[ReqHost]),
+      .req_wdata_o  (req_wdata[ReqHost]),
+      .issued_mtag_i(issued_mtag),
+      .ret_i        (ret)
+  );
+
+  assign req_valid[ReqSpare] = 1'b0;
+  assign req_op[ReqSpare] = '0;
+  assign req_key[ReqSpare] = '0;
+  assign req_wdata[ReqSpare] = '0;
 
   pnj_alloc #(
       .Reduced(Reduced)
@@ -421,7 +484,7 @@ module pnj_lpm
     end else begin
       if (cpl_event) begin
         route_pending_q <= 1'b0;
-      end else if (route_valid && route_ready) begin
+      end else if ((route_valid && route_ready) || (host_cmd_valid && host_cmd_ready)) begin
         route_pending_q <= 1'b1;
       end
       zero_slots_q <= {zero_slots_q[1:0], cpl_event && !route_pending_q};
@@ -445,8 +508,8 @@ module pnj_lpm
       .maint_key_o  (maint_key),
       .wdata_o      (wdata),
       .wdata_pop_i  (wdata_pop),
-      .cmd_start_i  (cmd_start),
-      .cmd_done_i   (route_done),
+      .cmd_start_i  (cmd_start || (host_cmd_valid && host_cmd_ready)),
+      .cmd_done_i   (route_done || host_done),
       .slots_valid_o(slots_valid),
       .slots_o      (slots_count)
   );
