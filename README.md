@@ -1,0 +1,101 @@
+# Panaji LPM
+
+An IPv4/IPv6 route and ACL lookup engine for one 300 Gb/s slice of a service-provider edge router. It
+takes one lookup per clock at 575 MHz, finds the longest matching route per VRF and family in a tree
+bitmap trie, and resolves ECMP groups to a next hop. Route updates arrive as commands and are applied in
+hardware by copy-on-write: every change is built in free memory and made live by one word written in
+place, so a lookup sees each update entirely or not at all and never stalls for it.
+
+```
+ lookup req ─► sched ─► VRF ─► S0 root ─► merge ─► S1 … S10 ─► split ─► result ─► reorder ─► next hop ─► response
+   (valid/     │  ▲                        ▲                    │                    ▲
+    ready)     │  └── idle bubble ◄────────┴──── recirculation ◄┘ (IPv6 past bit 68)  │
+               │                                                                      │
+               └─► admission record (tag, ECMP hash, host, ACL) ──────────────────────┘
+
+ command ─► decode ─► trie updater ─┬─► slot issuer ─► sched (maintenance slots ride the pipeline)
+ (AXI4-S)      │       allocator ───┘        │
+               ◄── completion                 └─► write-data bus ─► every RAM's write-data FIFO
+ APB ─► registers, counters, error capture, interrupt
+```
+
+The specification is in `doc/`: `interface.rst` (ports, commands, registers, lookup semantics and
+ordering), `architecture.rst` (units, node formats, slot protocol, allocator, memory table),
+`verification.rst` (test plan) and `design_review.rst`. Software sees the block through
+`sw/pnj_regs.h`. The team tools and the step each runs are described in `tools/README.rst`.
+
+## Features
+
+Built and tested at the top level:
+
+- Lookup pipeline: scheduler with reorder credits and a forced maintenance share, VRF table, stride-8
+  root with per-chunk bases, ten stride-6 stages (wide, compact leaf, chain and tail nodes, two cycles
+  each), IPv6 recirculation merged at S1, result stage, 128-entry reorder buffer, ECMP resolver.
+- Route add and delete through the command port, IPv4 and IPv6, in a canonical trie shape, with
+  copy-on-write commit, parity barrier, deferred free on retirement of the commit slot, and a coalescing
+  allocator per memory with a reserve for deletes.
+- Host routes (/32 and /128) in a two-way cuckoo table with an eight-entry stash, added and deleted
+  through the command port. A host hit wins over any trie match.
+- Per-word parity on every RAM, a parity flag per response, per-memory error counters, first-error
+  capture and an interrupt. A sweep after reset clears every RAM word that can be read before it is
+  written.
+
+Built and tested as a unit, not yet in the top level: the ACL classifier and matcher (lookup side).
+
+Not built yet: the ACL rule updater and the ECMP group updater. ACL and ECMP commands complete with
+status UNSUPPORTED, responses carry no ACL hit, and ECMP groups stay empty (an ECMP route misses).
+
+## Build and test
+
+```
+.ci/run                  # what CI runs: make lint test elab mutants
+make lint                # Verilator -Wall and slang on every shipped file list
+make test                # unit and top-level tests, two seeds, in Verilator and the team simulator
+make elab                # synthesis lint: no latch, loop, undriven or multiply driven net
+make mutants             # the mutation table in dv/mutants/mutants.tsv
+make model               # Murphi models of the slot protocol (outside CI)
+make synth-stage         # one trie stage and the root, alone, at 575 MHz
+```
+
+Tests listed in `dv/known_failures.txt` are run and reported but do not fail `make test`.
+
+## Measured results
+
+All simulation figures come from the reduced test configuration, seed 1, in the team simulator, and are
+printed as `FIGURE` lines by `make figures` (the cases `latency`, `rate_share`, `rate_burst`, `memstats`
+and `alloc_fill` of `dv/tb/tests.txt`). Synthesis figures are gatesyn's layout-estimate slack at the
+ASAP7 slow corner.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Request stall cycles at 77.6% offered load with 500,000 route updates/s, largest recirculated share | 0 over 200,000 cycles | 0 over 50,000 cycles | `make figures` (rate_share) |
+| Request stall cycles, longest recirculating burst | 0 over 200,000 cycles | 0 over 50,000 cycles | `make figures` (rate_burst) |
+| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 61 | `make figures` (rate_share) |
+| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 65 (missed) | `make figures` (latency, rate_burst) |
+| Maintenance slots of one route update, most seen in the rate runs | at most 128 | 34 | `make figures` (rate_share) |
+| Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 87.4% | `make figures` (alloc_fill) |
+| Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
+| Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +34.3 ps | `make synth-stage` |
+| Setup slack of the root stage (full size) at 575 MHz | 0 or more | +27.7 ps | `make synth-stage` |
+
+The memory-per-prefix line of every one of the nine IPv4 cases and of the IPv6 cases is printed by the
+same run, at 200 prefixes each.
+
+## Known issues
+
+- A lookup that is not recirculated can take 65 cycles under the longest recirculating burst of the
+  no-stall envelope (target 64). Sending recirculations straight into S1 and owing an idle slot only for
+  a displaced slot did not close it; 61 cycles is the figure at the largest recirculated share.
+- With every root chunk holding 64 children and 63 prefixes (`tb/root_chunk_full`), some lookups return
+  a wrong match after route adds and deletes. This is an open data-corruption fault.
+- The worst route update derived in `doc/architecture.rst` costs 134 maintenance slots, over the
+  128-slot target; the most measured so far is 34.
+- ACL and ECMP commands complete UNSUPPORTED (updaters not built), and the ACL lookup unit is not yet in
+  the top level, so `tb/acl_rules`, `tb/ecmp_groups`, `tb/hash_worked_example` and `tb/mixed_churn`
+  fail. They are listed in `dv/known_failures.txt`.
+- The 200,000-cycle rate run and the 256k-prefix memory run have not been made; the figures above are
+  from shorter runs.
+- In a model of the host updater's two-move path search, random keys met the first TABLE_FULL at about
+  72% of the 2 x 5,120 x 2 entries, short of the 16k host routes required.
+- Not run yet: line and branch coverage, formal proofs, place and route, equivalence checking and a
+  gate-level test.
