@@ -90,7 +90,6 @@ module pnj_alloc
   logic          [  NumAlloc-1:0]                    plan_lead;
   ptr_t          [  NumAlloc-1:0]                    plan_lead_addr;
   list_t         [  NumAlloc-1:0]                    plan_list;
-  ptr_t          [  NumAlloc-1:0]                    plan_last;
   logic          [  NumAlloc-1:0]                    plan_bump;
   logic          [  NumAlloc-1:0]                    plan_larger;
   ptr_t          [  NumAlloc-1:0]                    plan_whole;
@@ -141,6 +140,22 @@ module pnj_alloc
   alloc_record_t                                     record;
   logic                                              capture;
   logic                                              release_pending;
+  logic                                              planning;
+  logic                                              busy;
+  logic                                              busy_q;
+  logic                                              plan_stale;
+  logic          [  NumAlloc-1:0]                    plan_fresh;
+  logic                                              apply_valid_q;
+  ptr_t                                              alloc_head_q;
+  ptr_t                                              alloc_next_q;
+  ptr_t                                              alloc_count_q;
+  ptr_t                                              rel_head_q;
+  ptr_t                                              rel_next_q;
+  logic                                              rel_known_q;
+  ptr_t                                              rel_count_q;
+  ptr_t                                              relist_head_q;
+  ptr_t                                              relist_next_q;
+  ptr_t                                              relist_count_q;
   logic                                              awake_q;
   logic                                              free_ready;
   logic                                              can_plan;
@@ -244,16 +259,19 @@ module pnj_alloc
     assign class_ret_valid[a] = ret_valid[a] && !release_here[a];
   end
 
-  // allocation: plan when the memory is quiet and every earlier allocator slot has gone
-  // out, apply the next cycle
+  // allocation: the plan of a waiting request is registered every cycle, and is taken when
+  // its memory did not change while it was formed, is quiet now and every earlier allocator
+  // slot has gone out
   assign privileged = freed_q[req_q.mem] >= taken_q[req_q.mem] + CmdWordsWidth'(req_q.size);
-  assign can_plan = req_valid_q && !plan_valid_q && !plan_wait[req_q.mem] &&
+  assign planning = req_valid_q && !plan_valid_q && !apply_valid_q;
+  assign can_plan = planning && plan_fresh[req_q.mem] && !plan_wait[req_q.mem] &&
                     !refill_busy[req_q.mem] && !release_here[req_q.mem] && issue_empty &&
                     !relist_active;
+  assign plan_stale = (alloc_valid_i && alloc_ready_o) || free_push || cmd_start_i;
   // a request that finds no room waits while released frees may still return some
   assign release_pending = !rel_idle || (defer_head_valid && !hold_q[defer_head.mem]);
   assign capture = can_plan && (plan_ok[req_q.mem] || !release_pending);
-  assign buffer_reserved = capture || plan_valid_q;
+  assign buffer_reserved = capture || plan_valid_q || apply_valid_q;
   assign alloc_ready_o = awake_q && !req_valid_q;
 
   // second allocation stage: what becomes of the rest of a split block, and its tag writes
@@ -283,14 +301,12 @@ module pnj_alloc
   assign alloc_unlink = !plan_bump_q && (rest != RestReplace);
 
   always_comb begin
-    alloc_id_t m;
     alloc_burst_t rem;
     logic [2:0] rem_count;
     logic old_valid;
     logic next_valid;
-    m = req_q.mem;
-    old_valid = query_count[m] != '0;
-    next_valid = query_count[m] >= ptr_t'(2);
+    old_valid = alloc_count_q != '0;
+    next_valid = alloc_count_q >= ptr_t'(2);
     plan_burst = '0;
     plan_burst_count = '0;
     rem = '0;
@@ -305,9 +321,9 @@ module pnj_alloc
         rem_count = 3'd1;
       end
       RestPush: begin
-        rem[0] = tag_write(rest_start, rest_words, old_valid ? query_head[m] : NullLink);
+        rem[0] = tag_write(rest_start, rest_words, old_valid ? alloc_head_q : NullLink);
         rem[1] = tag_write(plan_last_q, rest_words, NullLink);
-        rem[2] = tag_write(query_head[m] + ptr_t'(rest_words) - 1'b1, rest_words, rest_start);
+        rem[2] = tag_write(alloc_head_q + ptr_t'(rest_words) - 1'b1, rest_words, rest_start);
         rem_count = old_valid ? 3'd3 : 3'd2;
       end
       RestReplace: begin
@@ -316,11 +332,11 @@ module pnj_alloc
         rem[1] = tag_write(
           plan_addr_q + (ptr_t'(req_q.size) + ptr_t'(1)),
           LargeMark,
-          next_valid ? query_next[m] : NullLink
+          next_valid ? alloc_next_q : NullLink
         );
         rem[2] = tag_write(plan_addr_q + (ptr_t'(req_q.size) + ptr_t'(2)), LargeMark, NullLink);
         rem[3] = tag_write(plan_last_q, LargeMark, rest_size);
-        rem[4] = tag_write(query_next[m] + ptr_t'(2), LargeMark, rest_start);
+        rem[4] = tag_write(alloc_next_q + ptr_t'(2), LargeMark, rest_start);
         rem_count = next_valid ? 3'd5 : 3'd4;
       end
       default: ;
@@ -335,7 +351,7 @@ module pnj_alloc
 
   always_comb begin
     alloc_apply = '0;
-    alloc_apply[req_q.mem] = plan_valid_q && plan_ok_q;
+    alloc_apply[req_q.mem] = apply_valid_q && plan_ok_q;
   end
 
   // the request ports open the cycle after reset ends
@@ -352,6 +368,7 @@ module pnj_alloc
       req_valid_q <= 1'b0;
       req_q <= '0;
       plan_valid_q <= 1'b0;
+      apply_valid_q <= 1'b0;
       plan_ok_q <= 1'b0;
       plan_addr_q <= '0;
       plan_bump_q <= 1'b0;
@@ -380,10 +397,16 @@ module pnj_alloc
         plan_whole_q <= plan_whole[req_q.mem];
         plan_lead_addr_q <= plan_lead_addr[req_q.mem];
         plan_list_q <= plan_list[req_q.mem];
-        plan_last_q <= plan_last[req_q.mem];
       end
+      // the list state of the rest's list is registered in between
       if (plan_valid_q) begin
-        plan_valid_q <= 1'b0;
+        plan_valid_q  <= 1'b0;
+        apply_valid_q <= 1'b1;
+        // last word of the block being split, whose end tag the rest takes over
+        plan_last_q   <= plan_lead_addr_q + plan_whole_q - 1'b1;
+      end
+      if (apply_valid_q) begin
+        apply_valid_q <= 1'b0;
         req_valid_q <= 1'b0;
         rsp_valid_q <= 1'b1;
         rsp_q.ok <= plan_ok_q;
@@ -412,7 +435,7 @@ module pnj_alloc
       if (free_push) begin
         freed_q[free_i.mem] <= freed_q[free_i.mem] + CmdWordsWidth'(free_i.size);
       end
-      if (plan_valid_q && plan_ok_q) begin
+      if (apply_valid_q && plan_ok_q) begin
         taken_q[req_q.mem] <= taken_q[req_q.mem] + CmdWordsWidth'(req_q.size);
         hold_q[req_q.mem]  <= 1'b1;
       end
@@ -443,7 +466,7 @@ module pnj_alloc
   ) u_relist (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .record_valid_i (plan_valid_q && plan_ok_q),
+      .record_valid_i (apply_valid_q && plan_ok_q),
       .record_i       (record),
       .commit_i       (cmd_commit_i),
       .abort_i        (cmd_abort_i),
@@ -453,9 +476,9 @@ module pnj_alloc
       .mem_o          (relist_mem),
       .wait_i         (refill_busy[relist_mem] || !rel_idle),
       .query_list_o   (relist_query_list),
-      .query_head_i   (query_head[relist_mem]),
-      .query_next_i   (query_next[relist_mem]),
-      .query_count_i  (query_count[relist_mem]),
+      .query_head_i   (relist_head_q),
+      .query_next_i   (relist_next_q),
+      .query_count_i  (relist_count_q),
       .unlink_valid_o (relist_unlink_valid),
       .unlink_list_o  (relist_unlink_list),
       .unlink_link_o  (relist_unlink_link),
@@ -504,8 +527,9 @@ module pnj_alloc
     rel_start_mem = defer_head.mem;
     rel_start_addr = defer_head.addr;
     rel_start_size = defer_head.size;
-    if (rel_idle && !plan_valid_q && !capture && !relist_active && defer_head_valid &&
-        !hold_q[defer_head.mem] && !refill_busy[defer_head.mem]) begin
+    if (rel_idle && !plan_valid_q && !apply_valid_q && !capture && !relist_active && defer_head_valid &&
+        !hold_q[defer_head.mem] && !refill_busy[defer_head.mem] &&
+        !refill_grant[defer_head.mem]) begin
       rel_start = 1'b1;
       defer_pop = 1'b1;
     end
@@ -521,13 +545,14 @@ module pnj_alloc
       .idle_o         (rel_idle),
       .mem_o          (rel_mem),
       .bottom_i       (bottom[rel_mem]),
-      .top_i          (top[rel_start?rel_start_mem : rel_mem]),
+      .top_i          (top[rel_mem]),
+      .start_top_i    (top[rel_start_mem]),
       .taint_i        (taint[rel_mem]),
       .query_list_o   (rel_query_list),
-      .query_head_i   (query_head[rel_mem]),
-      .query_next_i   (query_next[rel_mem]),
-      .query_known_i  (query_known[rel_mem]),
-      .query_count_i  (query_count[rel_mem]),
+      .query_head_i   (rel_head_q),
+      .query_next_i   (rel_next_q),
+      .query_known_i  (rel_known_q),
+      .query_count_i  (rel_count_q),
       .unlink_valid_o (rel_unlink_valid),
       .unlink_list_o  (rel_unlink_list),
       .unlink_kind_o  (rel_unlink_kind),
@@ -551,11 +576,40 @@ module pnj_alloc
       .ret_tag_i      (ret_tag[rel_mem])
   );
 
+  // list state of the memory each engine works in, registered; an engine waits a cycle
+  // after choosing a list before it uses the state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_head_q <= '0;
+      alloc_next_q <= '0;
+      alloc_count_q <= '0;
+      rel_head_q <= '0;
+      rel_next_q <= '0;
+      rel_known_q <= 1'b0;
+      rel_count_q <= '0;
+      relist_head_q <= '0;
+      relist_next_q <= '0;
+      relist_count_q <= '0;
+    end else begin
+      alloc_head_q <= query_head[req_q.mem];
+      alloc_next_q <= query_next[req_q.mem];
+      alloc_count_q <= query_count[req_q.mem];
+      rel_head_q <= query_head[rel_mem];
+      rel_next_q <= query_next[rel_mem];
+      rel_known_q <= query_known[rel_mem];
+      rel_count_q <= query_count[rel_mem];
+      relist_head_q <= query_head[relist_mem];
+      relist_next_q <= query_next[relist_mem];
+      relist_count_q <= query_count[relist_mem];
+    end
+  end
+
   // one class per memory
   for (genvar a = 0; a < NumAlloc; a++) begin : gen_class
     assign relist_here[a] = relist_active && !relist_empty && rel_idle && (relist_mem == alloc_id_t'(a));
-    assign refill_block[a] = release_here[a] || relist_here[a] || (rel_start && (rel_start_mem == alloc_id_t'(a))) ||
-                             (req_valid_q && (req_q.mem == alloc_id_t'(a)) && (capture || plan_valid_q));
+    assign refill_block[a] = release_here[a] || relist_here[a] ||
+                             (req_valid_q && (req_q.mem == alloc_id_t'(a)) &&
+                              (capture || plan_valid_q || apply_valid_q));
 
     // list changes come from an undo, an allocation or a release, never two at once
     list_t       query_list;
@@ -572,7 +626,7 @@ module pnj_alloc
     ptr_t        replace_addr;
     ptr_t        replace_size;
 
-    assign alloc_here[a] = plan_valid_q && plan_ok_q && (req_q.mem == alloc_id_t'(a));
+    assign alloc_here[a] = apply_valid_q && plan_ok_q && (req_q.mem == alloc_id_t'(a));
 
     always_comb begin
       query_list = rel_query_list;
@@ -600,7 +654,7 @@ module pnj_alloc
         push_addr = relist_push_addr;
         push_size = relist_push_size;
         replace_valid = relist_replace_valid;
-      end else if (plan_valid_q && (req_q.mem == alloc_id_t'(a))) begin
+      end else if ((plan_valid_q || apply_valid_q) && (req_q.mem == alloc_id_t'(a))) begin
         query_list = alloc_query_list;
         unlink_valid = alloc_here[a] && alloc_unlink;
         unlink_list = plan_list_q;
@@ -625,6 +679,8 @@ module pnj_alloc
         .rst_ni(rst_ni),
         .plan_size_i(req_q.size),
         .plan_priv_i(privileged),
+        .plan_stale_i(plan_stale),
+        .plan_fresh_o(plan_fresh[a]),
         .plan_wait_o(plan_wait[a]),
         .plan_ok_o(plan_ok[a]),
         .plan_addr_o(plan_addr[a]),
@@ -634,7 +690,6 @@ module pnj_alloc
         .plan_larger_o(plan_larger[a]),
         .plan_whole_o(plan_whole[a]),
         .plan_list_o(plan_list[a]),
-        .plan_last_o(plan_last[a]),
         .alloc_apply_i(alloc_apply[a]),
         .apply_bump_i(plan_bump_q),
         .query_list_i(query_list),
@@ -712,7 +767,7 @@ module pnj_alloc
       if (req_valid_o && req_ready_i) begin
         issue_index_q <= issue_index_q + 1'b1;
       end
-      if (plan_valid_q && plan_ok_q) begin
+      if (apply_valid_q && plan_ok_q) begin
         issue_q <= plan_burst;
         issue_count_q <= plan_burst_count;
         issue_index_q <= '0;
@@ -808,7 +863,18 @@ module pnj_alloc
   assign lost_valid_o = lost_valid_q;
   assign lost_words_o = lost_words_q;
 
-  assign busy_o = req_valid_q || !rel_idle || relist_active || !defer_empty || !issue_empty ||
+  // busy is registered; it rises the cycle after a request, a free or an abort
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= busy || cmd_abort_i || (alloc_valid_i && alloc_ready_o) || free_push;
+    end
+  end
+
+  assign busy_o = busy_q;
+
+  assign busy = req_valid_q || !rel_idle || relist_active || !defer_empty || !issue_empty ||
                   (refill_busy != '0) || (refill_req != '0) || (lost_valid != '0);
 
   // handshakes and invariants
@@ -820,8 +886,8 @@ module pnj_alloc
               alloc_valid_i |-> (alloc_i.size != '0) && (alloc_i.size <= size_t'(MaxBlock)))
   `PNJ_ASSERT(free_mem_a, free_valid_i |-> (32'(free_i.mem) < NumAlloc))
   `PNJ_ASSERT(commands_apart_a, !(cmd_commit_i && cmd_abort_i))
-  `PNJ_ASSERT(no_allocation_in_relist_a, relist_active |-> !plan_valid_q)
+  `PNJ_ASSERT(no_allocation_in_relist_a, relist_active |-> !plan_valid_q && !apply_valid_q)
   `PNJ_ASSERT(abort_when_answered_a, cmd_abort_i |-> !req_valid_q)
-  `PNJ_ASSERT(burst_once_a, !(plan_valid_q && plan_ok_q && rel_burst_valid && rel_burst_ready))
+  `PNJ_ASSERT(burst_once_a, !(apply_valid_q && plan_ok_q && rel_burst_valid && rel_burst_ready))
 
 endmodule

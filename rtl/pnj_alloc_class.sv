@@ -13,9 +13,11 @@ module pnj_alloc_class
     input logic clk_i,
     input logic rst_ni,
 
-    // allocation: the plan is formed from the held request and applied in a later cycle
+    // allocation: the plan of the held request, registered, and applied in a later cycle
     input size_t plan_size_i,
     input logic plan_priv_i,
+    input logic plan_stale_i,
+    output logic plan_fresh_o,
     output logic plan_wait_o,
     output logic plan_ok_o,
     output ptr_t plan_addr_o,
@@ -25,11 +27,10 @@ module pnj_alloc_class
     output logic plan_larger_o,
     output logic [ListWidth-1:0] plan_list_o,
     output ptr_t plan_whole_o,
-    output ptr_t plan_last_o,
     input logic alloc_apply_i,
     input logic apply_bump_i,
 
-    // list state for the release engine
+    // list state for the engines
     input  logic [ListWidth-1:0] query_list_i,
     output ptr_t                 query_head_o,
     output ptr_t                 query_next_o,
@@ -39,8 +40,8 @@ module pnj_alloc_class
     output ptr_t                 top_o,
     output logic [ NumLists-1:0] taint_o,
 
-    // list changes from the release engine or an abort; addresses and sizes arrive as full pointers, of
-    // which a memory uses its own low bits
+    // list changes from an allocation, a release or an undo; addresses and sizes arrive as
+    // full pointers, of which a memory uses its own low bits
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                  unlink_valid_i,
     input logic  [ListWidth-1:0] unlink_list_i,
@@ -94,39 +95,60 @@ module pnj_alloc_class
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [ListWidth-1:0] list_t;
 
+  logic                   changed;
+
+  // the request is copied into each class to keep its fan-out off the plan
+  size_t                  size_q;
+  logic                   priv_q;
+  logic                   stale_q;
+
+  // plan of the held request, registered with a mark that the state it read is unchanged
+  logic                   plan_wait;
+  logic                   plan_ok;
+  ptr_t                   plan_addr;
+  logic                   plan_lead;
+  ptr_t                   plan_lead_addr;
+  logic                   plan_bump;
+  logic                   plan_larger;
+  logic   [ListWidth-1:0] plan_list;
+  ptr_t                   plan_whole;
+
   // list registers
-  addr_t                 head_q            [NumLists];
-  addr_t                 next_q            [NumLists];
-  count_t                count_q           [NumLists];
-  logic   [NumLists-1:0] known_q;
-  logic   [NumLists-1:0] taint_q;
-  count_t                large_size_q;
-  count_t                large_words_q;
-  logic   [NumLists-1:0] nonempty;
+  addr_t                  head_q            [NumLists];
+  addr_t                  next_q            [NumLists];
+  count_t                 count_q           [NumLists];
+  logic   [ NumLists-1:0] known_q;
+  logic   [ NumLists-1:0] taint_q;
+  count_t                 large_size_q;
+  count_t                 large_words_q;
+  logic   [ NumLists-1:0] nonempty;
 
   // bump pointers and word counts
-  count_t                bottom_q;
-  count_t                top_q;
-  count_t                gap_q;
-  count_t                free_q;
-  count_t                used_q;
+  count_t                 bottom_q;
+  count_t                 top_q;
+  count_t                 gap_q;
+  count_t                 free_q;
+  count_t                 used_q;
 
   // refill
-  logic                  refill_busy_q;
-  list_t                 refill_list_q;
-  logic                  refill_second_q;
-  logic                  refill_head_bad_q;
-  logic   [NumLists-1:0] refill_need;
-  logic                  refill_found;
-  list_t                 refill_pick;
+  logic                   refill_busy_q;
+  list_t                  refill_list_q;
+  logic                   refill_second_q;
+  logic                   refill_head_bad_q;
+  logic   [ NumLists-1:0] refill_need;
+  logic                   refill_found;
+  logic                   refill_want_q;
+  list_t                  refill_pick_q;
+  addr_t                  refill_addr_q;
+  list_t                  refill_pick;
 
   // lost-word report
-  logic                  lost_calc_q;
-  count_t                lost_count_q;
-  count_t                lost_unit_q;
-  logic                  lost_valid_q;
-  logic                  lost_new_q;
-  count_t                lost_words_q;
+  logic                   lost_calc_q;
+  count_t                 lost_count_q;
+  count_t                 lost_unit_q;
+  logic                   lost_valid_q;
+  logic                   lost_new_q;
+  count_t                 lost_words_q;
 
   function automatic ptr_t widen(input count_t value);
     return ptr_t'(value);
@@ -161,28 +183,37 @@ module pnj_alloc_class
   logic   [NumLists-1:0] larger;
   logic                  larger_found;
   list_t                 larger_list;
-  count_t                larger_size;
   logic                  larger_ready;
   count_t                need;
   count_t                reserve_need;
   logic                  gate_ok;
   logic                  bump_ok;
   logic                  bump_lead;
+  logic                  choose_wait;
+  logic                  choice_own_q;
+  logic                  choice_bump_q;
+  logic                  choice_larger_q;
+  logic                  choice_wait_q;
+  list_t                 choice_list_q;
+  size_t                 choice_size_q;
+  logic                  choice_fresh_q;
+  list_t                 choice_own_list;
+  logic                  choice_align;
   count_t                split_base;
   logic                  take_own;
   logic                  take_bump;
   logic                  take_larger;
   logic                  lead;
 
-  assign own_list = list_t'(plan_size_i - 1'b1);
-  assign align = Banked && (plan_size_i >= size_t'(2));
+  assign own_list = list_t'(size_q - 1'b1);
+  assign align = Banked && (size_q >= size_t'(2));
   assign own_parity = !align || !head_q[own_list][0];
   assign own_ready = known_q[own_list] || (count_q[own_list] == count_t'(1));
-  assign reserve_need = plan_priv_i ? '0 : ReserveWords;
-  assign need = count_t'(plan_size_i) + reserve_need;
+  assign reserve_need = priv_q ? '0 : ReserveWords;
+  assign need = count_t'(size_q) + reserve_need;
   assign gate_ok = free_q >= need;
   assign bump_lead = align && bottom_q[0];
-  assign bump_ok = (plan_size_i == size_t'(1)) ? (gap_q >= count_t'(1) + reserve_need)
+  assign bump_ok = (size_q == size_t'(1)) ? (gap_q >= count_t'(1) + reserve_need)
                                                : (gap_q >= need + count_t'(bump_lead));
 
   always_comb begin
@@ -203,8 +234,6 @@ module pnj_alloc_class
       end
     end
   end
-  assign larger_size = (larger_list == list_t'(LargeList)) ? large_size_q
-                                                           : count_t'(larger_list) + 1'b1;
   assign larger_ready = (larger_list == list_t'(LargeList)) ? known_q[larger_list]
                       : (known_q[larger_list] || (count_q[larger_list] == count_t'(1)));
 
@@ -212,45 +241,72 @@ module pnj_alloc_class
     take_own = 1'b0;
     take_bump = 1'b0;
     take_larger = 1'b0;
-    plan_wait_o = 1'b0;
+    choose_wait = 1'b0;
     if (gate_ok) begin
       if (nonempty[own_list] && own_parity) begin
         take_own = own_ready;
-        plan_wait_o = !own_ready;
+        choose_wait = !own_ready;
       end else if (bump_ok) begin
         take_bump = 1'b1;
       end else if (larger_found) begin
         take_larger = larger_ready;
-        plan_wait_o = !larger_ready;
+        choose_wait = !larger_ready;
       end
     end
   end
 
-  // a larger block is split from its low end; a wrong bank parity costs its first word
-  assign lead = take_bump ? (plan_size_i != size_t'(1)) && bump_lead
-                          : take_larger && align && head_q[larger_list][0];
-  assign split_base = count_t'(head_q[larger_list]) + count_t'(lead);
-
-  always_comb begin
-    plan_ok_o   = take_own || take_bump || take_larger;
-    plan_addr_o = '0;
-    if (take_own) begin
-      plan_addr_o = widen(count_t'(head_q[own_list]));
-    end else if (take_bump) begin
-      plan_addr_o = (plan_size_i == size_t'(1)) ? widen(top_q - 1'b1) :
-          widen(bottom_q + count_t'(bump_lead));
-    end else if (take_larger) begin
-      plan_addr_o = widen(split_base);
+  // the choice of source is registered; the address and the split follow a cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      choice_own_q <= 1'b0;
+      choice_bump_q <= 1'b0;
+      choice_larger_q <= 1'b0;
+      choice_wait_q <= 1'b0;
+      choice_list_q <= '0;
+      choice_size_q <= '0;
+      choice_fresh_q <= 1'b0;
+    end else begin
+      choice_own_q <= take_own;
+      choice_bump_q <= take_bump;
+      choice_larger_q <= take_larger;
+      choice_wait_q <= choose_wait;
+      choice_list_q <= larger_list;
+      choice_size_q <= size_q;
+      choice_fresh_q <= !changed && !plan_stale_i && !stale_q;
     end
   end
 
-  assign plan_lead_o = lead;
-  assign plan_lead_addr_o = take_bump ? widen(bottom_q) : widen(count_t'(head_q[larger_list]));
-  assign plan_bump_o = take_bump;
-  assign plan_larger_o = take_larger;
-  assign plan_list_o = take_larger ? larger_list : own_list;
-  assign plan_whole_o = widen(larger_size);
-  assign plan_last_o = widen(count_t'(head_q[larger_list]) + larger_size - 1'b1);
+  // a larger block is split from its low end; a wrong bank parity costs its first word
+  assign choice_own_list = list_t'(choice_size_q - 1'b1);
+  assign choice_align = Banked && (choice_size_q >= size_t'(2));
+  assign lead = choice_bump_q ? (choice_size_q != size_t'(1)) && choice_align && bottom_q[0]
+                              : choice_larger_q && choice_align && head_q[choice_list_q][0];
+  assign split_base = count_t'(head_q[choice_list_q]) + count_t'(lead);
+
+  always_comb begin
+    plan_ok   = choice_own_q || choice_bump_q || choice_larger_q;
+    plan_addr = '0;
+    if (choice_own_q) begin
+      plan_addr = widen(count_t'(head_q[choice_own_list]));
+    end else if (choice_bump_q) begin
+      plan_addr = (choice_size_q == size_t'(1)) ? widen(top_q - 1'b1) :
+          widen(bottom_q + count_t'(lead));
+    end else if (choice_larger_q) begin
+      plan_addr = widen(split_base);
+    end
+  end
+
+  assign plan_wait = choice_wait_q;
+  assign plan_lead = lead;
+  assign plan_lead_addr = choice_bump_q ? widen(bottom_q) : widen(count_t'(head_q[choice_list_q]));
+  assign plan_bump = choice_bump_q;
+  assign plan_larger = choice_larger_q;
+  assign plan_list = choice_larger_q ? choice_list_q : choice_own_list;
+  assign plan_whole = (choice_list_q == list_t'(LargeList)) ? widen(
+      large_size_q
+  ) : widen(
+      count_t'(choice_list_q) + 1'b1
+  );
 
   // list queries
   assign query_head_o = widen(count_t'(head_q[query_list_i]));
@@ -425,7 +481,7 @@ module pnj_alloc_class
       // refill: one list at a time, two reads for the large list
       if (refill_grant_i) begin
         refill_busy_q   <= 1'b1;
-        refill_list_q   <= refill_pick;
+        refill_list_q   <= refill_pick_q;
         refill_second_q <= 1'b0;
       end
       // a pair of reads is judged once both have returned
@@ -486,14 +542,64 @@ module pnj_alloc_class
     end
   end
 
-  assign refill_req_o = refill_found && !refill_busy_q && !block_i && !lost_calc_q && !lost_valid_q;
-  assign refill_addr_o = widen(count_t'(head_q[refill_pick]));
-  assign refill_pair_o = refill_pick == list_t'(LargeList);
+  // the request is registered and offered only while the lists it read are unchanged
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refill_want_q <= 1'b0;
+      refill_pick_q <= '0;
+      refill_addr_q <= '0;
+    end else begin
+      refill_want_q <= refill_found && !changed && !lost_calc_q && !lost_valid_q;
+      refill_pick_q <= refill_pick;
+      refill_addr_q <= head_q[refill_pick];
+    end
+  end
+
+  assign refill_req_o = refill_want_q && !refill_busy_q && !block_i;
+  assign refill_addr_o = widen(count_t'(refill_addr_q));
+  assign refill_pair_o = refill_pick_q == list_t'(LargeList);
   assign refill_busy_o = refill_busy_q;
+
+  // any change to the state that a plan reads
+  assign changed = do_unlink || do_push || do_replace || bottom_valid_i || top_raise_i ||
+                     release_valid_i || alloc_apply_i || refill_grant_i || ret_take ||
+                     lost_calc_q || lost_new_q;
 
   assign lost_valid_o = lost_valid_q;
   assign lost_words_o = widen(lost_words_q);
   assign occupancy_o = 32'(used_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_fresh_o <= 1'b0;
+      size_q <= '0;
+      priv_q <= 1'b0;
+      stale_q <= 1'b1;
+      plan_wait_o <= 1'b0;
+      plan_ok_o <= 1'b0;
+      plan_addr_o <= '0;
+      plan_lead_o <= 1'b0;
+      plan_lead_addr_o <= '0;
+      plan_bump_o <= 1'b0;
+      plan_larger_o <= 1'b0;
+      plan_list_o <= '0;
+      plan_whole_o <= '0;
+    end else begin
+      plan_fresh_o <= choice_fresh_q && !changed && !plan_stale_i;
+      size_q <= plan_size_i;
+      priv_q <= plan_priv_i;
+      stale_q <= plan_stale_i;
+      plan_wait_o <= plan_wait;
+      plan_ok_o <= plan_ok;
+      plan_addr_o <= plan_addr;
+      plan_lead_o <= plan_lead;
+      plan_lead_addr_o <= plan_lead_addr;
+      plan_bump_o <= plan_bump;
+      plan_larger_o <= plan_larger;
+      plan_list_o <= plan_list;
+      plan_whole_o <= plan_whole;
+    end
+  end
 
   // invariants
   `PNJ_ASSERT(words_balance_a, (32'(used_q) + 32'(free_q) <= Depth))
@@ -501,7 +607,9 @@ module pnj_alloc_class
   `PNJ_ASSERT(single_op_a, !(do_unlink && do_push && (unlink_list == push_list)))
   `PNJ_ASSERT(unlink_nonempty_a, do_unlink |-> nonempty[unlink_list])
   `PNJ_ASSERT(refill_grant_a, refill_grant_i |-> refill_req_o)
-  `PNJ_ASSERT(apply_planned_a, alloc_apply_i |-> plan_ok_o && (apply_bump_i == plan_bump_o))
+  `PNJ_ASSERT(
+      apply_planned_a,
+      alloc_apply_i |-> (take_own || take_bump || take_larger) && (apply_bump_i == take_bump))
   `PNJ_ASSERT(
       no_refill_during_change_a,
       refill_busy_q |-> !(unlink_valid_i || push_valid_i || replace_valid_i || alloc_apply_i))

@@ -48,6 +48,8 @@ module pnj_alloc_defer
   logic                            push;
   logic                            group_push;
   logic                            group_pop;
+  logic                            head_valid_q;
+  free_req_t                       head_q;
 
   function automatic logic [GroupIndexWidth-1:0] next_group(
       input logic [GroupIndexWidth-1:0] index);
@@ -64,8 +66,9 @@ module pnj_alloc_defer
   assign group_pop = (group_count_q != '0) && retire_i.valid &&
                      (retire_i.mtag == groups_q[group_read_q].mtag);
 
-  assign head_valid_o = read_q != released_q;
-  assign head_o = entries_q[read_q[IndexWidth-1:0]];
+  // the head is registered; it is not offered again in the cycle after a pop
+  assign head_valid_o = head_valid_q;
+  assign head_o = head_q;
   assign empty_o = read_q == write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -77,7 +80,9 @@ module pnj_alloc_defer
       group_read_q <= '0;
       group_write_q <= '0;
       group_count_q <= '0;
+      head_valid_q <= 1'b0;
     end else begin
+      head_valid_q <= !pop_i && (read_q != released_q);
       if (push) begin
         write_q <= write_q + 1'b1;
       end
@@ -103,6 +108,7 @@ module pnj_alloc_defer
 
   // storage needs no reset: an entry is read only after it was written
   always_ff @(posedge clk_i) begin
+    head_q <= entries_q[read_q[IndexWidth-1:0]];
     if (push) begin
       entries_q[write_q[IndexWidth-1:0]] <= push_i;
     end

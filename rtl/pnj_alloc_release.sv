@@ -16,6 +16,7 @@ module pnj_alloc_release
     input  alloc_id_t start_mem_i,
     input  ptr_t      start_addr_i,
     input  size_t     start_size_i,
+    input  ptr_t      start_top_i,
     output logic      idle_o,
     output alloc_id_t mem_o,
 
@@ -107,6 +108,7 @@ module pnj_alloc_release
   size_t size_q;
   side_t low_q, low_d;
   side_t high_q, high_d;
+  logic settled_q;
   read_e [BurstSlots-1:0] expect_q, expect_d;
   logic [2:0] expect_count_q, expect_count_d;
   logic [2:0] ret_index_q, ret_index_d;
@@ -169,7 +171,9 @@ module pnj_alloc_release
 
       // a single word of the top region goes back to the top pointer or the single list
       StTop: begin
-        if (addr_q == top_i) begin
+        if (!settled_q) begin
+          // list state is registered: wait for it
+        end else if (addr_q == top_i) begin
           top_raise_o = 1'b1;
           release_valid_o = 1'b1;
           state_d = StIdle;
@@ -341,7 +345,9 @@ module pnj_alloc_release
 
       // take a free neighbour off its list; the head and the next block live in registers
       StUnlinkLow, StUnlinkHigh: begin
-        if ((side.kind == SideBlock) && (state_q == StUnlinkHigh || low_q.kind == SideBlock)) begin
+        if (!settled_q) begin
+          // list state is registered: wait for it
+        end else if ((side.kind == SideBlock) && (state_q == StUnlinkHigh || low_q.kind == SideBlock)) begin
           unlink_link_o = side.next;
           if (side.start == query_head_i) begin
             unlink_kind_o = UnlinkHead;
@@ -377,7 +383,9 @@ module pnj_alloc_release
 
       // the merged block returns to the bump region, stays as a fragment or goes on its list
       StPlace: begin
-        if (merged_end == bottom_i) begin
+        if (!settled_q) begin
+          // list state is registered: wait for it
+        end else if (merged_end == bottom_i) begin
           bottom_valid_o = 1'b1;
         end else if (merged_size == ptr_t'(1)) begin
           burst[0] = tag_write(merged_start, SizeWidth'(1), '0);
@@ -386,8 +394,8 @@ module pnj_alloc_release
           push_writes(merged_start, merged_size, query_count_i != '0, query_head_i, burst,
                       burst_count);
         end
-        burst_valid = burst_count != '0;
-        if (burst_ready_i || (burst_count == '0)) begin
+        burst_valid = settled_q && (burst_count != '0);
+        if (settled_q && (burst_ready_i || (burst_count == '0))) begin
           push_valid_o = merged_end != bottom_i && (merged_size != ptr_t'(1));
           release_valid_o = 1'b1;
           state_d = StIdle;
@@ -422,7 +430,9 @@ module pnj_alloc_release
       expect_q <= '0;
       expect_count_q <= '0;
       ret_index_q <= '0;
+      settled_q <= 1'b0;
     end else begin
+      settled_q <= (state_d == state_q) && !start_i;
       state_q <= state_d;
       low_q <= low_d;
       high_q <= high_d;
@@ -430,12 +440,12 @@ module pnj_alloc_release
       expect_count_q <= expect_count_d;
       ret_index_q <= ret_index_d;
       if (start_i) begin
-        mem_q   <= start_mem_i;
-        addr_q  <= start_addr_i;
-        size_q  <= start_size_i;
-        low_q   <= '0;
-        high_q  <= '0;
-        state_q <= ((start_size_i == size_t'(1)) && (start_addr_i >= top_i)) ? StTop : StProbe;
+        mem_q <= start_mem_i;
+        addr_q <= start_addr_i;
+        size_q <= start_size_i;
+        low_q <= '0;
+        high_q <= '0;
+        state_q <= ((start_size_i == size_t'(1)) && (start_addr_i >= start_top_i)) ? StTop : StProbe;
       end
     end
   end

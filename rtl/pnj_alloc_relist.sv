@@ -63,6 +63,8 @@ module pnj_alloc_relist
   logic                           active_q;
   logic                           rest_done_q;
   alloc_record_t                  record;
+  alloc_record_t                  record_q;
+  logic          [           1:0] settle_q;
   ptr_t                           start;
   ptr_t                           rest_size;
   logic          [ ListWidth-1:0] rest_list;
@@ -78,7 +80,8 @@ module pnj_alloc_relist
   endfunction
 
   // undo the newest allocation first, so each start finds the lists as it left them
-  assign record = log_q[IndexWidth'(count_q-1'b1)];
+  // the record and then the list state it names are registered, so a step waits two cycles
+  assign record = record_q;
   assign start = (record.source == SourceLarger) ? record.addr - ptr_t'(record.lead) : record.addr;
   assign rest_size = record.whole - ptr_t'(record.lead) - ptr_t'(record.size);
   assign rest_list = list_of(rest_size);
@@ -138,8 +141,10 @@ module pnj_alloc_relist
   assign bottom_valid_o = step && (undo == UndoBottom);
   assign push_valid_o = step && (undo == UndoPush);
 
-  assign step = active_q && (count_q != '0) && !wait_i && (burst_ready_i || burst_count == '0);
-  assign burst_valid_o = active_q && (count_q != '0) && !wait_i && (burst_count != '0);
+  assign step = active_q && (count_q != '0) && (settle_q == '0) && !wait_i &&
+                (burst_ready_i || burst_count == '0);
+  assign burst_valid_o = active_q && (count_q != '0) && (settle_q == '0) && !wait_i &&
+                         (burst_count != '0);
   assign burst_count_o = burst_count;
   for (genvar i = 0; i < BurstSlots; i++) begin : gen_burst
     assign burst_o[i] = burst[i];
@@ -167,7 +172,14 @@ module pnj_alloc_relist
       count_q <= '0;
       active_q <= 1'b0;
       rest_done_q <= 1'b0;
+      settle_q <= '0;
     end else begin
+      // the list state is the undo's own only while it is not held off
+      if (abort_i || step || wait_i) begin
+        settle_q <= 2'd2;
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
       if (record_valid_i) begin
         count_q <= count_q + 1'b1;
       end
@@ -189,6 +201,7 @@ module pnj_alloc_relist
   end
 
   always_ff @(posedge clk_i) begin
+    record_q <= log_q[IndexWidth'(count_q-1'b1)];
     if (record_valid_i) begin
       log_q[IndexWidth'(count_q)] <= alloc_record_t'(record_i);
     end

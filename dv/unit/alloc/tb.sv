@@ -705,37 +705,43 @@ module tb;
   // directed: a release ready while a refill read is outstanding waits for it
   task automatic case_refill();
     bit ok;
-    int unsigned a[8];
+    int unsigned addr;
     int unsigned got[5];
     int first;
     $display("case: release while a refill is outstanding");
     first = blocks.size();
     start_command();
-    for (int i = 0; i < 8; i++) allocate(12, 6, ok, a[i]);
+    for (int i = 0; i < 11; i++) allocate(12, 6, ok, addr);
     build_all();
     commit(3);
     wait_idle();
     start_command();
-    free_block(first + 1);
-    free_block(first + 3);
-    free_block(first + 5);
+    for (int i = 1; i < 9; i += 2) free_block(first + i);
     commit(3);
     wait_idle();
     start_command();
-    free_block(first + 7);
+    free_block(first + 9);
     commit(1000);
+    // fixed timing: the pop leaves three blocks listed, its refill read is away for 60 cycles
+    // and the commit that ends the hold comes at once
     latency_min = 60;
+    latency_span = 0;
+    ready_percent = 100;
     start_command();
     allocate(12, 6, ok, got[0]);
+    build_all();
+    commit(3);
     retires[0].due = cycle + 1;
-    for (int i = 1; i < 4; i++) allocate(12, 6, ok, got[i]);
+    start_command();
+    for (int i = 1; i < 5; i++) allocate(12, 6, ok, got[i]);
     build_all();
     commit(3);
     latency_min = 2;
+    latency_span = 12;
+    ready_percent = 70;
     wait_idle();
-    for (int i = 0; i < 4; i++) begin
-      for (int j = 0; j < i; j++)
-      if (got[i] == got[j]) fail("refill case: a block handed out twice");
+    for (int i = 0; i < 5; i++) begin
+      for (int j = 0; j < i; j++) if (got[i] == got[j]) fail("refill case: a block handed out twice");
     end
     check_occupancy("refill case");
   endtask
