@@ -23,7 +23,7 @@ as stated, except where the table says otherwise.
      - high
      - The root keeps wide, compact and result bases per 64-bit chunk, so no
        root array exceeds 64 entries and a lookup still counts one chunk.
-     - planned: root_chunk_full
+     - ``tb/root_chunk_full`` (fails, listed as a known issue)
    * - DR-2
      - The sweep skipped the ACL class vectors and boundary levels, so after
        reset lookups flagged parity errors, the first rule write failed, and a
@@ -31,7 +31,7 @@ as stated, except where the table says otherwise.
      - high
      - The sweep covers every word a lookup or command can read before it is
        written, all ACL RAMs included.
-     - planned: sweep_random_init
+     - ``tb/empty_lookups`` and ``unit/acl``, both from random initial RAM contents
    * - DR-3
      - A corrupted word in a copied array was rewritten with good parity, and
        the commit could pass before the copy read had even reached the stage.
@@ -39,7 +39,7 @@ as stated, except where the table says otherwise.
      - Every maintenance read checks parity, a copied bad word keeps bad
        parity, and the commit waits for every read of the command. An error
        releases the blocks and completes PARITY.
-     - planned: update_parity_copy
+     - ``tb/update_parity_copy``, ``unit/trie_stage``
    * - DR-4
      - A flipped link bit in a free block could block a size class or hand out
        a live address, and result and member words were too narrow for a link.
@@ -47,28 +47,28 @@ as stated, except where the table says otherwise.
      - Result and member words hold two entries. A bad link ends its list,
        the loss is counted in LOST_WORDS with an interrupt, and the request is
        served elsewhere.
-     - planned: alloc_link_parity
+     - ``unit/alloc`` (bad link case)
    * - DR-5
      - In a full compact RAM a /24 withdrawal needed a new smaller array and
        failed NO_MEMORY, so the route kept forwarding.
      - high
      - Each memory keeps a reserve of one command's largest allocation, open
        only to a command whose deferred frees there cover what it takes.
-     - planned: delete_full_memory
+     - ``unit/alloc`` (reserve in a full memory); a top-level case is planned
    * - DR-6
      - A release pushed a block on a list while a pop of that list was
        waiting for its link read, losing a block or handing one out twice.
      - high
      - Head and second block of each list sit in registers, a pop completes at
        once, and a release to a list with a refill outstanding waits.
-     - planned: alloc_release_pop_race
+     - ``unit/alloc`` (refill case), Murphi models in ``dv/murphi``
    * - DR-7
      - Inserting into the middle of an array put the copy's read and write in
        one single-port bank for half the copy, about 31 extra slots.
      - high
      - Two-word copy register per stage, new array at the old bank parity,
        read one word ahead before the gap and two after: ``n + 2`` slots.
-     - planned: copy_every_rank
+     - ``unit/trie_stage``, ``unit/vrf_result`` (every rank of 1 to 64 entries)
    * - DR-8
      - Four member writes reached the member RAM back to back after a
        recirculated lookup released the reorder head, and all wrote the last
@@ -76,35 +76,35 @@ as stated, except where the table says otherwise.
      - medium
      - A write-data FIFO per memory, filled at issue and popped by each write
        slot, with a credit per entry.
-     - planned: wdata_fifo_burst
+     - ``unit/nexthop`` (back-to-back member writes); the top-level case needs the ECMP updater
    * - DR-9
      - Free lists that never merge strand blocks and fail near 60% occupancy,
        or 12% when arrays grow in step.
      - high
      - Coalescing allocator with multi-word and single-word regions, boundary
        tags, free marks and doubly linked size lists.
-     - planned: alloc_fill_churn
+     - ``tb/alloc_fill``
    * - DR-10
      - 4,096 VRFs of 64 random /24 routes need a chain word in S1 and in S2
        per route, about 38 Mbit more than the single-VRF sizing.
      - high
      - Compact tail format holding a subtree's only prefix with up to 24 more
        bits. Memories are sized for the single-VRF and spread cases.
-     - planned: capacity_single_vrf, capacity_spread_vrf
+     - ``tb/capacity_single_vrf``, ``tb/capacity_spread_vrf`` (reduced counts)
    * - DR-11
      - With three-cycle stages a recirculated lookup took 87 cycles, and every
        lookup behind it was late.
      - high
      - Two-cycle stride-6 stages. The recirculated path is 59 cycles, so the
        bound for other lookups holds with up to 5 cycles of queueing.
-     - planned: latency_behind_recirc, and the target run
+     - ``tb/latency``, ``tb/rate_share``, ``tb/rate_burst``
    * - DR-12
      - One port sending minimum frames under a /120 recirculated a third of
        all lookups, needing 103.5% of cycles.
      - medium
      - The specification states a no-stall envelope (recirculated share and
        burst) and sizes the input FIFO from it.
-     - planned: target_envelope
+     - ``tb/rate_share``, ``tb/rate_burst``
    * - DR-13
      - A block just popped still looked free in RAM, so a neighbour's release
        merged it into a larger free block that was later handed out again.
@@ -112,7 +112,7 @@ as stated, except where the table says otherwise.
      - Releases in a memory wait from a command's first allocation there
        until its commit retires or its blocks are relisted, and no allocation
        runs during a release.
-     - planned: alloc_release_during_build
+     - ``unit/alloc`` (hold case), Murphi models in ``dv/murphi``
    * - DR-14
      - A parity error in the middle of an ACL boundary shift left a duplicate
        boundary and a wrong count, and a delete could fail after clearing the
@@ -121,21 +121,21 @@ as stated, except where the table says otherwise.
      - Every ACL word a command uses is read and checked before its first
        write. A later error moves the shifted boundaries back. After a
        delete's commit it leaves an unused boundary and completes OK.
-     - planned: acl_parity_shift
+     - planned with the ACL rule updater, which is not built
    * - DR-15
      - A delete that turned a wide child into a compact one grew the parent's
        compact array in a full memory, and the reserve rule refused it.
      - high
      - Without room outside the reserve the delete leaves the node wide. The
        walker accepts a wide node in place of a compact one.
-     - planned: delete_compact_full
+     - planned (top level)
    * - DR-16
      - One-word remainders of splits went to the single-word list, which
        never merges, so churn used up the space for multi-word arrays.
      - medium
      - A one-word remainder stays in the multi-word region off every list,
        marked free with size 1, and the next release beside it absorbs it.
-     - planned: alloc_one_word_remainder
+     - ``unit/alloc`` (fragment case)
    * - DR-17
      - The worst route update needed about 130 slots, and 22 dependent walk
        reads made 500,000 updates a second miss the recirculation limit.
@@ -144,7 +144,7 @@ as stated, except where the table says otherwise.
        still 134 for an IPv6 /127 below a depth-1 node with a full parent, 104
        for any IPv4 update. Open: pairing allocator reads with updater writes
        would give 119.
-     - planned: update_slot_worst
+     - derivation in the architecture; the maximum is measured by ``tb/rate_share`` and ``tb/root_chunk_full``
    * - DR-18
      - Lookups behind a recirculated one exceeded 64 cycles, because the
        plan's recirculated path left out five cycles of re-entry and any
@@ -153,4 +153,4 @@ as stated, except where the table says otherwise.
      - Recirculations merge at S1 ahead of a small in-order FIFO, with an
        idle slot owed for each. Queueing after acceptance is held to 5 cycles
        inside the envelope, and the queue depths follow from that.
-     - planned: latency_behind_recirc
+     - ``tb/latency``, ``tb/rate_burst`` (65 cycles, listed as a known issue)
