@@ -799,7 +799,7 @@ in S1, because most VRFs have one prefix per first octet, and one root word
 per VRF and family, which needs 8,192 root words and therefore a 14-bit root
 pointer. In case A the IPv4 trie and result memory is about 62 bits per
 prefix (stored bits, parity and free mark included), against the 96-bit
-target. The measured figure comes from ``make memstats``. The wide RAMs of S5
+target. The measured figure comes from ``make figures``. The wide RAMs of S5
 to S10 are kept at one macro row per bank.
 
 Macro map

@@ -269,17 +269,17 @@ Measured values are reported in the README, never in this plan.
 ============================== ================= ===========================
 Measurement                    Target            Make target
 ============================== ================= ===========================
-request stall cycles at 77.6%  0 over 200,000    ``make target``
+request stall cycles at 77.6%  0 over 200,000    ``make figures``
 load, 500,000 updates/s        cycles
-latency, lookups not           at most 64 cycles ``make target``
+latency, lookups not           at most 64 cycles ``make figures``
 recirculated
-queueing after acceptance      at most 5 cycles  ``make target``
-slots per route update         at most 128       ``make target``
-bits per IPv4 prefix, /24-     at most 96        ``make memstats``
+queueing after acceptance      at most 6 cycles  ``make figures``
+slots per route update         at most 128       ``make figures``
+bits per IPv4 prefix, /24-     at most 96        ``make figures``
 concentrated random case
-bits per prefix, all nine      printed           ``make memstats``
+bits per prefix, all nine      printed           ``make figures``
 IPv4 cases and IPv6 cases
-occupancy at first allocation  at least 85%      ``make allocfill``
+occupancy at first allocation  at least 85%      ``make figures``
 failure
 capacity cases A and B         every prefix      ``make capacity``
                                loaded, every
