@@ -191,6 +191,7 @@ package pnj_tb_pkg;
   function automatic pnj_command route_command(logic [7:0] opcode, logic [15:0] id, bit family, int vrf, int len,
                                                logic [127:0] prefix, int result);
     pnj_command c = new();
+    string kind;
     c.add({opcode, id, family, vrf[11:0], len[7:0], 4'b0, result[14:0]});
     if (family) begin
       c.add(prefix[127:64]);
@@ -199,10 +200,14 @@ package pnj_tb_pkg;
       c.add({32'b0, prefix[31:0]});
     end
     c.close();
-    c.name = $sformatf("%s %s vrf %0d /%0d %h result 0x%0h",
-                       opcode == OpRouteAdd ? "route add" : opcode == OpRouteDelete ? "route delete" :
-                       opcode == OpHostAdd ? "host add" : "host delete",
-                       family ? "ipv6" : "ipv4", vrf, len, family ? prefix : {96'b0, prefix[31:0]}, result);
+    case (opcode)
+      OpRouteAdd: kind = "route add";
+      OpRouteDelete: kind = "route delete";
+      OpHostAdd: kind = "host add";
+      default: kind = "host delete";
+    endcase
+    c.name = $sformatf("%s %s vrf %0d /%0d %h result 0x%0h", kind, family ? "ipv6" : "ipv4", vrf, len,
+                       family ? prefix : {96'b0, prefix[31:0]}, result);
     return c;
   endfunction
 
