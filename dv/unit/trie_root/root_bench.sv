@@ -14,7 +14,7 @@ module root_bench
   localparam int unsigned ErrorPrints = 20;
   localparam int unsigned ChunkBits = 64;
 
-  typedef logic [RootWordWidth-1:0] word_t;
+  typedef logic [RootWordWidth:0] word_t;
   typedef logic [(($bits(slot_t) + 31) / 32)*32-1:0] slot_bits_t;
 
   typedef struct {
@@ -226,7 +226,7 @@ module root_bench
     root_node_t node;
     int unsigned picks[$];
     int unsigned position;
-    node = root_node_t'(word.data);
+    node = root_node_t'(word.data[RootWordWidth-1:0]);
     position = $urandom_range(255);
     if ($urandom_range(1) == 0) begin
       for (int unsigned pos = 0; pos < 256; pos++) if (node.child_map[pos]) picks.push_back(pos);
@@ -291,7 +291,7 @@ module root_bench
       result.perr = 1'b1;
       return;
     end
-    node = root_node_t'(word.data);
+    node = root_node_t'(word.data[RootWordWidth-1:0]);
     position = position_of(slot.key);
     chunk = position / ChunkBits;
 
@@ -455,7 +455,7 @@ module root_bench
 
   task automatic apply_flip(input flip_t flip);
     dut.u_ram.gen_flops.mem_q[flip.addr][flip.bit_index] ^= 1'b1;
-    if (flip.bit_index < RootWordWidth) model[flip.addr].data[flip.bit_index] ^= 1'b1;
+    if (flip.bit_index <= RootWordWidth) model[flip.addr].data[flip.bit_index] ^= 1'b1;
     model[flip.addr].bad ^= 1'b1;
   endtask
 
@@ -688,7 +688,7 @@ module root_bench
       end else if (choice < 82) begin
         flip_t flip;
         flip.addr = $urandom_range(Depth - 1);
-        flip.bit_index = $urandom_range(RootWordWidth);
+        flip.bit_index = $urandom_range(RootWordWidth + 1);
         flip_q.push_back(flip);
         wait_cycles(1);
         for (int i = 0; i < 3; i++) begin
