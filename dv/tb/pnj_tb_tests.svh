@@ -1193,16 +1193,17 @@ class pnj_tests;
       for (int family = 0; family < 2; family++) begin
         logic [127:0] addr = family ? a6 : a4;
         int len = family ? 127 : 32;
+        logic [127:0] prefix = family ? {addr[127:1], 1'b0} : addr;
         pnj_command steps[$];
         if (order == 0) begin
           steps.push_back(host_add(id(), 1'(family), 1, addr, 1000));
-          steps.push_back(route_add(id(), 1'(family), 1, len, addr, 2000));
+          steps.push_back(route_add(id(), 1'(family), 1, len, prefix, 2000));
           steps.push_back(host_delete(id(), 1'(family), 1, addr));
-          steps.push_back(route_delete(id(), 1'(family), 1, len, addr));
+          steps.push_back(route_delete(id(), 1'(family), 1, len, prefix));
         end else begin
-          steps.push_back(route_add(id(), 1'(family), 1, len, addr, 2001));
+          steps.push_back(route_add(id(), 1'(family), 1, len, prefix, 2001));
           steps.push_back(host_add(id(), 1'(family), 1, addr, 1001));
-          steps.push_back(route_delete(id(), 1'(family), 1, len, addr));
+          steps.push_back(route_delete(id(), 1'(family), 1, len, prefix));
           steps.push_back(host_delete(id(), 1'(family), 1, addr));
         end
         foreach (steps[s]) begin
