@@ -73,7 +73,7 @@ ASAP7 slow corner.
 | Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 61 | `make figures` (rate_share) |
 | Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 65 (missed) | `make figures` (latency, rate_burst) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 34 | `make figures` (rate_share) |
-| Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 87.4% | `make figures` (alloc_fill) |
+| Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 87.4% (seed 2 of `make test`: 83.6%, missed) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +34.3 ps | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +27.7 ps | `make synth-stage` |
@@ -88,6 +88,11 @@ same run, at 200 prefixes each.
   a displaced slot did not close it; 61 cycles is the figure at the largest recirculated share.
 - With every root chunk holding 64 children and 63 prefixes (`tb/root_chunk_full`), some lookups return
   a wrong match after route adds and deletes. This is an open data-corruption fault.
+- After the first NO_MEMORY in a compact RAM, some IPv6 route deletes complete NO_MEMORY
+  (`tb/exhaustion_mid_insert`), where a delete must always complete. The keep-wide fallback of the
+  specification does not yet cover this case.
+- Under insert and delete churn the first NO_MEMORY came at 83.6% occupancy with seed 2 of
+  `tb/alloc_fill`, under the 85% target (87.4% with seed 1).
 - The worst route update derived in `doc/architecture.rst` costs 134 maintenance slots, over the
   128-slot target; the most measured so far is 34.
 - ACL and ECMP commands complete UNSUPPORTED (updaters not built), and the ACL lookup unit is not yet in
