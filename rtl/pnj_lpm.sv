@@ -137,6 +137,14 @@ module pnj_lpm
   logic [NumAlloc-1:0][31:0] occupancy;
   logic lost_valid;
   logic [15:0] lost_words;
+  logic route_done_q;
+  status_e route_status_q;
+  logic [7:0] route_detail_q;
+  logic host_done_q;
+  status_e host_status_q;
+  logic [7:0] host_detail_q;
+  logic [3:0] maint_queued_q;
+  logic slots_settled;
   logic route_pending_q;
   logic [2:0] zero_slots_q;
 
@@ -356,6 +364,38 @@ module pnj_lpm
     wdata_pop[MemHostBase+1] = host_pop[1];
   end
 
+  // a command completes only once every maintenance slot issued for it has been admitted, so a
+  // lookup accepted after the completion always follows the commit through the pipeline
+  assign slots_settled = !maint_valid && (maint_queued_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_queued_q <= '0;
+      route_done_q <= 1'b0;
+      route_status_q <= StatusOk;
+      route_detail_q <= '0;
+      host_done_q <= 1'b0;
+      host_status_q <= StatusOk;
+      host_detail_q <= '0;
+    end else begin
+      maint_queued_q <= maint_queued_q + 4'(maint_valid && maint_ready) - 4'(admit.kind == SlotMaint);
+      if (route_done) begin
+        route_done_q <= 1'b1;
+        route_status_q <= route_status;
+        route_detail_q <= route_detail;
+      end else if (slots_settled) begin
+        route_done_q <= 1'b0;
+      end
+      if (host_done) begin
+        host_done_q <= 1'b1;
+        host_status_q <= host_status;
+        host_detail_q <= host_detail;
+      end else if (slots_settled) begin
+        host_done_q <= 1'b0;
+      end
+    end
+  end
+
   // update engine
   pnj_update_decode u_update_decode (
       .clk_i             (clk_i),
@@ -372,15 +412,15 @@ module pnj_lpm
       .route_valid_o     (route_valid),
       .route_ready_i     (route_ready),
       .route_o           (route_cmd),
-      .route_done_i      (route_done),
-      .route_status_i    (route_status),
-      .route_detail_i    (route_detail),
+      .route_done_i      (route_done_q && slots_settled),
+      .route_status_i    (route_status_q),
+      .route_detail_i    (route_detail_q),
       .host_valid_o      (host_cmd_valid),
       .host_ready_i      (host_cmd_ready),
       .host_o            (host_cmd),
-      .host_done_i       (host_done),
-      .host_status_i     (host_status),
-      .host_detail_i     (host_detail),
+      .host_done_i       (host_done_q && slots_settled),
+      .host_status_i     (host_status_q),
+      .host_detail_i     (host_detail_q),
       .cpl_event_o       (cpl_event),
       .cpl_event_status_o(cpl_event_status),
       .busy_o            (engine_busy)
@@ -515,6 +555,7 @@ module pnj_lpm
   );
 
   `PNJ_ASSUME_NEVER(slot_counts_collide_a, slots_valid && zero_slots_q[2])
+  `PNJ_ASSUME_NEVER(maint_queue_underflow_a, maint_queued_q == '0 && admit.kind == SlotMaint && !(maint_valid && maint_ready))
   `PNJ_ASSERT(rsp_stable_a, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
   `PNJ_ASSERT(cpl_stable_a, cpl_tvalid_o && !cpl_tready_i |=> cpl_tvalid_o && $stable(cpl_tdata_o))
 
