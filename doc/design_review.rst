@@ -23,7 +23,7 @@ as stated, except where the table says otherwise.
      - high
      - The root keeps wide, compact and result bases per 64-bit chunk, so no
        root array exceeds 64 entries and a lookup still counts one chunk.
-     - ``tb/root_chunk_full`` (fails, listed as a known issue)
+     - ``tb/root_chunk_full``
    * - DR-2
      - The sweep skipped the ACL class vectors and boundary levels, so after
        reset lookups flagged parity errors, the first rule write failed, and a

@@ -86,8 +86,6 @@ same run, at 200 prefixes each.
 - A lookup that is not recirculated can take 65 cycles under the longest recirculating burst of the
   no-stall envelope (target 64). Sending recirculations straight into S1 and owing an idle slot only for
   a displaced slot did not close it; 61 cycles is the figure at the largest recirculated share.
-- With every root chunk holding 64 children and 63 prefixes (`tb/root_chunk_full`), some lookups return
-  a wrong match after route adds and deletes. This is an open data-corruption fault.
 - After the first NO_MEMORY in a compact RAM, some IPv6 route deletes complete NO_MEMORY
   (`tb/exhaustion_mid_insert`), where a delete must always complete. The keep-wide fallback of the
   specification does not yet cover this case.
