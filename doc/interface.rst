@@ -471,9 +471,10 @@ address that both versions route the same way never misses while the update
 is in flight. The block applies updates in command order, so the set of
 updates a lookup sees is always a leading part of that order.
 
-A command's completion is presented only after its commit slot has been
-issued, so every lookup accepted after the completion appears sees the
-update. For checking, an update is in flight for a lookup when the update's first
+A command's completion is presented only after every maintenance slot
+issued for it, its commit included, has been admitted into the pipeline.
+Lookups are admitted in the order they are accepted, so every lookup accepted
+after the completion appears follows the commit and sees the update. For checking, an update is in flight for a lookup when the update's first
 command beat was accepted before the lookup's response was transferred, and
 the update's completion beat was not yet presented (``cpl_tvalid_o``) when
 the lookup's request was accepted. A lookup's answer is correct when it equals
