@@ -36,6 +36,7 @@ module pnj_update_build
     BuildFresh,
     BuildBarrier,
     BuildCommit,
+    BuildFence,
     BuildDone
   } build_state_e;
 
@@ -170,7 +171,10 @@ module pnj_update_build
     end
   end
 
-  // commit slot
+  // commit slot, and the vrf entry that a fence read takes behind it
+  ptr_t fence_addr;
+  assign fence_addr = ptr_t'({vrf_id_i, family_i});
+
   mem_id_t                  commit_mem;
   ptr_t                     commit_addr;
   logic    [WdataWidth-1:0] commit_word;
@@ -226,15 +230,26 @@ module pnj_update_build
         slot_op_o.rd_mem = MemNone;
         slot_wdata_o = fresh_word;
       end
+      // The command completes only when a read behind the commit has returned, because the
+      // commit can wait in the slot queue while later lookups pass it.
       BuildCommit: begin
         slot_valid_o = 1'b1;
         slot_op_o.wr_en = 1'b1;
         slot_op_o.wr_mem = commit_mem;
         slot_op_o.wr_addr = commit_addr;
         slot_op_o.wr_src = WsrcFifo;
-        slot_op_o.rd_mem = MemNone;
+        slot_op_o.rd_en = (commit_mem != MemVrf);
+        slot_op_o.rd_mem = (commit_mem != MemVrf) ? MemVrf : MemNone;
+        slot_op_o.rd_addr = fence_addr;
         slot_wdata_o = commit_word;
         slot_commit_o = 1'b1;
+      end
+      BuildFence: begin
+        slot_valid_o = 1'b1;
+        slot_op_o.rd_en = 1'b1;
+        slot_op_o.rd_mem = MemVrf;
+        slot_op_o.rd_addr = fence_addr;
+        slot_op_o.wr_mem = MemNone;
       end
       default: ;
     endcase
@@ -334,6 +349,9 @@ module pnj_update_build
           if (barrier_i) state_q <= BuildCommit;
         end
         BuildCommit: begin
+          if (slot_fire) state_q <= (commit_mem == MemVrf) ? BuildFence : BuildDone;
+        end
+        BuildFence: begin
           if (slot_fire) state_q <= BuildDone;
         end
         BuildDone: state_q <= BuildIdle;

@@ -60,6 +60,8 @@ module pnj_update_trie
   logic        [           7:0] detail_q;
   logic                         walk_accepted_q;
   logic                         commit_q;
+  logic                         commit_issued_q;
+  logic                         commit_seen_q;
   mtag_t                        commit_mtag_q;
 
   // slot output register
@@ -232,7 +234,7 @@ module pnj_update_trie
   logic      [WdataWidth-1:0] build_wdata;
   logic                       build_commit;
 
-  assign build_abort = (state_q == TrieBuild) && perr;
+  assign build_abort = (state_q == TrieBuild) && perr && !commit_issued_q;
 
   pnj_update_build u_build (
       .clk_i        (clk_i),
@@ -319,9 +321,13 @@ module pnj_update_trie
       detail_q <= '0;
       walk_accepted_q <= 1'b0;
       commit_q <= 1'b0;
+      commit_issued_q <= 1'b0;
+      commit_seen_q <= 1'b0;
       commit_mtag_q <= '0;
     end else begin
       commit_q <= out_fire && out_commit_q;
+      if (out_fire && out_commit_q) commit_seen_q <= 1'b1;
+      else if (state_q == TrieStart) commit_seen_q <= 1'b0;
       if (out_fire && out_commit_q) commit_mtag_q <= issued_mtag_i;
       case (state_q)
         TrieIdle: begin
@@ -332,6 +338,7 @@ module pnj_update_trie
           end
         end
         TrieStart: begin
+          commit_issued_q <= 1'b0;
           retry_q <= 1'b0;
           status_q <= StatusOk;
           detail_q <= '0;
@@ -368,14 +375,16 @@ module pnj_update_trie
           end
         end
         TrieBuild: begin
-          if (perr) begin
+          if (build_valid && build_ready && build_commit) commit_issued_q <= 1'b1;
+          if (perr && !commit_issued_q) begin
             finish(StatusParity, 8'(perr_mem));
           end else if (build_done) begin
             state_q <= TrieCommit;
           end
         end
+        // a parity error in the fence read comes after the commit and is not the command's
         TrieCommit: begin
-          if (commit_q) state_q <= TrieDone;
+          if (slots_idle && commit_seen_q) state_q <= TrieDone;
         end
         TrieAbort: begin
           if (slots_idle && !walk_busy) begin

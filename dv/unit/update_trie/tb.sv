@@ -313,11 +313,23 @@ module tb;
     return pass2 ? pass2_latency + latency[port] - latency[1] : latency[port];
   endfunction
 
+  // a slot enters the pipeline some cycles after the updater hands it over, as lookups go first;
+  // its effects are applied at hand-over, which keeps their order
+  longint unsigned slot_admit;
+  longint unsigned last_admit;
+  longint unsigned commit_admit;
+
+  function automatic void admit_slot();
+    slot_admit = cycle + (chance(50) ? 0 : pick(1, 16));
+    if (slot_admit <= last_admit) slot_admit = last_admit + 1;
+    last_admit = slot_admit;
+  endfunction
+
   function automatic void push_return(int unsigned port, mtag_t mtag, mem_id_t mem,
                                       int unsigned addr, bit walk, bit pass2, node_fmt_e fmt,
                                       bit bad, logic [1023:0] data);
     pending_ret_t entry;
-    entry.due = cycle + latency_of(port, pass2);
+    entry.due = slot_admit + latency_of(port, pass2);
     entry.ret = '0;
     entry.ret.valid = 1'b1;
     entry.ret.mtag = mtag;
@@ -362,7 +374,7 @@ module tb;
     // a result-stage word that the walk reads on its way out; the updater does not use it
     if (chance(50)) begin
       pending_ret_t extra;
-      extra.due = cycle + 2 * pass2_latency + 8;
+      extra.due = slot_admit + 2 * pass2_latency + 8;
       extra.ret = '0;
       extra.ret.valid = 1'b1;
       extra.ret.mtag = mtag;
@@ -431,9 +443,11 @@ module tb;
     logic [1023:0] prev_before;
     bit            prev_bad_before;
     slot_record_t  record;
+    int unsigned   reads_before = reads_in_flight;
     record.op = op;
     record.cycle = cycle;
     slot_log.push_back(record);
+    admit_slot();
     if (op.walk) begin
       if (op.rd_en || op.wr_en) fail("walk slot with a read or write");
       walk_model(key, mtag);
@@ -466,9 +480,10 @@ module tb;
       write_seen = 1;
       if (!owned_by_command(op.wr_mem, op.wr_addr)) begin
         if (unowned_write) fail("two writes outside the command's blocks");
-        if (reads_in_flight != 0) fail("commit issued before every read returned");
+        if (reads_before != 0) fail("commit issued before every read returned");
         unowned_write = 1;
         unowned_write_mtag = mtag;
+        commit_admit = slot_admit;
       end
       case (op.wr_src)
         WsrcFifo: mem_write(op.wr_mem, op.wr_addr, wdata, 0);
@@ -1414,6 +1429,9 @@ module tb;
     end
     status = route_status;
     detail = route_detail;
+    if ((status == StatusOk) && (commit_admit > cycle)) begin
+      fail($sformatf("command %0d completed before its commit entered the pipeline", commits_seen));
+    end
     total_cycles += cycle - start_cycle;
     if (cycle - start_cycle > max_cycles) max_cycles = cycle - start_cycle;
     repeat (2) @(posedge clk);
@@ -1421,6 +1439,7 @@ module tb;
 
   function automatic void reset_models();
     for (int unsigned p = 0; p < NumRet; p++) ret_queue[p].delete();
+    last_admit = cycle;
     reads_in_flight = 0;
     clear_memories();
     reset_allocator();
