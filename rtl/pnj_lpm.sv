@@ -145,7 +145,8 @@ module pnj_lpm
   logic [7:0] host_detail_q;
   logic [3:0] maint_queued_q;
   logic slots_settled;
-  logic route_pending_q;
+  logic host_accept;
+  logic updater_pending_q;
   logic [2:0] zero_slots_q;
 
   pnj_rst_sync u_rst_sync (
@@ -515,19 +516,21 @@ module pnj_lpm
       .lost_words_o     (lost_words)
   );
 
+  assign host_accept = host_cmd_valid && host_cmd_ready;
+
   // a command that reaches no updater uses no slot. its zero count is reported three cycles
   // after its completion, behind the count of the route command before it
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      route_pending_q <= 1'b0;
+      updater_pending_q <= 1'b0;
       zero_slots_q <= '0;
     end else begin
       if (cpl_event) begin
-        route_pending_q <= 1'b0;
-      end else if ((route_valid && route_ready) || (host_cmd_valid && host_cmd_ready)) begin
-        route_pending_q <= 1'b1;
+        updater_pending_q <= 1'b0;
+      end else if ((route_valid && route_ready) || host_accept) begin
+        updater_pending_q <= 1'b1;
       end
-      zero_slots_q <= {zero_slots_q[1:0], cpl_event && !route_pending_q};
+      zero_slots_q <= {zero_slots_q[1:0], cpl_event && !updater_pending_q};
     end
   end
 
@@ -548,7 +551,7 @@ module pnj_lpm
       .maint_key_o  (maint_key),
       .wdata_o      (wdata),
       .wdata_pop_i  (wdata_pop),
-      .cmd_start_i  (cmd_start || (host_cmd_valid && host_cmd_ready)),
+      .cmd_start_i  (cmd_start || host_accept),
       .cmd_done_i   (route_done || host_done),
       .slots_valid_o(slots_valid),
       .slots_o      (slots_count)
