@@ -538,7 +538,7 @@ each naming a memory and a word address (bank = address bit 0), or
 =========== ======= =========================================================
 Field       Bits    Content
 =========== ======= =========================================================
-mtag        65:58   requester in bit 65, counter below
+mtag        68:58   requester in bits 68:66, its counter below
 walk        57      follow ``key`` as a lookup and return every word read
 rd_en       56      read
 rd_copy     55      the read also loads the copy register
@@ -583,7 +583,10 @@ Returns
 Every unit with RAMs has one registered ``mret_t`` output, valid for one
 cycle per maintenance read or walk read, with the tag, memory, address,
 parity state, pass, node format and the word. Requesters pick their returns
-by the tag's top bit.
+by the requester field of the tag: 0 trie updater, 1 ECMP updater, 2
+allocator, 3 host updater, 4 ACL updater. The 8-bit counter wraps only after
+256 slots of one requester, more than the pipeline holds, so the commit tag
+that keys a deferred free is never matched by an older slot.
 
 Commit and deferred free
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -548,7 +548,7 @@ Address            Name              Access       Fields
 0x040 + 4s         CMD_COUNT         RO, WC       completions with status s,
                                                   s < 8
 0x100 + 4m         PARITY_COUNT      RO, WC       lookup parity errors in
-                                                  memory m, m < 77
+                                                  memory m, m < 78
 0x400 + 4a         OCCUPANCY         RO           words in use in allocatable
                                                   memory a, a < 23
 ================== ================= ============ ==============================
@@ -628,6 +628,7 @@ Id        Memory                         OCCUPANCY index
 69        ACL DSCP table
 70 to 75  ACL class vectors, 70 + f
 76        ACL action table
+77        ACL rule-valid vector
 ========= ============================== ==================
 
 ACL fields ``f`` are numbered 0 source address, 1 destination address, 2

@@ -2,6 +2,7 @@
 rtl/pnj_pkg.sv
 rtl/pnj_update_trie_pkg.sv
 rtl/pnj_host_pkg.sv
+rtl/pnj_acl_pkg.sv
 rtl/pnj_rst_sync.sv
 rtl/pnj_fifo.sv
 rtl/pnj_ram_sp.sv
@@ -21,6 +22,12 @@ rtl/pnj_result_stage.sv
 rtl/pnj_reorder.sv
 rtl/pnj_nexthop.sv
 rtl/pnj_host_table.sv
+rtl/pnj_acl_first.sv
+rtl/pnj_acl_wdata.sv
+rtl/pnj_acl_search.sv
+rtl/pnj_acl_classifier.sv
+rtl/pnj_acl_matcher.sv
+rtl/pnj_acl.sv
 rtl/pnj_update_host.sv
 rtl/pnj_update_decode.sv
 rtl/pnj_update_slots.sv

@@ -32,9 +32,6 @@ package pnj_acl_pkg;
   localparam int unsigned ActionDepth = NumAclRules;
   localparam int unsigned AclAddrWidth = AclRuleWidth;
 
-  // The rule-valid vector needs a memory id so that its writes are maintenance slots. The
-  // package has none yet, so it takes the first id past the action table.
-  localparam mem_id_t MemAclValid = 7'd77;
   localparam int unsigned NumAclMem = int'(MemAclValid) - int'(MemAclBoundBase) + 1;
   localparam int unsigned NumBoundMem = NumRangeFields * NumLevels;
   localparam int unsigned NumClassifierMem = NumBoundMem + 2;

@@ -252,7 +252,8 @@ module pnj_alloc
     mret_t ret;
     /* verilator lint_on UNUSEDSIGNAL */
     assign ret = ret_i[Source];
-    assign ret_valid[a] = ret.valid && ret.mtag[MtagWidth-1] && !ret.walk && (ret.mem == mem_id(a));
+    assign ret_valid[a] = ret.valid && (mtag_requester(ret.mtag) == RequesterWidth'(ReqAlloc)) && !ret.walk
+                          && (ret.mem == mem_id(a));
     assign ret_ok[a] = !ret.perr && ret.data[FreeBit];
     assign ret_tag[a] = ret.data[FreeTagWidth-1:0];
     assign release_here[a] = !rel_idle && (rel_mem == alloc_id_t'(a));
@@ -880,7 +881,7 @@ module pnj_alloc
   // handshakes and invariants
   `PNJ_ASSERT(alloc_stable_a, alloc_valid_i && !alloc_ready_o |=> $stable(alloc_i))
   `PNJ_ASSERT(slot_stable_a, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_op_o))
-  `PNJ_ASSERT(own_mtag_a, req_valid_o && req_ready_i |-> issued_mtag_i[MtagWidth-1])
+  `PNJ_ASSERT(own_mtag_a, req_valid_o && req_ready_i |-> (mtag_requester(issued_mtag_i) == RequesterWidth'(ReqAlloc)))
   `PNJ_ASSERT(alloc_mem_a, alloc_valid_i |-> (32'(alloc_i.mem) < NumAlloc))
   `PNJ_ASSERT(alloc_size_a,
               alloc_valid_i |-> (alloc_i.size != '0) && (alloc_i.size <= size_t'(MaxBlock)))

@@ -36,15 +36,6 @@ module pnj_lpm
   localparam int unsigned NumPerr = NumRet + 1;
   localparam int unsigned PerrHostWay1 = NumRet;
 
-  // requester 1 is unused so that the trie updater alone has a clear top tag bit and the
-  // allocator and host updater, which also filter on the memory, share a set one
-  localparam int unsigned NumReq = 4;
-  localparam int unsigned ReqTrie = 0;
-  localparam int unsigned ReqSpare = 1;
-  localparam int unsigned ReqAlloc = 2;
-  localparam int unsigned ReqHost = 3;
-  localparam int unsigned RequesterWidth = 2;
-
   logic rst_n;
 
   // slots between the lookup units
@@ -97,7 +88,26 @@ module pnj_lpm
   logic host_done;
   status_e host_status;
   logic [7:0] host_detail;
-  logic acl_valid_q;
+  logic acl_valid;
+  acl_result_t acl_result;
+  logic [NumMem-1:int'(MemAclBoundBase)] acl_pop;
+  logic acl_sweep_done;
+  logic acl_cmd_valid;
+  logic acl_cmd_ready;
+  acl_cmd_t acl_cmd;
+  logic acl_done;
+  status_e acl_status;
+  logic [7:0] acl_detail;
+  logic ecmp_cmd_valid;
+  logic ecmp_cmd_ready;
+  ecmp_cmd_t ecmp_cmd;
+  logic ecmp_done;
+  status_e ecmp_status;
+  logic [7:0] ecmp_detail;
+  logic acl_stub_done_q;
+  logic ecmp_stub_done_q;
+  logic update_parity;
+  logic unused_cmds;
   logic nh_room;
   logic retire_valid;
   reorder_out_t retire;
@@ -113,11 +123,11 @@ module pnj_lpm
   logic cpl_event;
   status_e cpl_event_status;
   logic engine_busy;
-  logic [NumReq-1:0] req_valid;
-  logic [NumReq-1:0] req_ready;
-  maint_op_t [NumReq-1:0] req_op;
-  key_t [NumReq-1:0] req_key;
-  logic [NumReq-1:0][WdataWidth-1:0] req_wdata;
+  logic [NumRequesters-1:0] req_valid;
+  logic [NumRequesters-1:0] req_ready;
+  maint_op_t [NumRequesters-1:0] req_op;
+  key_t [NumRequesters-1:0] req_key;
+  logic [NumRequesters-1:0][WdataWidth-1:0] req_wdata;
   mtag_t issued_mtag;
   logic slots_valid;
   logic [15:0] slots_count;
@@ -155,7 +165,7 @@ module pnj_lpm
       .rst_no(rst_n)
   );
 
-  assign sweep_done = vrf_sweep_done && nexthop_sweep_done && host_sweep_done;
+  assign sweep_done = vrf_sweep_done && nexthop_sweep_done && host_sweep_done && acl_sweep_done;
 
   // registers
   pnj_regs #(
@@ -182,6 +192,7 @@ module pnj_lpm
       .perr_i        (perr),
       .cpl_valid_i   (cpl_event),
       .cpl_status_i  (cpl_event_status),
+      .update_parity_i(update_parity),
       .lost_valid_i  (lost_valid),
       .lost_words_i  (lost_words),
       .slots_valid_i (slots_valid || zero_slots_q[2]),
@@ -304,14 +315,21 @@ module pnj_lpm
       .sweep_done_o(host_sweep_done)
   );
 
-  // the acl is not in the top level yet: one empty result per admitted slot
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      acl_valid_q <= 1'b0;
-    end else begin
-      acl_valid_q <= (admit.kind != SlotIdle);
-    end
-  end
+  // acl classifier and matcher, one result per admitted slot in admission order
+  pnj_acl #(
+      .Reduced(Reduced)
+  ) u_acl (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .admit_i     (admit),
+      .acl_valid_o (acl_valid),
+      .acl_o       (acl_result),
+      .wdata_i     (wdata),
+      .wdata_pop_o (acl_pop),
+      .ret_o       (ret[RetAcl]),
+      .perr_o      (perr[RetAcl]),
+      .sweep_done_o(acl_sweep_done)
+  );
 
   pnj_reorder u_reorder (
       .clk_i         (clk_i),
@@ -322,8 +340,8 @@ module pnj_lpm
       .entry_i       (entry),
       .host_valid_i  (host_valid),
       .host_i        (host_result),
-      .acl_valid_i   (acl_valid_q),
-      .acl_i         ('0),
+      .acl_valid_i   (acl_valid),
+      .acl_i         (acl_result),
       .nh_room_i     (nh_room),
       .retire_valid_o(retire_valid),
       .retire_o      (retire),
@@ -363,6 +381,7 @@ module pnj_lpm
     wdata_pop[MemMember] = nexthop_pop[1];
     wdata_pop[MemHostBase] = host_pop[0];
     wdata_pop[MemHostBase+1] = host_pop[1];
+    wdata_pop[NumMem-1:int'(MemAclBoundBase)] = acl_pop;
   end
 
   // a command completes only once every maintenance slot issued for it has been admitted, so a
@@ -422,6 +441,18 @@ module pnj_lpm
       .host_done_i       (host_done_q && slots_settled),
       .host_status_i     (host_status_q),
       .host_detail_i     (host_detail_q),
+      .acl_valid_o       (acl_cmd_valid),
+      .acl_ready_i       (acl_cmd_ready),
+      .acl_o             (acl_cmd),
+      .acl_done_i        (acl_done),
+      .acl_status_i      (acl_status),
+      .acl_detail_i      (acl_detail),
+      .ecmp_valid_o      (ecmp_cmd_valid),
+      .ecmp_ready_i      (ecmp_cmd_ready),
+      .ecmp_o            (ecmp_cmd),
+      .ecmp_done_i       (ecmp_done),
+      .ecmp_status_i     (ecmp_status),
+      .ecmp_detail_i     (ecmp_detail),
       .cpl_event_o       (cpl_event),
       .cpl_event_status_o(cpl_event_status),
       .busy_o            (engine_busy)
@@ -460,8 +491,7 @@ module pnj_lpm
 
   pnj_update_host #(
       .Reduced       (Reduced),
-      .Requester     (ReqHost),
-      .RequesterWidth(RequesterWidth)
+      .Requester     (ReqHost)
   ) u_update_host (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
@@ -480,10 +510,38 @@ module pnj_lpm
       .ret_i        (ret)
   );
 
-  assign req_valid[ReqSpare] = 1'b0;
-  assign req_op[ReqSpare] = '0;
-  assign req_key[ReqSpare] = '0;
-  assign req_wdata[ReqSpare] = '0;
+  // stand-ins until the acl rule and ecmp group updaters are built: each command completes
+  // UNSUPPORTED the cycle after it is taken, using no slot
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      acl_stub_done_q <= 1'b0;
+      ecmp_stub_done_q <= 1'b0;
+    end else begin
+      acl_stub_done_q <= acl_cmd_valid && acl_cmd_ready;
+      ecmp_stub_done_q <= ecmp_cmd_valid && ecmp_cmd_ready;
+    end
+  end
+
+  assign acl_cmd_ready = 1'b1;
+  assign acl_done = acl_stub_done_q;
+  assign acl_status = StatusUnsupported;
+  assign acl_detail = '0;
+  assign ecmp_cmd_ready = 1'b1;
+  assign ecmp_done = ecmp_stub_done_q;
+  assign ecmp_status = StatusUnsupported;
+  assign ecmp_detail = '0;
+  assign update_parity = 1'b0;
+
+  for (genvar r = 0; r < NumRequesters; r++) begin : gen_spare_req
+    if (r == ReqEcmp || r == ReqAcl) begin : gen_tie
+      assign req_valid[r] = 1'b0;
+      assign req_op[r] = '0;
+      assign req_key[r] = '0;
+      assign req_wdata[r] = '0;
+    end
+  end
+  // the stand-ins take the command record whole only when their updaters land
+  assign unused_cmds = ^{acl_cmd, ecmp_cmd};
 
   pnj_alloc #(
       .Reduced(Reduced)
@@ -535,7 +593,7 @@ module pnj_lpm
   end
 
   pnj_update_slots #(
-      .NumReq(NumReq)
+      .NumReq(NumRequesters)
   ) u_update_slots (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),

@@ -22,7 +22,16 @@ package pnj_pkg;
   // sequencing
   localparam int unsigned SeqWidth = 7;
   localparam int unsigned ReorderDepth = 1 << SeqWidth;
-  localparam int unsigned MtagWidth = 8;
+  localparam int unsigned MtagWidth = 11;
+
+  // maintenance requesters of the slot issuer; a tag carries its requester in the top bits
+  localparam int unsigned RequesterWidth = 3;
+  localparam int unsigned ReqTrie = 0;
+  localparam int unsigned ReqEcmp = 1;
+  localparam int unsigned ReqAlloc = 2;
+  localparam int unsigned ReqHost = 3;
+  localparam int unsigned ReqAcl = 4;
+  localparam int unsigned NumRequesters = 5;
 
   // trie geometry
   localparam int unsigned RootStride = 8;
@@ -65,8 +74,9 @@ package pnj_pkg;
   localparam mem_id_t MemAclDscp = 7'd69;
   localparam mem_id_t MemAclVectorBase = 7'd70;
   localparam mem_id_t MemAclAction = 7'd76;
+  localparam mem_id_t MemAclValid = 7'd77;
   localparam mem_id_t MemNone = 7'd127;
-  localparam int unsigned NumMem = 77;
+  localparam int unsigned NumMem = 78;
 
   // return register sources, in the order of the return array
   localparam int unsigned RetVrf = 0;
@@ -75,7 +85,8 @@ package pnj_pkg;
   localparam int unsigned RetResult = 12;
   localparam int unsigned RetNexthop = 13;
   localparam int unsigned RetHost = 14;
-  localparam int unsigned NumRet = 15;
+  localparam int unsigned RetAcl = 15;
+  localparam int unsigned NumRet = 16;
 
   // allocatable memories, in allocator order
   localparam int unsigned AllocRoot = 0;
@@ -187,7 +198,9 @@ package pnj_pkg;
   } route_body_t;
 
   // header body of an ACL rule write
+  // acl rule write, or delete when remove is set (only rule is then meaningful)
   typedef struct packed {
+    logic remove;
     logic [AclRuleWidth-1:0] rule;
     logic [AclActionWidth-1:0] action;
     family_e family;
@@ -409,7 +422,9 @@ package pnj_pkg;
     addr_t prefix;
   } route_cmd_t;
 
+  // acl rule write, or delete when remove is set (only rule is then meaningful)
   typedef struct packed {
+    logic remove;
     logic [AclRuleWidth-1:0] rule;
     logic [AclActionWidth-1:0] action;
     family_e family;
@@ -426,6 +441,23 @@ package pnj_pkg;
     addr_t src_prefix;
     addr_t dst_prefix;
   } acl_cmd_t;
+
+  // ecmp group write; members past count are 0
+  localparam int unsigned MaxMembers = 64;
+  localparam int unsigned MemberCountWidth = 7;
+
+  typedef struct packed {
+    logic [GroupWidth-1:0] group;
+    logic [MemberCountWidth-1:0] count;
+    logic [MaxMembers-1:0][NextHopWidth-1:0] members;
+  } ecmp_cmd_t;
+
+  // the count below the requester is not looked at
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [RequesterWidth-1:0] mtag_requester(input mtag_t mtag);
+    return mtag[MtagWidth-1-:RequesterWidth];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // allocator requests
   typedef struct packed {

@@ -26,6 +26,7 @@ module pnj_regs
     input  perr_event_t [ NumPerr-1:0]       perr_i,
     input  logic                             cpl_valid_i,
     input  status_e                          cpl_status_i,
+    input  logic                             update_parity_i,
     input  logic                             lost_valid_i,
     input  logic        [        15:0]       lost_words_i,
     input  logic                             slots_valid_i,
@@ -120,6 +121,7 @@ module pnj_regs
   logic                               cpl_valid_q;
   status_e                            cpl_status_q;
   logic                               lost_valid_q;
+  logic                               update_parity_q;
   logic        [       LostWidth-1:0] lost_words_q;
   logic                               slots_valid_q;
   slots_t                             slots_q;
@@ -287,6 +289,7 @@ module pnj_regs
       cpl_valid_q <= 1'b0;
       cpl_status_q <= StatusOk;
       lost_valid_q <= 1'b0;
+      update_parity_q <= 1'b0;
       lost_words_q <= '0;
       slots_valid_q <= 1'b0;
       slots_q <= '0;
@@ -299,6 +302,7 @@ module pnj_regs
       cpl_valid_q <= cpl_valid_i;
       cpl_status_q <= cpl_status_i;
       lost_valid_q <= lost_valid_i;
+      update_parity_q <= update_parity_i;
       lost_words_q <= lost_words_i;
       slots_valid_q <= slots_valid_i;
       slots_q <= slots_i;
@@ -310,7 +314,8 @@ module pnj_regs
   assign irq_set[IrqLookupParity] = first_perr_q.valid;
   assign irq_set[IrqCmdFailed] = cpl_valid_q && (cpl_status_q != StatusOk);
   assign irq_set[IrqLostWords] = lost_valid_q && (lost_words_q != '0);
-  assign irq_set[IrqUpdateParity] = (cpl_valid_q && (cpl_status_q == StatusParity)) || lost_valid_q;
+  assign irq_set[IrqUpdateParity] = (cpl_valid_q && (cpl_status_q == StatusParity)) || lost_valid_q
+                                    || update_parity_q;
   assign irq_clear = written(write, word, WordIrqStatus) ? apb_pwdata_i[NumIrq-1:0] : '0;
 
   // first lookup parity error, captured again once LOOKUP_PARITY is cleared

@@ -26,6 +26,18 @@ module pnj_update_decode
     input  logic              host_done_i,
     input  status_e           host_status_i,
     input  logic       [ 7:0] host_detail_i,
+    output logic              acl_valid_o,
+    input  logic              acl_ready_i,
+    output acl_cmd_t          acl_o,
+    input  logic              acl_done_i,
+    input  status_e           acl_status_i,
+    input  logic       [ 7:0] acl_detail_i,
+    output logic              ecmp_valid_o,
+    input  logic              ecmp_ready_i,
+    output ecmp_cmd_t         ecmp_o,
+    input  logic              ecmp_done_i,
+    input  status_e           ecmp_status_i,
+    input  logic       [ 7:0] ecmp_detail_i,
     output logic              cpl_event_o,
     output status_e           cpl_event_status_o,
     output logic              busy_o
@@ -35,9 +47,9 @@ module pnj_update_decode
   localparam int unsigned HalfWidth = 64;
   localparam int unsigned Ipv4Width = 32;
   localparam int unsigned Ipv4Offset = AddrWidth - Ipv4Width;
-  localparam int unsigned CountWidth = 7;
-  localparam int unsigned MaxMembers = 64;
+  localparam int unsigned CountWidth = MemberCountWidth;
   localparam int unsigned MembersPerBeat = 4;
+  localparam int unsigned LaneIndexWidth = $clog2(MaxMembers / MembersPerBeat);
   localparam int unsigned MemberFieldWidth = 16;
   localparam int unsigned AclDeleteSpare = $bits(route_body_t) - AclRuleWidth;
   localparam len_t Ipv4MaxLen = len_t'(Ipv4Width);
@@ -141,15 +153,19 @@ module pnj_update_decode
   len_t                mask_len_q;
   completion_t         cpl_q;
   route_cmd_t          command;
+  acl_cmd_t            acl_q;
+  logic [GroupWidth-1:0] group_q;
+  count_t              member_count_q;
+  logic [MaxMembers-1:0][NextHopWidth-1:0] members_q;
   logic                to_updater;
 
   cmd_header_t         header;
   route_body_t         header_route;
-  // most acl and ecmp fields are left to their updaters, which are not built yet
+  // every field is read; the lint tool reports a bit past the struct as unused
   /* verilator lint_off UNUSEDSIGNAL */
   acl_body_t           header_acl;
-  ecmp_body_t          header_ecmp;
   /* verilator lint_on UNUSEDSIGNAL */
+  ecmp_body_t          header_ecmp;
   kind_e               header_kind;
   logic                header_delete;
   beat_t               header_last;
@@ -348,11 +364,23 @@ module pnj_update_decode
         exec_status = host_status_i;
         exec_detail = host_detail_i;
       end
+      KindAclWrite, KindAclDelete: begin
+        exec_ready  = acl_ready_i;
+        exec_done   = acl_done_i;
+        exec_status = acl_status_i;
+        exec_detail = acl_detail_i;
+      end
+      KindEcmp: begin
+        exec_ready  = ecmp_ready_i;
+        exec_done   = ecmp_done_i;
+        exec_status = ecmp_status_i;
+        exec_detail = ecmp_detail_i;
+      end
       default: ;
     endcase
   end
 
-  assign to_updater = ((state_q == StHeader) ? header_kind : kind_q) inside {KindRoute, KindHost};
+  assign to_updater = ((state_q == StHeader) ? header_kind : kind_q) != KindUnknown;
 
   assign collecting = (state_q == StHeader) || (state_q == StBody) || (state_q == StDrop);
   assign cmd_tready_o = sweep_done_i && collecting && !cpl_valid_q;
@@ -448,6 +476,8 @@ module pnj_update_decode
       cmd_id_q <= header.cmd_id;
       family_q <= (header_kind == KindAclWrite) ? header_acl.family : header_route.family;
       vrf_q <= header_route.vrf;
+      group_q <= header_ecmp.group;
+      member_count_q <= header_ecmp.count;
       length_q <= header_route.length;
       result_q <= header_route.result;
     end
@@ -467,6 +497,48 @@ module pnj_update_decode
     end
     if (beat && state_q == StBody && kind_q == KindAclWrite && beat_q == beat_t'(2)) begin
       dst_len_q <= acl_lengths.dst_len;
+    end
+    // acl rule: header fields, then ports, lengths and the two prefixes
+    if (beat && state_q == StHeader) begin
+      acl_q <= '0;
+      acl_q.remove <= (header.opcode == OpAclDelete);
+      acl_q.rule <= header_acl.rule;
+      if (header.opcode == OpAclWrite) begin
+        acl_q.action <= header_acl.action;
+        acl_q.family <= header_acl.family;
+        acl_q.proto_any <= header_acl.proto_any;
+        acl_q.protocol <= header_acl.protocol;
+        acl_q.dscp_any <= header_acl.dscp_any;
+        acl_q.dscp <= header_acl.dscp;
+      end
+    end
+    if (beat && state_q == StBody && kind_q == KindAclWrite) begin
+      case (beat_q)
+        beat_t'(1): begin
+          acl_q.src_port_lo <= acl_ports.src_lo;
+          acl_q.src_port_hi <= acl_ports.src_hi;
+          acl_q.dst_port_lo <= acl_ports.dst_lo;
+          acl_q.dst_port_hi <= acl_ports.dst_hi;
+        end
+        beat_t'(2): begin
+          acl_q.src_len <= acl_lengths.src_len;
+          acl_q.dst_len <= acl_lengths.dst_len;
+        end
+        beat_t'(3): acl_q.src_prefix[AddrWidth-1:HalfWidth] <= cmd_tdata_i;
+        beat_t'(4): acl_q.src_prefix[HalfWidth-1:0] <= cmd_tdata_i;
+        beat_t'(5): acl_q.dst_prefix[AddrWidth-1:HalfWidth] <= cmd_tdata_i;
+        beat_t'(6): acl_q.dst_prefix[HalfWidth-1:0] <= cmd_tdata_i;
+        default: ;
+      endcase
+    end
+    // ecmp members, four lanes a beat; lanes past the count arrive as 0
+    if (beat && state_q == StHeader) begin
+      members_q <= '0;
+    end else if (beat && state_q == StBody && kind_q == KindEcmp) begin
+      for (int unsigned lane = 0; lane < MembersPerBeat; lane++) begin
+        members_q[MembersPerBeat * LaneIndexWidth'(beat_q - beat_t'(1)) + lane] <=
+            cmd_tdata_i[MemberFieldWidth*lane+:NextHopWidth];
+      end
     end
     if (complete) begin
       cpl_q <= '0;
@@ -490,6 +562,12 @@ module pnj_update_decode
   assign route_o = command;
   assign host_valid_o = (state_q == StIssue) && (kind_q == KindHost);
   assign host_o = command;
+  assign acl_valid_o = (state_q == StIssue) && (kind_q inside {KindAclWrite, KindAclDelete});
+  assign acl_o = acl_q;
+  assign ecmp_valid_o = (state_q == StIssue) && (kind_q == KindEcmp);
+  assign ecmp_o.group = group_q;
+  assign ecmp_o.count = member_count_q;
+  assign ecmp_o.members = members_q;
 
   assign cpl_tvalid_o = cpl_valid_q;
   assign cpl_tdata_o = cpl_q;
@@ -510,7 +588,13 @@ module pnj_update_decode
                     host_done_i && !(state_q == StWait || (state_q == StIssue && host_ready_i)))
   `PNJ_ASSUME_NEVER(done_of_other_kind_a,
                     (route_done_i && kind_q != KindRoute) || (host_done_i && kind_q != KindHost))
-  `PNJ_ASSERT(one_updater_a, !(route_valid_o && host_valid_o))
+  `PNJ_ASSERT(acl_hold_a, acl_valid_o && !acl_ready_i |=> acl_valid_o && $stable(acl_o))
+  `PNJ_ASSERT(ecmp_hold_a, ecmp_valid_o && !ecmp_ready_i |=> ecmp_valid_o && $stable(ecmp_o))
+  `PNJ_ASSUME_NEVER(acl_done_unexpected_a, acl_done_i && !(kind_q inside {KindAclWrite, KindAclDelete}
+                    && (state_q == StWait || (state_q == StIssue && acl_ready_i))))
+  `PNJ_ASSUME_NEVER(ecmp_done_unexpected_a, ecmp_done_i && !(kind_q == KindEcmp
+                    && (state_q == StWait || (state_q == StIssue && ecmp_ready_i))))
+  `PNJ_ASSERT(one_updater_a, $onehot0({route_valid_o, host_valid_o, acl_valid_o, ecmp_valid_o}))
   `PNJ_ASSUME_NEVER(beat_during_completion_a, beat && cpl_valid_q)
   `PNJ_ASSUME_NEVER(completion_overrun_a, complete && cpl_valid_q)
   `PNJ_ASSUME_NEVER(beat_before_sweep_a, beat && !sweep_done_i)

@@ -5,8 +5,7 @@ module pnj_update_host
   import pnj_host_pkg::*;
 #(
     parameter bit Reduced = 1'b0,
-    parameter int unsigned Requester = 2,
-    parameter int unsigned RequesterWidth = 2
+    parameter int unsigned Requester = ReqHost
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,

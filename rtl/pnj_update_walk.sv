@@ -74,7 +74,8 @@ module pnj_update_walk
     perr_hit_mem = '0;
     for (int unsigned i = 0; i < NumRet; i++) begin
       walk_match[i] = ret_i[i].valid && ret_i[i].walk && walk_busy_q && (ret_i[i].mtag == walk_mtag_q);
-      read_match[i] = ret_i[i].valid && !ret_i[i].walk && !ret_i[i].mtag[MtagWidth-1];
+      read_match[i] = ret_i[i].valid && !ret_i[i].walk
+                      && (mtag_requester(ret_i[i].mtag) == RequesterWidth'(ReqTrie));
       read_count = read_count + ReturnCountWidth'(read_match[i]);
     end
     for (int i = NumRet - 1; i >= 0; i--) begin

@@ -82,7 +82,7 @@ package pnj_tb_pkg;
   localparam logic [11:0] RegParityCount = 12'h100;
   localparam logic [11:0] RegOccupancy = 12'h400;
 
-  localparam int NumMem = 77;
+  localparam int NumMem = 78;
   localparam int NumAlloc = 23;
   localparam int SweepWords = 8192;
 

@@ -190,7 +190,7 @@ class pnj_tests;
   task test_register_access();
     logic [31:0] data;
     pnj_command c;
-    logic [11:0] unmapped[] = '{12'h038, 12'h03C, 12'h060, 12'h0FC, 12'h234, 12'h3FC, 12'h45C, 12'h800, 12'hFFC};
+    logic [11:0] unmapped[] = '{12'h038, 12'h03C, 12'h060, 12'h0FC, 12'h238, 12'h3FC, 12'h45C, 12'h800, 12'hFFC};
     logic [11:0] read_only[] = '{RegId, RegStatus, RegErrMem, RegErrAddr, RegLostWords, RegLastUpdateSlots,
                                  RegOccupancy, RegOccupancy + 12'h58};
     start();

@@ -224,7 +224,7 @@ module tb;
     end
   end
 
-  assign issued_mtag = {1'b1, 7'(mtag_counter)};
+  assign issued_mtag = {RequesterWidth'(ReqAlloc), (MtagWidth - RequesterWidth)'(mtag_counter)};
 
   task automatic accept_read(input int m, input int addr);
     pending_ret_t entry;
@@ -319,9 +319,9 @@ module tb;
       retire_commit(retires.pop_front().mtag);
     end else if ($urandom_range(3) == 0) begin
       mtag_t noise;
-      noise = 8'($urandom);
+      noise = MtagWidth'($urandom);
       foreach (retires[i]) if (retires[i].mtag == noise) noise[MtagWidth-1] = 1'b1;
-      foreach (retires[i]) if (retires[i].mtag == noise) noise = 8'h80;
+      foreach (retires[i]) if (retires[i].mtag == noise) noise = {1'b1, (MtagWidth - 1)'(0)};
       mretire.valid <= 1'b1;
       mretire.mtag  <= noise;
     end

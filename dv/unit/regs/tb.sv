@@ -102,6 +102,7 @@ module tb;
       .perr_i         (perr),
       .cpl_valid_i    (cpl_valid),
       .cpl_status_i   (cpl_status),
+      .update_parity_i(1'b0),
       .lost_valid_i   (lost_valid),
       .lost_words_i   (lost_words),
       .slots_valid_i  (slots_valid),

@@ -33,6 +33,8 @@ module tb;
     string              label;
     bit                 to_updater;
     bit                 to_host;
+    bit                 to_side;
+    bit                 to_acl;
     status_e            status;
     logic        [ 7:0] detail;
     route_cmd_t         route_cmd;
@@ -302,7 +304,9 @@ module tb;
       reason = lowest_reason(faults);
 
       to_updater = 1'b0;
+      to_side = 1'b0;
       to_host = (kind == KindHost);
+      to_acl = (kind == KindAclWrite || kind == KindAclDelete);
       detail = 8'(reason);
       if (reason != 0) begin
         status = StatusMalformed;
@@ -310,6 +314,7 @@ module tb;
         to_updater = 1'b1;
         status = StatusOk;
       end else begin
+        to_side = (kind != KindNone);
         status = StatusUnsupported;
       end
       route_cmd.opcode = opcode_e'(head[63:56]);
@@ -358,6 +363,15 @@ module tb;
   logic               cpl_event;
   status_e            cpl_event_status;
   logic               busy;
+
+  // acl and ecmp updaters answer UNSUPPORTED the cycle after they take a command, as the
+  // top level's stand-ins do; the records they carry are not checked here
+  logic               acl_valid;
+  acl_cmd_t           acl;
+  logic               acl_done;
+  logic               ecmp_valid;
+  ecmp_cmd_t          ecmp;
+  logic               ecmp_done;
 
   int unsigned        seed;
   int unsigned        cycle;
@@ -433,10 +447,32 @@ module tb;
       .host_done_i       (host_done),
       .host_status_i     (host_status),
       .host_detail_i     (host_detail),
+      .acl_valid_o       (acl_valid),
+      .acl_ready_i       (1'b1),
+      .acl_o             (acl),
+      .acl_done_i        (acl_done),
+      .acl_status_i      (StatusUnsupported),
+      .acl_detail_i      (8'd0),
+      .ecmp_valid_o      (ecmp_valid),
+      .ecmp_ready_i      (1'b1),
+      .ecmp_o            (ecmp),
+      .ecmp_done_i       (ecmp_done),
+      .ecmp_status_i     (StatusUnsupported),
+      .ecmp_detail_i     (8'd0),
       .cpl_event_o       (cpl_event),
       .cpl_event_status_o(cpl_event_status),
       .busy_o            (busy)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acl_done <= 1'b0;
+      ecmp_done <= 1'b0;
+    end else begin
+      acl_done <= acl_valid;
+      ecmp_done <= ecmp_valid;
+    end
+  end
 
   function automatic bit percent(input int unsigned value);
     return $urandom_range(0, 99) < value;
@@ -796,7 +832,13 @@ module tb;
     if (host_valid !== (front_done && front.to_updater && front.to_host && !front.issued)) begin
       fail($sformatf("host_valid %b unexpected", host_valid));
     end
-    if (cpl_tvalid !== (front_done && (!front.to_updater || front.answered))) begin
+    if (acl_valid !== (front_done && front.to_side && front.to_acl && !front.issued)) begin
+      fail($sformatf("acl_valid %b unexpected", acl_valid));
+    end
+    if (ecmp_valid !== (front_done && front.to_side && !front.to_acl && !front.issued)) begin
+      fail($sformatf("ecmp_valid %b unexpected", ecmp_valid));
+    end
+    if (cpl_tvalid !== (front_done && (!(front.to_updater || front.to_side) || front.answered))) begin
       fail($sformatf("cpl_tvalid %b unexpected", cpl_tvalid));
     end
     if (cpl_tvalid && cpl_tlast !== 1'b1) fail("completion without tlast");
@@ -842,6 +884,12 @@ module tb;
       stub_host = 1'b1;
       if (host_done) same_cycle_host_answers++;
       else stub_start = 1'b1;
+    end
+    if ((acl_valid || ecmp_valid) && front != null && !front.issued) front.issued = 1'b1;
+    if ((acl_done || ecmp_done) && front != null && front.to_side && !front.answered) begin
+      front.answered = 1'b1;
+      front.answer_status = StatusUnsupported;
+      front.answer_detail = '0;
     end
     if (route_valid && front == null) fail("route_valid without a command");
     if (host_valid && front == null) fail("host_valid without a command");

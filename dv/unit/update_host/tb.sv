@@ -6,8 +6,7 @@ module tb;
   import pnj_pkg::*;
 
   localparam bit Reduced = 1'b1;
-  localparam int unsigned Requester = 2;
-  localparam int unsigned RequesterWidth = 2;
+  localparam int unsigned Requester = ReqHost;
   localparam int unsigned Buckets = host_buckets(Reduced);
   localparam int unsigned Stash = 8;
   localparam int unsigned EntryBits = 157;
@@ -63,8 +62,7 @@ module tb;
 
   pnj_update_host #(
       .Reduced       (Reduced),
-      .Requester     (Requester),
-      .RequesterWidth(RequesterWidth)
+      .Requester     (Requester)
   ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -678,7 +676,7 @@ module tb;
     for (int i = 0; i < NumRet; i++) begin
       ret[i] = mret_t'({34{rand32()}});
       ret[i].valid = chance(30);
-      ret[i].mtag[MtagWidth-1-:RequesterWidth] = RequesterWidth'((Requester + pick(1, 3)) % 4);
+      ret[i].mtag[MtagWidth-1-:RequesterWidth] = RequesterWidth'((Requester + pick(1, NumRequesters - 1)) % NumRequesters);
     end
   endfunction
 
