@@ -1,7 +1,16 @@
+`define PNJ_ACL_BOUND(field, level) \
+  tb.u_dut.u_acl.u_classifier.gen_field[field].u_search.gen_level[level].u_ram.gen_flops.mem_q
+`define PNJ_ACL_TABLE(field) tb.u_dut.u_acl.u_classifier.gen_table[field].u_ram.gen_flops.mem_q
+`define PNJ_ACL_VECTOR(field) tb.u_dut.u_acl.u_matcher.gen_vector[field].u_ram.gen_flops.mem_q
+`define PNJ_ACL_ACTION tb.u_dut.u_acl.u_matcher.u_action_ram.gen_flops.mem_q
+
 module pnj_backdoor;
   import pnj_pkg::*;
 
   localparam int unsigned StoredMax = 1025;
+  localparam int unsigned AclAddrBoundWidth = 149;
+  localparam int unsigned AclPortBoundWidth = 37;
+  localparam int unsigned AclClassWidth = 9;
 
   typedef logic [StoredMax-1:0] stored_t;
 
@@ -131,6 +140,186 @@ module pnj_backdoor;
         else stored = stored_t'(tb.u_dut.gen_stage[10].u_trie_stage.u_compact.gen_bank[1].u_ram.gen_flops.mem_q[addr/2]);
         return $bits(tb.u_dut.gen_stage[10].u_trie_stage.u_compact.gen_bank[0].u_ram.gen_flops.mem_q[0]);
       end
+      32: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(0, 0)[addr]);
+        return $bits(`PNJ_ACL_BOUND(0, 0)[0]);
+      end
+      33: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(0, 1)[addr]);
+        return $bits(`PNJ_ACL_BOUND(0, 1)[0]);
+      end
+      34: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(0, 2)[addr]);
+        return $bits(`PNJ_ACL_BOUND(0, 2)[0]);
+      end
+      35: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(0, 3)[addr]);
+        return $bits(`PNJ_ACL_BOUND(0, 3)[0]);
+      end
+      36: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(0, 4)[addr]);
+        return $bits(`PNJ_ACL_BOUND(0, 4)[0]);
+      end
+      37: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(0, 5)[addr]);
+        return $bits(`PNJ_ACL_BOUND(0, 5)[0]);
+      end
+      38: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(0, 6)[addr]);
+        return $bits(`PNJ_ACL_BOUND(0, 6)[0]);
+      end
+      39: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(0, 7)[addr]);
+        return $bits(`PNJ_ACL_BOUND(0, 7)[0]);
+      end
+      40: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(0, 8)[addr]);
+        return $bits(`PNJ_ACL_BOUND(0, 8)[0]);
+      end
+      41: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(1, 0)[addr]);
+        return $bits(`PNJ_ACL_BOUND(1, 0)[0]);
+      end
+      42: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(1, 1)[addr]);
+        return $bits(`PNJ_ACL_BOUND(1, 1)[0]);
+      end
+      43: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(1, 2)[addr]);
+        return $bits(`PNJ_ACL_BOUND(1, 2)[0]);
+      end
+      44: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(1, 3)[addr]);
+        return $bits(`PNJ_ACL_BOUND(1, 3)[0]);
+      end
+      45: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(1, 4)[addr]);
+        return $bits(`PNJ_ACL_BOUND(1, 4)[0]);
+      end
+      46: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(1, 5)[addr]);
+        return $bits(`PNJ_ACL_BOUND(1, 5)[0]);
+      end
+      47: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(1, 6)[addr]);
+        return $bits(`PNJ_ACL_BOUND(1, 6)[0]);
+      end
+      48: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(1, 7)[addr]);
+        return $bits(`PNJ_ACL_BOUND(1, 7)[0]);
+      end
+      49: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(1, 8)[addr]);
+        return $bits(`PNJ_ACL_BOUND(1, 8)[0]);
+      end
+      50: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(2, 0)[addr]);
+        return $bits(`PNJ_ACL_BOUND(2, 0)[0]);
+      end
+      51: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(2, 1)[addr]);
+        return $bits(`PNJ_ACL_BOUND(2, 1)[0]);
+      end
+      52: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(2, 2)[addr]);
+        return $bits(`PNJ_ACL_BOUND(2, 2)[0]);
+      end
+      53: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(2, 3)[addr]);
+        return $bits(`PNJ_ACL_BOUND(2, 3)[0]);
+      end
+      54: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(2, 4)[addr]);
+        return $bits(`PNJ_ACL_BOUND(2, 4)[0]);
+      end
+      55: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(2, 5)[addr]);
+        return $bits(`PNJ_ACL_BOUND(2, 5)[0]);
+      end
+      56: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(2, 6)[addr]);
+        return $bits(`PNJ_ACL_BOUND(2, 6)[0]);
+      end
+      57: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(2, 7)[addr]);
+        return $bits(`PNJ_ACL_BOUND(2, 7)[0]);
+      end
+      58: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(2, 8)[addr]);
+        return $bits(`PNJ_ACL_BOUND(2, 8)[0]);
+      end
+      59: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(3, 0)[addr]);
+        return $bits(`PNJ_ACL_BOUND(3, 0)[0]);
+      end
+      60: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(3, 1)[addr]);
+        return $bits(`PNJ_ACL_BOUND(3, 1)[0]);
+      end
+      61: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(3, 2)[addr]);
+        return $bits(`PNJ_ACL_BOUND(3, 2)[0]);
+      end
+      62: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(3, 3)[addr]);
+        return $bits(`PNJ_ACL_BOUND(3, 3)[0]);
+      end
+      63: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(3, 4)[addr]);
+        return $bits(`PNJ_ACL_BOUND(3, 4)[0]);
+      end
+      64: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(3, 5)[addr]);
+        return $bits(`PNJ_ACL_BOUND(3, 5)[0]);
+      end
+      65: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(3, 6)[addr]);
+        return $bits(`PNJ_ACL_BOUND(3, 6)[0]);
+      end
+      66: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(3, 7)[addr]);
+        return $bits(`PNJ_ACL_BOUND(3, 7)[0]);
+      end
+      67: begin
+        stored = stored_t'(`PNJ_ACL_BOUND(3, 8)[addr]);
+        return $bits(`PNJ_ACL_BOUND(3, 8)[0]);
+      end
+      68: begin
+        stored = stored_t'(`PNJ_ACL_TABLE(4)[addr]);
+        return $bits(`PNJ_ACL_TABLE(4)[0]);
+      end
+      69: begin
+        stored = stored_t'(`PNJ_ACL_TABLE(5)[addr]);
+        return $bits(`PNJ_ACL_TABLE(5)[0]);
+      end
+      70: begin
+        stored = stored_t'(`PNJ_ACL_VECTOR(0)[addr]);
+        return $bits(`PNJ_ACL_VECTOR(0)[0]);
+      end
+      71: begin
+        stored = stored_t'(`PNJ_ACL_VECTOR(1)[addr]);
+        return $bits(`PNJ_ACL_VECTOR(1)[0]);
+      end
+      72: begin
+        stored = stored_t'(`PNJ_ACL_VECTOR(2)[addr]);
+        return $bits(`PNJ_ACL_VECTOR(2)[0]);
+      end
+      73: begin
+        stored = stored_t'(`PNJ_ACL_VECTOR(3)[addr]);
+        return $bits(`PNJ_ACL_VECTOR(3)[0]);
+      end
+      74: begin
+        stored = stored_t'(`PNJ_ACL_VECTOR(4)[addr]);
+        return $bits(`PNJ_ACL_VECTOR(4)[0]);
+      end
+      75: begin
+        stored = stored_t'(`PNJ_ACL_VECTOR(5)[addr]);
+        return $bits(`PNJ_ACL_VECTOR(5)[0]);
+      end
+      76: begin
+        stored = stored_t'(`PNJ_ACL_ACTION[addr]);
+        return $bits(`PNJ_ACL_ACTION[0]);
+      end
       default: return 0;
     endcase
   endfunction
@@ -231,6 +420,51 @@ module pnj_backdoor;
           if (addr % 2 == 0) tb.u_dut.gen_stage[10].u_trie_stage.u_compact.gen_bank[0].u_ram.gen_flops.mem_q[addr/2][bit_index] ^= 1'b1;
           else tb.u_dut.gen_stage[10].u_trie_stage.u_compact.gen_bank[1].u_ram.gen_flops.mem_q[addr/2][bit_index] ^= 1'b1;
         end
+        32: `PNJ_ACL_BOUND(0, 0)[addr][bit_index] ^= 1'b1;
+        33: `PNJ_ACL_BOUND(0, 1)[addr][bit_index] ^= 1'b1;
+        34: `PNJ_ACL_BOUND(0, 2)[addr][bit_index] ^= 1'b1;
+        35: `PNJ_ACL_BOUND(0, 3)[addr][bit_index] ^= 1'b1;
+        36: `PNJ_ACL_BOUND(0, 4)[addr][bit_index] ^= 1'b1;
+        37: `PNJ_ACL_BOUND(0, 5)[addr][bit_index] ^= 1'b1;
+        38: `PNJ_ACL_BOUND(0, 6)[addr][bit_index] ^= 1'b1;
+        39: `PNJ_ACL_BOUND(0, 7)[addr][bit_index] ^= 1'b1;
+        40: `PNJ_ACL_BOUND(0, 8)[addr][bit_index] ^= 1'b1;
+        41: `PNJ_ACL_BOUND(1, 0)[addr][bit_index] ^= 1'b1;
+        42: `PNJ_ACL_BOUND(1, 1)[addr][bit_index] ^= 1'b1;
+        43: `PNJ_ACL_BOUND(1, 2)[addr][bit_index] ^= 1'b1;
+        44: `PNJ_ACL_BOUND(1, 3)[addr][bit_index] ^= 1'b1;
+        45: `PNJ_ACL_BOUND(1, 4)[addr][bit_index] ^= 1'b1;
+        46: `PNJ_ACL_BOUND(1, 5)[addr][bit_index] ^= 1'b1;
+        47: `PNJ_ACL_BOUND(1, 6)[addr][bit_index] ^= 1'b1;
+        48: `PNJ_ACL_BOUND(1, 7)[addr][bit_index] ^= 1'b1;
+        49: `PNJ_ACL_BOUND(1, 8)[addr][bit_index] ^= 1'b1;
+        50: `PNJ_ACL_BOUND(2, 0)[addr][bit_index] ^= 1'b1;
+        51: `PNJ_ACL_BOUND(2, 1)[addr][bit_index] ^= 1'b1;
+        52: `PNJ_ACL_BOUND(2, 2)[addr][bit_index] ^= 1'b1;
+        53: `PNJ_ACL_BOUND(2, 3)[addr][bit_index] ^= 1'b1;
+        54: `PNJ_ACL_BOUND(2, 4)[addr][bit_index] ^= 1'b1;
+        55: `PNJ_ACL_BOUND(2, 5)[addr][bit_index] ^= 1'b1;
+        56: `PNJ_ACL_BOUND(2, 6)[addr][bit_index] ^= 1'b1;
+        57: `PNJ_ACL_BOUND(2, 7)[addr][bit_index] ^= 1'b1;
+        58: `PNJ_ACL_BOUND(2, 8)[addr][bit_index] ^= 1'b1;
+        59: `PNJ_ACL_BOUND(3, 0)[addr][bit_index] ^= 1'b1;
+        60: `PNJ_ACL_BOUND(3, 1)[addr][bit_index] ^= 1'b1;
+        61: `PNJ_ACL_BOUND(3, 2)[addr][bit_index] ^= 1'b1;
+        62: `PNJ_ACL_BOUND(3, 3)[addr][bit_index] ^= 1'b1;
+        63: `PNJ_ACL_BOUND(3, 4)[addr][bit_index] ^= 1'b1;
+        64: `PNJ_ACL_BOUND(3, 5)[addr][bit_index] ^= 1'b1;
+        65: `PNJ_ACL_BOUND(3, 6)[addr][bit_index] ^= 1'b1;
+        66: `PNJ_ACL_BOUND(3, 7)[addr][bit_index] ^= 1'b1;
+        67: `PNJ_ACL_BOUND(3, 8)[addr][bit_index] ^= 1'b1;
+        68: `PNJ_ACL_TABLE(4)[addr][bit_index] ^= 1'b1;
+        69: `PNJ_ACL_TABLE(5)[addr][bit_index] ^= 1'b1;
+        70: `PNJ_ACL_VECTOR(0)[addr][bit_index] ^= 1'b1;
+        71: `PNJ_ACL_VECTOR(1)[addr][bit_index] ^= 1'b1;
+        72: `PNJ_ACL_VECTOR(2)[addr][bit_index] ^= 1'b1;
+        73: `PNJ_ACL_VECTOR(3)[addr][bit_index] ^= 1'b1;
+        74: `PNJ_ACL_VECTOR(4)[addr][bit_index] ^= 1'b1;
+        75: `PNJ_ACL_VECTOR(5)[addr][bit_index] ^= 1'b1;
+        76: `PNJ_ACL_ACTION[addr][bit_index] ^= 1'b1;
         default: ;
       endcase
     end
@@ -244,6 +478,12 @@ module pnj_backdoor;
     if (mem_id == int'(MemMember)) return MemberWordWidth;
     if (mem_id >= int'(MemWideBase) && mem_id < int'(MemCompactBase)) return WideWordWidth;
     if (mem_id >= int'(MemCompactBase) && mem_id < int'(MemResult)) return CompactWordWidth;
+    if (mem_id >= int'(MemAclBoundBase) && mem_id < int'(MemAclProto)) begin
+      return ((mem_id - int'(MemAclBoundBase)) / 9 < 2) ? AclAddrBoundWidth : AclPortBoundWidth;
+    end
+    if (mem_id == int'(MemAclProto) || mem_id == int'(MemAclDscp)) return AclClassWidth;
+    if (mem_id >= int'(MemAclVectorBase) && mem_id < int'(MemAclAction)) return NumAclRules;
+    if (mem_id == int'(MemAclAction)) return AclActionWidth;
     return 0;
   endfunction
 
@@ -261,3 +501,8 @@ module pnj_backdoor;
   endfunction
 
 endmodule
+
+`undef PNJ_ACL_BOUND
+`undef PNJ_ACL_TABLE
+`undef PNJ_ACL_VECTOR
+`undef PNJ_ACL_ACTION
