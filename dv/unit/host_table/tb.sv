@@ -681,7 +681,10 @@ module tb;
       if (sweep_done !== (i == Buckets)) begin
         fail($sformatf("sweep_done_o %b after %0d cycles", sweep_done, i + 1));
       end
-      if (host_valid !== 1'b0 || ret.valid !== 1'b0) fail("output during the sweep");
+      if (host_valid !== 1'b0 || ret.valid !== 1'b0 || perr[0].valid !== 1'b0
+          || perr[1].valid !== 1'b0) begin
+        fail("output during the sweep");
+      end
     end
     expects.delete();
     rets.delete();
