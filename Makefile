@@ -27,7 +27,7 @@ has_top = $(filter rtl/pnj_lpm.sv,$(call list_files,$(1)))
 list_tops = $(if $(call has_top,$(1)),pnj_lpm,$(call list_modules,$(call list_files,$(1))))
 macro_tops = $(if $(call has_top,rtl/lpm.f),pnj_lpm,pnj_ram_sp pnj_rf_1r1w)
 
-.PHONY: all check-tools lint test elab model mutants figures synth-stage synth FORCE
+.PHONY: all check-tools lint test elab model mutants figures coverage synth-stage synth FORCE
 all: lint test elab
 
 check-tools:
@@ -141,6 +141,29 @@ figures: $(foreach case,$(FIGURE_CASES),$(BUILD)/test/tb/$(case)/$(SIM_NAME).sta
 	@cat $^
 	@grep -h '^FIGURE' $(foreach case,$(FIGURE_CASES),$(BUILD)/test/tb/$(case)/$(SIM_NAME)-1.log) \
 	  | tee $(BUILD)/figures.txt
+
+# line and branch coverage of the rtl by the top-level cases, seed 1, outside CI
+COVERAGE_SKIP := latency rate_share rate_burst memstats alloc_fill capacity_single_vrf capacity_spread_vrf
+COVERAGE_CASES := $(filter-out $(COVERAGE_SKIP),$(notdir $(call folder_tests,tb)))
+
+coverage: $(foreach case,$(COVERAGE_CASES),$(BUILD)/coverage/$(case).dat)
+	@verilator_coverage --write $(BUILD)/coverage/merged.dat $^ > /dev/null
+	@perl -ne 'next unless /\x01f\x02(rtl\/[^\x01]+)\x01l\x02(\d+)\x01n\x02(\d+)\x01t\x02(\w+).*\x01o\x02([^\x01]*).*\x27 (\d+)$$/; \
+	  $$key = "$$1 $$2 $$3 $$5"; $$file{$$key} = $$1; $$type{$$key} = $$4; $$hit{$$key} ||= $$6 > 0; \
+	  END { for (keys %file) { $$t = "$$file{$$_} $$type{$$_}"; $$all{$$t}++; $$got{$$t} += $$hit{$$_} } \
+	    printf "%-32s %-7s %5d of %5d hit %5.1f%%\n", (split / /), $$got{$$_}, $$all{$$_}, \
+	    100 * $$got{$$_} / $$all{$$_} for sort keys %all }' $(BUILD)/coverage/merged.dat \
+	  | tee $(BUILD)/coverage/summary.txt
+
+$(BUILD)/coverage/build.status: FORCE
+	@mkdir -p $(@D)
+	@$(VERILATOR_TEST) --coverage-line -f dv/tb/tb.f $(call c_sources,tb) -Mdir $(@D)/obj \
+	  > $(@D)/build.log 2>&1 && echo BUILT > $@ || { echo "coverage build failed, see $(@D)/build.log"; exit 1; }
+
+$(BUILD)/coverage/%.dat: $(BUILD)/coverage/build.status
+	@$(BUILD)/coverage/obj/Vtb +seed=1 +verilator+seed+1 +verilator+rand+reset+2 +verilator+quiet \
+	  +verilator+coverage+file+$@ $(call test_args,tb/$*) > $(BUILD)/coverage/$*.log 2>&1; \
+	grep -q '^TEST PASSED' $(BUILD)/coverage/$*.log || echo "coverage: tb/$* did not pass"
 
 # elaboration: no latch, loop, undriven or multiply driven net
 ELAB_RUNS := $(foreach top,$(call list_tops,rtl/lpm.f),lpm/$(top)) $(foreach top,$(call macro_tops),macros/$(top))
