@@ -31,58 +31,65 @@ module pnj_update_host
   // reads: the two home buckets and the stash, then one per search candidate
   localparam int unsigned NumProbes = 3;
   localparam int unsigned ProbeStash = 2;
-  localparam int unsigned NumCandidates = 12;
   localparam int unsigned FirstLevel = 4;
+  localparam int unsigned Levels = 4;
+  localparam int unsigned NumCandidates = FirstLevel * (2 ** Levels - 1);
+  localparam int unsigned NumParents = NumCandidates / 2 - FirstLevel / 2;
   localparam int unsigned NumReads = NumProbes + NumCandidates;
-  localparam int unsigned CandWidth = 4;
-  localparam int unsigned ParentWidth = 2;
-  localparam int unsigned ReadWidth = 4;
+  localparam int unsigned CandWidth = $clog2(NumCandidates + 1);
+  localparam int unsigned ReadWidth = $clog2(NumReads + 1);
 
-  localparam int unsigned MaxWrites = 3;
-  localparam int unsigned StepWidth = 2;
+  // stored words: the two homes, the candidates that have children, and the target, which is the
+  // free bucket of a path or the stash entry
+  localparam int unsigned WordFirst = NumWays;
+  localparam int unsigned WordTarget = NumWays + NumParents;
+  localparam int unsigned NumWords = WordTarget + 1;
+  localparam int unsigned WordWidth = $clog2(NumWords);
+
+  localparam int unsigned MaxWrites = Levels + 1;
+  localparam int unsigned StepWidth = $clog2(MaxWrites + 1);
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [CandWidth-1:0] cand_t;
-  typedef logic [ParentWidth-1:0] parent_t;
   typedef logic [ReadWidth-1:0] read_t;
+  typedef logic [WordWidth-1:0] word_t;
   typedef logic [StepWidth-1:0] step_t;
   typedef logic [StashIndexWidth-1:0] stash_index_t;
 
-  typedef enum logic [2:0] {
-    StIdle   = 3'd0,
-    StHash   = 3'd1,
-    StHome   = 3'd2,
-    StProbe  = 3'd3,
-    StDecide = 3'd4,
-    StSearch = 3'd5,
-    StPlan   = 3'd6,
-    StWrite  = 3'd7
+  localparam word_t Target = word_t'(WordTarget);
+
+  typedef enum logic [3:0] {
+    StIdle   = 4'd0,
+    StHash   = 4'd1,
+    StHome   = 4'd2,
+    StProbe  = 4'd3,
+    StDecide = 4'd4,
+    StSearch = 4'd5,
+    StPlan   = 4'd6,
+    StTrace  = 4'd7,
+    StWrite  = 4'd8
   } state_e;
 
-  // stored buckets: the two homes, the first-level candidates, and the target, which is the
-  // free bucket of a path or the stash entry
-  typedef enum logic [1:0] {
-    WordHome   = 2'd0,
-    WordLevel1 = 2'd1,
-    WordTarget = 2'd2
-  } word_e;
-
   typedef struct packed {
-    logic    way;
-    ptr_t    addr;
-    word_e   word;
-    parent_t index;
+    logic  way;
+    ptr_t  addr;
+    word_t word;
   } write_t;
 
-  // a candidate in way 1 is the other bucket of an entry read from way 0, and the reverse
-  function automatic logic cand_way(input cand_t cand);
-    return (cand < cand_t'(FirstLevel)) ? !cand[1] : cand[3];
+  // Candidate c of the first level is the other bucket of entry c[0] of home c[1]. Past it the
+  // children of candidate p are 4 + 2p and 5 + 2p, one per entry of p's bucket, in the other way.
+  function automatic cand_t parent_of(input cand_t cand);
+    return (cand - cand_t'(FirstLevel)) >> 1;
   endfunction
 
   function automatic logic [NumCandidates-1:0] cand_ways();
     logic [NumCandidates-1:0] ways;
     for (int unsigned c = 0; c < NumCandidates; c++) begin
-      ways[c] = cand_way(cand_t'(c));
+      if (c < FirstLevel) begin
+        ways[c] = !c[1];
+      end else begin
+        ways[c] = !ways[(c-FirstLevel)/2];
+      end
     end
     return ways;
   endfunction
@@ -101,7 +108,6 @@ module pnj_update_host
   // hashes
   key_t                                                 crc_key;
   crc_t          [      NumWays-1:0]                    crc;
-  crc_t          [      NumWays-1:0]                    crc_q;
   index_t        [      NumWays-1:0]                    home_q;
 
   // reads in flight and their returns
@@ -115,31 +121,37 @@ module pnj_update_host
   host_bucket_t                                         ret_word;
   stash_status_t                                        ret_stash;
   logic          [BucketEntries-1:0]                    ret_free;
+  logic                                                 ret_found;
   logic                                                 perr_q;
   mem_id_t                                              perr_mem_q;
 
   // stored words and what the probe found
-  host_bucket_t                                         home_words_q     [   NumWays];
-  host_bucket_t                                         level_words_q    [FirstLevel];
-  host_bucket_t                                         target_word_q;
+  host_bucket_t                                         words_q          [NumWords];
   logic          [      NumWays-1:0][BucketEntries-1:0] home_match_q;
   logic          [ StashEntries-1:0]                    stash_valid_q;
   logic          [ StashEntries-1:0]                    stash_match_q;
 
-  // breadth-first search over the candidates
+  // search generator, then a hash stage and a bucket stage in front of the slot register
   cand_t                                                gen_q;
+  cand_t                                                gen_parent;
+  word_t                                                gen_word;
+  host_entry_t                                          gen_entry;
+  logic                                                 gen_parent_ready;
   logic                                                 gen_skip;
   logic                                                 gen_advance;
   logic                                                 gen_feed;
-  logic                                                 gen_parent_ready;
-  parent_t                                              gen_parent;
-  host_entry_t                                          gen_entry;
-  logic                                                 hashed_valid_q;
-  cand_t                                                hashed_cand_q;
-  logic                                                 hashed_way;
-  index_t                                               hashed_bucket;
-  logic                                                 hashed_seen;
-  logic                                                 hashed_hold;
+  logic                                                 hash_valid_q;
+  cand_t                                                hash_cand_q;
+  crc_t          [      NumWays-1:0]                    hash_crc_q;
+  logic                                                 hash_accept;
+  logic                                                 bucket_valid_q;
+  cand_t                                                bucket_cand_q;
+  index_t                                               bucket_q;
+  logic                                                 bucket_way;
+  logic                                                 bucket_seen;
+  logic                                                 bucket_take;
+  logic                                                 bucket_issue;
+  logic                                                 bucket_accept;
   index_t        [NumCandidates-1:0]                    cand_bucket_q;
   logic          [NumCandidates-1:0]                    cand_decided_q;
   logic          [NumCandidates-1:0]                    cand_read_q;
@@ -149,10 +161,15 @@ module pnj_update_host
   logic                                                 found_slot_q;
   logic                                                 search_stop;
   logic                                                 search_over;
-  parent_t                                              path_level1;
-  logic                                                 path_home;
-  logic                                                 path_home_slot;
-  logic                                                 path_middle_slot;
+
+  // path from the free bucket back to the home, one hop a cycle
+  cand_t                                                trace_cand_q;
+  word_t                                                trace_word_q;
+  logic                                                 trace_slot_q;
+  cand_t                                                trace_parent;
+  logic                                                 trace_home;
+  word_t                                                trace_source;
+  logic                                                 trace_entry;
 
   // decision
   logic                                                 home_hit;
@@ -168,8 +185,9 @@ module pnj_update_host
 
   // writes, the commit last
   write_t        [    MaxWrites-1:0]                    plan_q;
-  step_t                                                plan_last_q;
+  step_t                                                plan_count_q;
   step_t                                                step_q;
+  write_t                                               step_write;
 
   // slot output register
   logic                                                 out_valid_q;
@@ -184,8 +202,6 @@ module pnj_update_host
   read_t                                                load_index;
   logic                                                 load_way;
   ptr_t                                                 load_addr;
-  word_e                                                load_word;
-  parent_t                                              load_word_index;
   read_t                                                probe_q;
 
   mem_id_t                                              expected_mem;
@@ -204,19 +220,16 @@ module pnj_update_host
           result: result_q
       };
 
-  // hashes of the command key, then of each entry whose other bucket is a candidate
-  assign gen_parent = ParentWidth'((gen_q - cand_t'(FirstLevel)) >> 1);
+  // hashes of the command key, then of the entry behind each candidate
+  assign gen_parent = parent_of(gen_q);
+  assign gen_word = (gen_q < cand_t'(FirstLevel)) ? word_t'(gen_q[1])
+      : word_t'(WordFirst) + word_t'(gen_parent);
 
   always_comb begin
     gen_entry = '0;
-    for (int unsigned c = 0; c < FirstLevel; c++) begin
-      if (gen_q == cand_t'(c)) begin
-        gen_entry = home_words_q[c/BucketEntries][c%BucketEntries];
-      end
-    end
-    for (int unsigned c = FirstLevel; c < NumCandidates; c++) begin
-      if (gen_q == cand_t'(c)) begin
-        gen_entry = level_words_q[(c-FirstLevel)/BucketEntries][c%BucketEntries];
+    for (int unsigned w = 0; w < WordTarget; w++) begin
+      if (gen_word == word_t'(w)) begin
+        gen_entry = words_q[w][gen_q[0]];
       end
     end
   end
@@ -241,18 +254,6 @@ module pnj_update_host
       .crc_o (crc[1])
   );
 
-  // bucket of a candidate; candidate numbers past the last give 0
-  function automatic index_t bucket_of(input cand_t cand);
-    index_t bucket;
-    bucket = '0;
-    for (int unsigned c = 0; c < NumCandidates; c++) begin
-      if (cand == cand_t'(c)) begin
-        bucket = cand_bucket_q[c];
-      end
-    end
-    return bucket;
-  endfunction
-
   // returns, in the order of the reads
   assign ret = ret_i[RetHost];
   assign ret_mine = ret.valid
@@ -260,6 +261,8 @@ module pnj_update_host
   assign ret_word = host_bucket_t'(ret.data[HostBucketWidth-1:0]);
   assign ret_stash = stash_status_t'(ret.data[$bits(stash_status_t)-1:0]);
   assign ret_cand = cand_t'(ret_read - read_t'(NumProbes));
+  assign ret_found = ret_mine && (ret_read >= read_t'(NumProbes)) && !ret.perr && (|ret_free)
+      && !found_q;
   // returns are matched to their reads by order, so the tags of the slots are not kept
   assign unused_ret = ^{ret.data[RetDataWidth-1:HostBucketWidth], ret.walk, ret.pass2, ret.fmt,
                         ret.mtag, ret_stash.bad, ret_stash.entry, issued_mtag_i, ret_i};
@@ -286,42 +289,45 @@ module pnj_update_host
       expected_mem  = way_mem(ret_read[0]);
       expected_addr = ptr_t'(home_q[ret_read[0]]);
     end else begin
-      expected_mem  = way_mem(cand_way(ret_cand));
-      expected_addr = ptr_t'(bucket_of(ret_cand));
+      expected_mem  = way_mem(CandWays[ret_cand]);
+      expected_addr = ptr_t'(cand_bucket_q[ret_cand]);
     end
   end
 
-  // search: a candidate of the second level waits for its parent's word
+  // search: a candidate waits for its parent's word, and the children of a skipped bucket are
+  // skipped with it
   always_comb begin
     gen_parent_ready = 1'b1;
     gen_skip = 1'b0;
     if (gen_q >= cand_t'(FirstLevel)) begin
-      gen_parent_ready = cand_decided_q[cand_t'(gen_parent)]
-          && (!cand_read_q[cand_t'(gen_parent)] || cand_returned_q[cand_t'(gen_parent)]);
-      gen_skip = !cand_read_q[cand_t'(gen_parent)];
+      gen_parent_ready = cand_decided_q[gen_parent]
+          && (!cand_read_q[gen_parent] || cand_returned_q[gen_parent]);
+      gen_skip = !cand_read_q[gen_parent];
     end
   end
 
   assign search_stop = found_q || perr_q;
-  assign hashed_way = cand_way(hashed_cand_q);
-  assign hashed_bucket = index_t'(bucket_index(crc_q[hashed_way], Buckets));
+  assign bucket_way  = CandWays[bucket_cand_q];
 
   // a bucket already read, or on its way to be read, is not read again
   always_comb begin
-    hashed_seen = (hashed_bucket == home_q[hashed_way]);
+    bucket_seen = (bucket_q == home_q[bucket_way]);
     for (int unsigned c = 0; c < NumCandidates; c++) begin
-      if (cand_read_q[c] && CandWays[c] == hashed_way && cand_bucket_q[c] == hashed_bucket) begin
-        hashed_seen = 1'b1;
+      if (cand_read_q[c] && CandWays[c] == bucket_way && cand_bucket_q[c] == bucket_q) begin
+        bucket_seen = 1'b1;
       end
     end
   end
 
-  assign hashed_hold = hashed_valid_q && !hashed_seen && !out_free;
+  assign bucket_take = bucket_valid_q && !search_stop && (bucket_seen || out_free);
+  assign bucket_issue = bucket_take && !bucket_seen;
+  assign bucket_accept = !bucket_valid_q || bucket_take;
+  assign hash_accept = !hash_valid_q || bucket_accept;
   assign gen_advance = (state_q == StSearch) && !search_stop && (gen_q < cand_t'(NumCandidates))
-      && gen_parent_ready && (gen_skip || !hashed_hold);
+      && gen_parent_ready && (gen_skip || hash_accept);
   assign gen_feed = gen_advance && !gen_skip;
-  assign search_over = (search_stop || gen_q == cand_t'(NumCandidates)) && !hashed_valid_q
-      && !out_valid_q && (pending_q == '0);
+  assign search_over = (search_stop || gen_q == cand_t'(NumCandidates)) && !hash_valid_q
+      && !bucket_valid_q && !out_valid_q && (pending_q == '0);
 
   // the first free home entry, way 0 first
   always_comb begin
@@ -338,7 +344,7 @@ module pnj_update_host
           home_hit_way = w[0];
           home_hit_slot = s[0];
         end
-        if (!home_words_q[w][s].valid) begin
+        if (!words_q[w][s].valid) begin
           home_free = 1'b1;
           home_free_way = w[0];
           home_free_slot = s[0];
@@ -361,28 +367,33 @@ module pnj_update_host
     end
   end
 
-  // path to a found candidate: the home word it starts from and, on the second level, the word
-  // of the first-level candidate between them
-  always_comb begin
-    path_level1 = (found_cand_q < cand_t'(FirstLevel)) ? parent_t'(found_cand_q)
-        : ParentWidth'((found_cand_q - cand_t'(FirstLevel)) >> 1);
-    path_home = path_level1[1];
-    path_home_slot = path_level1[0];
-    path_middle_slot = found_cand_q[0];
-  end
+  // one hop of the path: the entry of the parent's bucket that leads here moves into the free
+  // entry, and a hop out of a home brings in the new key
+  assign trace_parent = parent_of(trace_cand_q);
+  assign trace_home = (trace_cand_q < cand_t'(FirstLevel));
+  assign trace_source = trace_home ? word_t'(trace_cand_q[1])
+      : word_t'(WordFirst) + word_t'(trace_parent);
+  assign trace_entry = trace_cand_q[0];
 
   // slot output register
   assign out_free = !out_valid_q || req_ready_i;
   assign out_fire = out_valid_q && req_ready_i;
 
   always_comb begin
-    out_load = 1'b0;
-    load_read = 1'b1;
+    step_write = plan_q[0];
+    for (int unsigned k = 1; k < MaxWrites; k++) begin
+      if (step_q == step_t'(k)) begin
+        step_write = plan_q[k];
+      end
+    end
+  end
+
+  always_comb begin
+    out_load   = 1'b0;
+    load_read  = 1'b1;
     load_index = '0;
-    load_way = 1'b0;
-    load_addr = '0;
-    load_word = WordHome;
-    load_word_index = '0;
+    load_way   = 1'b0;
+    load_addr  = '0;
     case (state_q)
       StProbe: begin
         out_load   = out_free && (probe_q < read_t'(NumProbes));
@@ -391,22 +402,16 @@ module pnj_update_host
         load_addr  = (probe_q == read_t'(ProbeStash)) ? StashBase : ptr_t'(home_q[load_way]);
       end
       StSearch: begin
-        out_load   = out_free && hashed_valid_q && !hashed_seen && !search_stop;
-        load_index = read_t'(hashed_cand_q) + read_t'(NumProbes);
-        load_way   = hashed_way;
-        load_addr  = ptr_t'(hashed_bucket);
+        out_load   = bucket_issue;
+        load_index = read_t'(bucket_cand_q) + read_t'(NumProbes);
+        load_way   = bucket_way;
+        load_addr  = ptr_t'(bucket_q);
       end
       StWrite: begin
-        out_load  = out_free && (step_q <= plan_last_q);
+        out_load  = out_free && (step_q < plan_count_q);
         load_read = 1'b0;
-        for (int unsigned k = 0; k < MaxWrites; k++) begin
-          if (step_q == step_t'(k)) begin
-            load_way = plan_q[k].way;
-            load_addr = plan_q[k].addr;
-            load_word = plan_q[k].word;
-            load_word_index = plan_q[k].index;
-          end
-        end
+        load_way  = step_write.way;
+        load_addr = step_write.addr;
       end
       default: ;
     endcase
@@ -437,11 +442,7 @@ module pnj_update_host
       end
     end
     if (out_load && !load_read) begin
-      case (load_word)
-        WordHome: out_wdata_q <= home_words_q[load_word_index[0]];
-        WordLevel1: out_wdata_q <= level_words_q[load_word_index];
-        default: out_wdata_q <= target_word_q;
-      endcase
+      out_wdata_q <= words_q[step_write.word];
     end
   end
 
@@ -464,27 +465,28 @@ module pnj_update_host
       perr_q <= 1'b0;
       probe_q <= '0;
       gen_q <= '0;
-      hashed_valid_q <= 1'b0;
+      hash_valid_q <= 1'b0;
+      bucket_valid_q <= 1'b0;
       cand_decided_q <= '0;
       cand_read_q <= '0;
       cand_returned_q <= '0;
       found_q <= 1'b0;
-      plan_last_q <= '0;
+      plan_count_q <= '0;
       step_q <= '0;
     end else begin
       done_q <= 1'b0;
       pending_q <= (pending_q | pending_set) & ~pending_clear;
-      if (ret_mine && ret.perr && !perr_q) begin
+      if (ret_mine && ret.perr) begin
         perr_q <= 1'b1;
       end
       if (ret_mine && ret_read >= read_t'(NumProbes)) begin
         cand_returned_q[ret_cand] <= 1'b1;
-        if (!ret.perr && (|ret_free) && !found_q) begin
-          found_q <= 1'b1;
-        end
+      end
+      if (ret_found) begin
+        found_q <= 1'b1;
       end
 
-      // generator and hash stage of the search; a child of a skipped bucket is skipped too
+      // search pipeline, emptied once a path is found or a read is bad
       if (gen_advance) begin
         gen_q <= gen_q + cand_t'(1);
       end
@@ -492,13 +494,19 @@ module pnj_update_host
         cand_decided_q[gen_q] <= 1'b1;
       end
       if (search_stop) begin
-        hashed_valid_q <= 1'b0;
-      end else if (!hashed_hold) begin
-        hashed_valid_q <= gen_feed;
+        hash_valid_q   <= 1'b0;
+        bucket_valid_q <= 1'b0;
+      end else begin
+        if (hash_accept) begin
+          hash_valid_q <= gen_feed;
+        end
+        if (bucket_accept) begin
+          bucket_valid_q <= hash_valid_q;
+        end
       end
-      if (hashed_valid_q && !hashed_hold && !search_stop) begin
-        cand_decided_q[hashed_cand_q] <= 1'b1;
-        cand_read_q[hashed_cand_q] <= !hashed_seen;
+      if (bucket_take) begin
+        cand_decided_q[bucket_cand_q] <= 1'b1;
+        cand_read_q[bucket_cand_q] <= !bucket_seen;
       end
 
       case (state_q)
@@ -512,6 +520,7 @@ module pnj_update_host
             cand_read_q <= '0;
             cand_returned_q <= '0;
             found_q <= 1'b0;
+            plan_count_q <= '0;
             step_q <= '0;
           end
         end
@@ -533,15 +542,12 @@ module pnj_update_host
           if (perr_q) begin
             state_q <= StIdle;
             done_q  <= 1'b1;
-          end else if (home_hit || stash_hit) begin
+          end else if (home_hit || stash_hit || (home_free && !delete_q)) begin
             state_q <= StWrite;
-            plan_last_q <= '0;
+            plan_count_q <= step_t'(1);
           end else if (delete_q) begin
             state_q <= StIdle;
             done_q  <= 1'b1;
-          end else if (home_free) begin
-            state_q <= StWrite;
-            plan_last_q <= '0;
           end else begin
             state_q <= StSearch;
           end
@@ -555,17 +561,24 @@ module pnj_update_host
           if (perr_q || (!found_q && !stash_free)) begin
             state_q <= StIdle;
             done_q  <= 1'b1;
+          end else if (found_q) begin
+            state_q <= StTrace;
           end else begin
             state_q <= StWrite;
-            plan_last_q <= !found_q ? step_t'(0) : (found_cand_q < cand_t'(FirstLevel))
-                ? step_t'(1) : step_t'(2);
+            plan_count_q <= step_t'(1);
+          end
+        end
+        StTrace: begin
+          plan_count_q <= plan_count_q + (trace_home ? step_t'(2) : step_t'(1));
+          if (trace_home) begin
+            state_q <= StWrite;
           end
         end
         StWrite: begin
           if (out_load) begin
             step_q <= step_q + step_t'(1);
           end
-          if (out_fire && step_q == plan_last_q + step_t'(1)) begin
+          if (out_fire && step_q == plan_count_q) begin
             state_q <= StIdle;
             done_q  <= 1'b1;
           end
@@ -585,18 +598,22 @@ module pnj_update_host
       key_q <= host_key(host_i.vrf, host_i.family, host_i.prefix);
     end
     if (state_q == StHash || gen_feed) begin
-      crc_q <= crc;
+      hash_crc_q <= crc;
     end
     if (state_q == StHome) begin
       for (int unsigned w = 0; w < NumWays; w++) begin
-        home_q[w] <= index_t'(bucket_index(crc_q[w], Buckets));
+        home_q[w] <= index_t'(bucket_index(hash_crc_q[w], Buckets));
       end
     end
     if (gen_feed) begin
-      hashed_cand_q <= gen_q;
+      hash_cand_q <= gen_q;
     end
-    if (hashed_valid_q && !hashed_hold && !hashed_seen && !search_stop) begin
-      cand_bucket_q[hashed_cand_q] <= hashed_bucket;
+    if (bucket_accept && hash_valid_q) begin
+      bucket_cand_q <= hash_cand_q;
+      bucket_q <= index_t'(bucket_index(hash_crc_q[CandWays[hash_cand_q]], Buckets));
+    end
+    if (bucket_issue) begin
+      cand_bucket_q[bucket_cand_q] <= bucket_q;
     end
     if (ret_mine && ret.perr && !perr_q) begin
       perr_mem_q <= ret.mem;
@@ -605,102 +622,75 @@ module pnj_update_host
     // words from the returns
     if (ret_mine) begin
       if (ret_read < read_t'(ProbeStash)) begin
-        home_words_q[ret_read[0]] <= ret_word;
+        words_q[word_t'(ret_read[0])] <= ret_word;
         for (int unsigned s = 0; s < BucketEntries; s++) begin
           home_match_q[ret_read[0]][s] <= ret_word[s].valid && (entry_key(ret_word[s]) == key_q);
         end
       end else if (ret_read == read_t'(ProbeStash)) begin
         stash_valid_q <= ret_stash.valid;
         stash_match_q <= ret_stash.match;
-      end else begin
-        if (ret_cand < cand_t'(FirstLevel)) begin
-          level_words_q[parent_t'(ret_cand)] <= ret_word;
-        end
-        if (!ret.perr && (|ret_free) && !found_q) begin
-          found_cand_q  <= ret_cand;
-          found_slot_q  <= !ret_free[0];
-          target_word_q <= ret_word;
-        end
+      end else if (ret_cand < cand_t'(NumParents)) begin
+        words_q[word_t'(WordFirst)+word_t'(ret_cand)] <= ret_word;
       end
+    end
+    if (ret_found) begin
+      found_cand_q <= ret_cand;
+      found_slot_q <= !ret_free[0];
+      words_q[Target] <= ret_word;
     end
 
     // the single write of a replace, a delete or an insert into a home or the stash
     if (state_q == StDecide) begin
       if (home_hit) begin
-        home_words_q[home_hit_way][home_hit_slot] <= delete_q ? '0 : new_entry;
+        words_q[word_t'(home_hit_way)][home_hit_slot] <= delete_q ? '0 : new_entry;
         plan_q[0] <= '{
             way: home_hit_way,
             addr: ptr_t'(home_q[home_hit_way]),
-            word: WordHome,
-            index: parent_t'(home_hit_way)
+            word: word_t'(home_hit_way)
         };
       end else if (stash_hit) begin
-        target_word_q <= {HostEntryWidth'(0), delete_q ? HostEntryWidth'(0) : new_entry};
-        plan_q[0] <= '{
-            way: 1'b0,
-            addr: StashBase + ptr_t'(stash_hit_index),
-            word: WordTarget,
-            index: '0
-        };
+        words_q[Target] <= {HostEntryWidth'(0), delete_q ? HostEntryWidth'(0) : new_entry};
+        plan_q[0] <= '{way: 1'b0, addr: StashBase + ptr_t'(stash_hit_index), word: Target};
       end else if (home_free && !delete_q) begin
-        home_words_q[home_free_way][home_free_slot] <= new_entry;
+        words_q[word_t'(home_free_way)][home_free_slot] <= new_entry;
         plan_q[0] <= '{
             way: home_free_way,
             addr: ptr_t'(home_q[home_free_way]),
-            word: WordHome,
-            index: parent_t'(home_free_way)
+            word: word_t'(home_free_way)
         };
       end
     end
 
-    // moves from the free end of the path back to the home bucket, which is the commit
+    // no path: the new key goes into the stash
+    if (state_q == StPlan && !found_q) begin
+      words_q[Target] <= {HostEntryWidth'(0), new_entry};
+      plan_q[0] <= '{way: 1'b0, addr: StashBase + ptr_t'(stash_free_index), word: Target};
+    end
     if (state_q == StPlan) begin
-      if (!found_q) begin
-        target_word_q <= {HostEntryWidth'(0), new_entry};
-        plan_q[0] <= '{
-            way: 1'b0,
-            addr: StashBase + ptr_t'(stash_free_index),
-            word: WordTarget,
-            index: '0
-        };
-      end else if (found_cand_q < cand_t'(FirstLevel)) begin
-        target_word_q[found_slot_q] <= home_words_q[path_home][path_home_slot];
-        home_words_q[path_home][path_home_slot] <= new_entry;
-        plan_q[0] <= '{
-            way: cand_way(found_cand_q),
-            addr: ptr_t'(bucket_of(found_cand_q)),
-            word: WordTarget,
-            index: '0
-        };
-        plan_q[1] <= '{
-            way: path_home,
-            addr: ptr_t'(home_q[path_home]),
-            word: WordHome,
-            index: parent_t'(path_home)
-        };
-      end else begin
-        target_word_q[found_slot_q] <= level_words_q[path_level1][path_middle_slot];
-        level_words_q[path_level1][path_middle_slot] <= home_words_q[path_home][path_home_slot];
-        home_words_q[path_home][path_home_slot] <= new_entry;
-        plan_q[0] <= '{
-            way: cand_way(found_cand_q),
-            addr: ptr_t'(bucket_of(found_cand_q)),
-            word: WordTarget,
-            index: '0
-        };
-        plan_q[1] <= '{
-            way: cand_way(cand_t'(path_level1)),
-            addr: ptr_t'(bucket_of(cand_t'(path_level1))),
-            word: WordLevel1,
-            index: path_level1
-        };
-        plan_q[2] <= '{
-            way: path_home,
-            addr: ptr_t'(home_q[path_home]),
-            word: WordHome,
-            index: parent_t'(path_home)
+      trace_cand_q <= found_cand_q;
+      trace_word_q <= Target;
+      trace_slot_q <= found_slot_q;
+    end
+
+    // moves from the free end of the path back to the home bucket, which is the commit
+    if (state_q == StTrace) begin
+      words_q[trace_word_q][trace_slot_q] <= words_q[trace_source][trace_entry];
+      plan_q[plan_count_q] <= '{
+          way: CandWays[trace_cand_q],
+          addr: ptr_t'(cand_bucket_q[trace_cand_q]),
+          word: trace_word_q
+      };
+      if (trace_home) begin
+        words_q[trace_source][trace_entry] <= new_entry;
+        plan_q[plan_count_q+step_t'(1)] <= '{
+            way: trace_cand_q[1],
+            addr: ptr_t'(home_q[trace_cand_q[1]]),
+            word: trace_source
         };
       end
+      trace_cand_q <= trace_parent;
+      trace_word_q <= trace_source;
+      trace_slot_q <= trace_entry;
     end
 
     // completion
@@ -732,5 +722,7 @@ module pnj_update_host
   `PNJ_ASSERT(write_after_reads_a, req_valid_o && req_op_o.wr_en |-> pending_q == '0 && !perr_q)
   `PNJ_ASSERT(one_access_a, req_valid_o |-> req_op_o.rd_en != req_op_o.wr_en)
   `PNJ_ASSERT(reads_bounded_a, gen_q <= cand_t'(NumCandidates))
+  `PNJ_ASSERT(writes_bounded_a, plan_count_q <= step_t'(MaxWrites))
+  `PNJ_ASSERT(search_ordered_a, hash_valid_q && bucket_valid_q |-> hash_cand_q > bucket_cand_q)
 
 endmodule

@@ -13,9 +13,10 @@ module tb;
   localparam int unsigned WordBits = 2 * EntryBits;
   localparam int unsigned StatusBits = EntryBits + 3 * Stash;
   localparam int unsigned WdataDepth = 4;
-  localparam int unsigned MaxSlots = 18;
-  localparam int unsigned MaxMoves = 2;
-  localparam int unsigned FillTarget = 819;
+  localparam int unsigned MaxSlots = 68;
+  localparam int unsigned MaxMoves = 4;
+  localparam int unsigned FullBuckets = 5120;
+  localparam int unsigned HostRoutes = 16_384;
   localparam int unsigned ClusterKeys = 150;
   localparam int unsigned ClusterStride = 16;
   localparam int unsigned Commands = 3000;
@@ -61,8 +62,8 @@ module tb;
   mret_t      [    NumRet-1:0] ret;
 
   pnj_update_host #(
-      .Reduced       (Reduced),
-      .Requester     (Requester)
+      .Reduced  (Reduced),
+      .Requester(Requester)
   ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -197,6 +198,11 @@ module tb;
     bit           perr_seen;
     mem_id_t      perr_mem;
     int unsigned  visible_at;
+    int unsigned  serial;
+    int unsigned  start_cycle;
+    int unsigned  cycles;
+    int unsigned  writes_issued;
+    bit           stop_mid_move;
   } command_t;
 
   command_t cmds[$];
@@ -218,6 +224,17 @@ module tb;
   int unsigned resets;
   int unsigned first_cycle_commands;
   int unsigned overlaps;
+  int unsigned serials;
+  int unsigned most_cycles;
+  int unsigned stash_deletes;
+  int unsigned full_unchanged;
+  int unsigned mid_move_resets;
+  int unsigned chain_lookups;
+  int unsigned longest_chain;
+
+  // keys met by the writes of the command whose slots are being carried out
+  result_bits_t chain[key_t];
+  int unsigned chain_owner;
 
   // every mismatch is shown; the last line names the first
   function automatic void fail(string what);
@@ -279,28 +296,33 @@ module tb;
     return !table_way[way][bucket][EntryBits-1] || !table_way[way][bucket][WordBits-1];
   endfunction
 
-  // Fewest moves that free a place for a new key: 1 when the other bucket of an entry in a
-  // home bucket has room, 2 when that holds one level further, 0 when neither does.
+  // Fewest moves that free a place for a new key, breadth first over the other buckets of the
+  // entries met, up to MaxMoves levels; 0 when no bucket within them has room.
   function automatic int unsigned fewest_moves(key_t key);
-    int unsigned level1_way[$];
-    int unsigned level1_bucket[$];
+    int unsigned level_way[$];
+    int unsigned level_bucket[$];
+    int unsigned next_way[$];
+    int unsigned next_bucket[$];
     int unsigned way;
     int unsigned bucket;
     for (int w = 0; w < 2; w++) begin
-      for (int s = 0; s < 2; s++) begin
-        way = 1 - w;
-        bucket = home(way, key_of(slot_of(table_way[w][home(w, key)], s)));
-        if (bucket_free(way, bucket)) return 1;
-        level1_way.push_back(way);
-        level1_bucket.push_back(bucket);
-      end
+      level_way.push_back(w);
+      level_bucket.push_back(home(w, key));
     end
-    foreach (level1_way[i]) begin
-      for (int s = 0; s < 2; s++) begin
-        way = 1 - level1_way[i];
-        bucket = home(way, key_of(slot_of(table_way[level1_way[i]][level1_bucket[i]], s)));
-        if (bucket_free(way, bucket)) return 2;
+    for (int unsigned moves = 1; moves <= MaxMoves; moves++) begin
+      next_way.delete();
+      next_bucket.delete();
+      foreach (level_way[i]) begin
+        for (int s = 0; s < 2; s++) begin
+          way = 1 - level_way[i];
+          bucket = home(way, key_of(slot_of(table_way[level_way[i]][level_bucket[i]], s)));
+          if (bucket_free(way, bucket)) return moves;
+          next_way.push_back(way);
+          next_bucket.push_back(bucket);
+        end
       end
+      level_way = next_way;
+      level_bucket = next_bucket;
     end
     return 0;
   endfunction
@@ -369,6 +391,33 @@ module tb;
     end
   endfunction
 
+  // Every key of the displacement chain is looked up after every write of the command: a held
+  // key must be found with its result, and the command's own key from the write that placed it.
+  function automatic void lookup_chain(int unsigned owner, entry_t entries[]);
+    key_t key;
+    if (chain_owner != cmds[owner].serial) begin
+      chain.delete();
+      chain_owner = cmds[owner].serial;
+    end
+    foreach (entries[i]) begin
+      if (entries[i][EntryBits-1]) chain[key_of(entries[i])] = entries[i][ResultWidth-1:0];
+    end
+    if (chain.size() > longest_chain) longest_chain = chain.size();
+    foreach (chain[k]) begin
+      key = k;
+      chain_lookups++;
+      if (key == cmds[owner].key) begin
+        if (cmds[owner].add && cmds[owner].visible_at != 0 && !findable(
+                key, cmds[owner].result
+            )) begin
+          fail($sformatf("command key %h lost after it was placed", key));
+        end
+      end else if (held.exists(key) && !findable(key, held[key])) begin
+        fail($sformatf("key %h of the displacement chain is not found", key));
+      end
+    end
+  endfunction
+
   // the whole table against the held keys: each once, in its own places, with its result
   function automatic void check_table();
     int unsigned count[key_t];
@@ -417,6 +466,11 @@ module tb;
     cmds[owner].want_writes = 1;
     cmds[owner].want_status = StatusOk;
     if (!cmds[owner].add) begin
+      for (int i = 0; i < Stash; i++) begin
+        if (table_stash[i][EntryBits-1] && key_of(table_stash[i]) == cmds[owner].key) begin
+          stash_deletes++;
+        end
+      end
       if (!held.exists(cmds[owner].key)) begin
         cmds[owner].want_status = StatusNotFound;
         cmds[owner].want_writes = 0;
@@ -441,6 +495,19 @@ module tb;
     end
   endfunction
 
+  // a key held in the stash, when there is one
+  function automatic bit stash_key(output key_t key);
+    int unsigned first;
+    first = rand32() % Stash;
+    for (int i = 0; i < Stash; i++) begin
+      if (table_stash[(first+i)%Stash][EntryBits-1]) begin
+        key = key_of(table_stash[(first+i)%Stash]);
+        if (held.exists(key)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // commands: adds of new keys, replaces, deletes of held and absent keys, and in the parity
   // phase a bad word in a home bucket, the stash or somewhere a search may read
   function automatic void start_command();
@@ -453,7 +520,12 @@ module tb;
       PhaseCluster: cmd.add = (choice < 80) || held_keys.size() == 0;
       default: cmd.add = chance(60);
     endcase
-    if (held_keys.size() != 0 && ((cmd.add && chance(8)) || (!cmd.add && chance(85)))) begin
+    if (!cmd.add && phase != PhaseFill && chance(30) && stash_key(cmd.key)) begin
+    end else if (held_keys.size() != 0 && ((cmd.add && chance(
+            8
+        )) || (!cmd.add && chance(
+            85
+        )))) begin
       cmd.key = held_keys[rand32()%held_keys.size()];
     end else begin
       cmd.key = new_key();
@@ -484,6 +556,11 @@ module tb;
     cmd.ops_left = 0;
     cmd.perr_seen = 1'b0;
     cmd.visible_at = 0;
+    cmd.serial = ++serials;
+    cmd.start_cycle = 0;
+    cmd.cycles = 0;
+    cmd.writes_issued = 0;
+    cmd.stop_mid_move = (phase != PhaseFill) && chance(10);
     if (cmds.size() != 0) overlaps++;
     cmds.push_back(cmd);
     host_cmd = '0;
@@ -522,6 +599,11 @@ module tb;
            "%0d writes, expected %0d", cmd.writes, (want == StatusOk) ? cmd.want_writes : 0));
     end
     if (cmd.slots > MaxSlots) fail($sformatf("%0d slots in one command", cmd.slots));
+    if (want == StatusTableFull) begin
+      if (cmd.writes == 0 && cmd.slots == cmd.reads) full_unchanged++;
+      else fail("a table full command wrote");
+    end
+    if (cmd.cycles > most_cycles) most_cycles = cmd.cycles;
     if (cmd.reads < 3) fail($sformatf("only %0d reads", cmd.reads));
     if (want == StatusOk && cmd.add && cmd.visible_at != cmd.writes) begin
       fail($sformatf("the key became findable at write %0d of %0d", cmd.visible_at, cmd.writes));
@@ -612,6 +694,7 @@ module tb;
         bad_stash[index] = 1'b0;
         after_write[0] = table_stash[index];
         check_write(owner, before_write, after_write, way, index, 1'b1);
+        lookup_chain(owner, {before_write, after_write});
       end else begin
         index = 32'(op.wr_addr);
         before_write = new[2];
@@ -621,6 +704,7 @@ module tb;
         bad_way[way][index]   = 1'b0;
         for (int s = 0; s < 2; s++) after_write[s] = slot_of(table_way[way][index], s);
         check_write(owner, before_write, after_write, way, index, 1'b0);
+        lookup_chain(owner, {before_write, after_write});
       end
     end
   endfunction
@@ -664,6 +748,11 @@ module tb;
       since_progress = 0;
       if (write) begin
         credits[way]--;
+        cmds[$].writes_issued++;
+        if (cmds[$].stop_mid_move && cmds[$].predicted && cmds[$].want_writes > 1
+            && reset_at == 0) begin
+          reset_at = pick(1, 3);
+        end
       end else begin
         cmds[$].reads++;
         reads_out++;
@@ -676,7 +765,8 @@ module tb;
     for (int i = 0; i < NumRet; i++) begin
       ret[i] = mret_t'({34{rand32()}});
       ret[i].valid = chance(30);
-      ret[i].mtag[MtagWidth-1-:RequesterWidth] = RequesterWidth'((Requester + pick(1, NumRequesters - 1)) % NumRequesters);
+      ret[i].mtag[MtagWidth-1-:RequesterWidth] =
+          RequesterWidth'((Requester + pick(1, NumRequesters - 1)) % NumRequesters);
     end
   endfunction
 
@@ -707,8 +797,9 @@ module tb;
   function automatic void accept_command();
     if (offered && host_ready === 1'b1) begin
       offered = 1'b0;
-      active  = 1'b1;
-      taken   = 1'b1;
+      active = 1'b1;
+      taken = 1'b1;
+      cmds[$].start_cycle = cycle;
     end
   endfunction
 
@@ -731,6 +822,7 @@ module tb;
       end else begin
         active = 1'b0;
         cmds[$].completed = 1'b1;
+        cmds[$].cycles = cycle - cmds[$].start_cycle;
         cmds[$].status = host_status;
         cmds[$].detail = host_detail;
         gap = chance(50) ? 0 : pick(1, 20);
@@ -749,6 +841,10 @@ module tb;
     if (active && reset_at != 0) begin
       reset_at--;
       if (reset_at == 0) begin
+        if (cmds.size() != 0 && cmds[$].writes_issued != 0
+            && cmds[$].writes < cmds[$].want_writes) begin
+          mid_move_resets++;
+        end
         reset_unit();
         if (chance(50)) begin
           start_command();
@@ -799,6 +895,14 @@ module tb;
     resets = 0;
     first_cycle_commands = 0;
     overlaps = 0;
+    serials = 0;
+    most_cycles = 0;
+    stash_deletes = 0;
+    full_unchanged = 0;
+    mid_move_resets = 0;
+    chain_lookups = 0;
+    longest_chain = 0;
+    chain_owner = 0;
     foreach (status_seen[i]) status_seen[i] = 0;
     foreach (moves_seen[i]) moves_seen[i] = 0;
     phase = PhaseFill;
@@ -834,17 +938,26 @@ module tb;
     $display("commands %0d: ok %0d, not found %0d, table full %0d, parity %0d", commands,
              status_seen[StatusOk], status_seen[StatusNotFound], status_seen[StatusTableFull],
              status_seen[StatusParity]);
-    $display("adds with one move %0d, two moves %0d, into the stash %0d, replaces %0d",
-             moves_seen[1], moves_seen[2], stash_adds, replaces);
-    $display("most slots %0d, resets %0d, commands in the first cycle after reset %0d", most_slots,
-             resets, first_cycle_commands);
+    $display("adds with moves 1 to 4: %0d %0d %0d %0d, into the stash %0d, replaces %0d",
+             moves_seen[1], moves_seen[2], moves_seen[3], moves_seen[4], stash_adds, replaces);
+    $display("deletes from the stash %0d, table full with nothing written %0d", stash_deletes,
+             full_unchanged);
+    $display("chain lookups %0d, longest chain %0d keys", chain_lookups, longest_chain);
+    $display("most slots %0d, most cycles %0d", most_slots, most_cycles);
+    $display("resets %0d, in mid-move %0d, commands in the first cycle after reset %0d", resets,
+             mid_move_resets, first_cycle_commands);
     $display("commands started before the last one's slots were done %0d", overlaps);
-    if (first_full < FillTarget) begin
-      fail($sformatf("first table full with %0d keys, below %0d", first_full, FillTarget));
+
+    // 16,384 host routes in 5,120 buckets a way, scaled to the buckets of this run
+    if (longint'(first_full) * FullBuckets < longint'(HostRoutes) * Buckets) begin
+      fail($sformatf(
+           "first table full with %0d keys, below %0d of %0d", first_full, HostRoutes, FullBuckets
+           ));
     end
-    if (moves_seen[1] == 0 || moves_seen[2] == 0 || stash_adds == 0 || replaces == 0
-        || status_seen[StatusNotFound] == 0 || status_seen[StatusParity] == 0 || resets == 0
-        || first_cycle_commands == 0 || overlaps == 0) begin
+    if (moves_seen[1] == 0 || moves_seen[2] == 0 || moves_seen[3] == 0 || moves_seen[4] == 0
+        || stash_adds == 0 || replaces == 0 || stash_deletes == 0 || full_unchanged == 0
+        || mid_move_resets == 0 || status_seen[StatusNotFound] == 0
+        || status_seen[StatusParity] == 0 || first_cycle_commands == 0 || overlaps == 0) begin
       fail("a case was never met");
     end
     if (errors == 0) begin
