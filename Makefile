@@ -27,7 +27,7 @@ has_top = $(filter rtl/pnj_lpm.sv,$(call list_files,$(1)))
 list_tops = $(if $(call has_top,$(1)),pnj_lpm,$(call list_modules,$(call list_files,$(1))))
 macro_tops = $(if $(call has_top,rtl/lpm.f),pnj_lpm,pnj_ram_sp pnj_rf_1r1w)
 
-.PHONY: all check-tools lint test elab model mutants figures synth-stage synth FORCE
+.PHONY: all check-tools lint test elab model mutants figures host-fill synth-stage synth FORCE
 all: lint test elab
 
 check-tools:
@@ -141,6 +141,16 @@ figures: $(foreach case,$(FIGURE_CASES),$(BUILD)/test/tb/$(case)/$(SIM_NAME).sta
 	@cat $^
 	@grep -h '^FIGURE' $(foreach case,$(FIGURE_CASES),$(BUILD)/test/tb/$(case)/$(SIM_NAME)-1.log) \
 	  | tee $(BUILD)/figures.txt
+
+# host table fill at full size, outside CI: the cases of dv/fill/tests.txt over several seeds
+HOST_FILL_SEEDS ?= 1 2 3 4
+HOST_FILL_CASES := $(call folder_tests,fill)
+host-fill: SEEDS = $(HOST_FILL_SEEDS)
+host-fill: $(foreach case,$(HOST_FILL_CASES),$(BUILD)/test/$(case)/$(SIM_NAME).status)
+	@cat $^
+	@grep -h '^FIGURE' $(foreach case,$(HOST_FILL_CASES),$(foreach seed,$(HOST_FILL_SEEDS),\
+	  $(BUILD)/test/$(case)/$(SIM_NAME)-$(seed).log)) | tee $(BUILD)/host_fill.txt
+	@! grep -q '^FAIL' $^
 
 # elaboration: no latch, loop, undriven or multiply driven net
 ELAB_RUNS := $(foreach top,$(call list_tops,rtl/lpm.f),lpm/$(top)) $(foreach top,$(call macro_tops),macros/$(top))

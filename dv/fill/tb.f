@@ -1,0 +1,2 @@
++define+PNJ_HOST_FULL
+-f dv/unit/host_fill/tb.f
