@@ -437,22 +437,61 @@ the first free entry of its two buckets, way 0 first. Each of these is one
 write, which is the commit.
 
 With both buckets full the add searches breadth first for a bucket with a free
-entry. The first level holds the other buckets of the four entries just read,
-and the second level the other buckets of the entries of each first-level
-bucket, twelve candidates in all. Each candidate costs one read slot, and a
-candidate equal to a bucket already read is skipped together with its
-children. The first candidate in breadth-first order with a free entry ends
-the search, so a path has at most two moves. The writes run from the free end:
-the entry above moves into the free entry, the entry above that into the
-place just left, and the new key into its own bucket last, which is the
-commit. Every key stays findable after every write. Without a path the key
-goes into the lowest free stash entry, and with the stash full the command
-completes TABLE_FULL with nothing written.
+entry, up to four levels deep. Level one holds the other buckets of the four
+entries just read. Each later level holds the other buckets of the two entries
+of every bucket read on the level above, so the levels have 4, 8, 16 and 32
+candidates, 60 in all. A candidate is numbered ``c``: one of level one is the
+other bucket of entry ``c % 2`` of home way ``c / 2``, and the children of
+candidate ``p`` are ``4 + 2p`` and ``5 + 2p``. A candidate equal to a home
+bucket or to a bucket already read is skipped together with its children,
+because everything below it has already been searched at the same or a
+smaller depth.
+
+Candidates leave a three-stage pipeline one per cycle: the CRC of the entry
+behind the candidate, the bucket index (the multiply), and the compare with
+the buckets already read. Each read is issued as soon as its parent's word
+has returned, so the reads of a level run back to back and several are in
+flight at once. The first candidate in this order whose bucket has a free
+entry ends the search. It is also the shallowest, so the path it closes has
+the fewest moves and never passes through one bucket twice.
+
+The writes run from the free end. The entry above moves into the free entry,
+the entry above that into the place just left, and the new key goes into its
+own home bucket last, which is the commit. Each write copies a key before the
+next write erases it, so every key on the path is found by every lookup at
+every cycle. The path is traced from the free end, one move a cycle, and the
+updater keeps in flops the words of both homes, of the 28 candidates of levels
+one to three and of the target. Without a path the key goes into the lowest
+free stash entry, and with the stash full the command completes TABLE_FULL
+with nothing written.
 
 No write is issued before every read has returned. A read with bad parity
 makes the command complete PARITY with nothing written, with the memory id of
-the first such read in ``detail``. A command uses at most 18 slots: three
-probe reads, twelve search reads and three writes.
+the first such read in ``detail``.
+
+============================= ===========================================
+Item                          Worst case
+============================= ===========================================
+probe reads                   3
+search reads                  60
+writes                        5 (four moves and the commit)
+slots of one command          68
+cycles from acceptance to     ``80 + 4R`` for ``R`` up to 12, and
+completion                    ``68 + 5R`` above
+============================= ===========================================
+
+Here ``R`` is the number of cycles from a read leaving the updater to its
+return, and every slot is taken in the cycle it is offered. A level of the
+search then starts ``R + 4`` cycles after the first read of the level above,
+so up to ``R = 12`` the 60 reads run almost without a gap. ``R`` is 6 in the
+unit testbench, which measured 104 cycles. At the top level a maintenance
+slot may wait behind lookups, and every wait adds to the figure.
+
+Four levels are used because three were too few in a model of the table:
+with random keys the first TABLE_FULL came between 16,258 and 16,547 keys
+over ten seeds, against the 16,384 required. With four levels the model held
+more than 17,100 keys in every seed, and the unit testbench at full size more
+than 17,000 (see the measured figures).
 
 ACL
 ---
@@ -683,7 +722,7 @@ trie-updater slot that carries only a write to another memory or bank. This
 changes the slot issuer and is not yet adopted. ``MAX_UPDATE_SLOTS`` in the target
 run reports the measured figure.
 
-Host updates use at most 18 slots (see `Host table`_). An ECMP write of ``m`` members uses ``ceil(m/2)`` member words, one
+Host updates use at most 68 slots (see `Host table`_). An ECMP write of ``m`` members uses ``ceil(m/2)`` member words, one
 group read, the commit, one allocation and one release, at most 46 slots.
 
 Allocator

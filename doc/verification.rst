@@ -148,7 +148,21 @@ command decode every malformed case of the interface specification alone and
                completion order, completion backpressure
 reorder        in-order retire with any arrival order of trie results,
                credits, host and ACL FIFO alignment
+host updater   against a model of both ways and the stash: the fewest moves
+               of every add (up to four), every key of a displacement chain
+               looked up after every write, deletes from the stash,
+               TABLE_FULL with nothing written, parity errors in a home, the
+               stash or a candidate, reset in mid-move, fill to the first
+               TABLE_FULL
+host fill      the updater, slot issuer and host table with a stand-in
+               scheduler: random adds to the first TABLE_FULL, which must
+               come after 80% of the bucket entries are held, with lookups
+               of every key written while its chain moves and of every key
+               held at the end
 ============== ==============================================================
+
+The host fill testbench runs in the reduced configuration in ``make test``,
+and at full size through ``make host-fill``, outside CI.
 
 The allocator testbench drives the slot port with a behavioural memory that
 answers reads a random number of cycles later, and checks that a pop never
@@ -323,6 +337,6 @@ Cover points
 * every status and every malformed reason
 * parity error in every memory, by a lookup and by an update
 * ECMP member at index 0 and at count-1, count 1 and 64
-* host hit from each way and from the stash, cuckoo path of 8 moves
+* host hit from each way and from the stash, displacement path of four moves
 * ACL match by the lowest and the highest rule index, port at lo and hi
 * reset during every command kind
