@@ -55,6 +55,7 @@ make elab                # synthesis lint: no latch, loop, undriven or multiply 
 make mutants             # the mutation table in dv/mutants/mutants.tsv
 make model               # Murphi models of the slot protocol (outside CI)
 make synth-stage         # one trie stage and the root, alone, at 575 MHz
+make host-fill           # the host table filled at full size, four seeds (outside CI)
 ```
 
 Tests listed in `dv/known_failures.txt` are run and reported but do not fail `make test`.
@@ -68,6 +69,10 @@ slow corner; the same runs report the netlist before buffer repair at -1.7 ns (s
 (root), mostly on nets that fan out to many macro rows, which placement buffers. The whole block has
 not been synthesized or laid out yet.
 
+The host table figures come from the host fill unit testbench (host updater, slot issuer and host
+table with a stand-in scheduler) in the team simulator. The top level was not run at full size. Keys
+are random, IPv4 and IPv6 mixed, in one VRF or spread over 4,096 VRFs.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Request stall cycles at 77.6% offered load with 500,000 route updates/s, largest recirculated share | 0 over 200,000 cycles | 0 over 50,000 cycles | `make figures` (rate_share) |
@@ -77,6 +82,10 @@ not been synthesized or laid out yet.
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 34 | `make figures` (rate_share) |
 | Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 87.4% (seed 2 of `make test`: 83.6%, missed) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
+| Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,046 to 17,550 (83.2% to 85.7%) | `make host-fill` |
+| Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 886 to 945 | `make test` (unit/host_fill) |
+| Maintenance slots of one host update, most seen at full size | none set (derived: 68) | 68 | `make host-fill` |
+| Cycles of one host update, every slot taken at once (read latency 6 cycles) | none set (derived: 104) | 104 | `make host-fill` (every_slot) |
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +32.5 ps | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +52.9 ps | `make synth-stage` |
 
@@ -99,7 +108,5 @@ same run, at 200 prefixes each.
   fail. They are listed in `dv/known_failures.txt`.
 - The 200,000-cycle rate run and the 256k-prefix memory run have not been made; the figures above are
   from shorter runs.
-- In a model of the host updater's two-move path search, random keys met the first TABLE_FULL at about
-  72% of the 2 x 5,120 x 2 entries, short of the 16k host routes required.
 - Not run yet: line and branch coverage, formal proofs, place and route, equivalence checking and a
   gate-level test.
