@@ -82,8 +82,10 @@ module pnj_update_host
     return (cand - cand_t'(FirstLevel)) >> 1;
   endfunction
 
-  function automatic logic [NumCandidates-1:0] cand_ways();
-    logic [NumCandidates-1:0] ways;
+  // numbers past the last candidate read as way 0, so that no select runs off the end
+  function automatic logic [2**CandWidth-1:0] cand_ways();
+    logic [2**CandWidth-1:0] ways;
+    ways = '0;
     for (int unsigned c = 0; c < NumCandidates; c++) begin
       if (c < FirstLevel) begin
         ways[c] = !c[1];
@@ -94,7 +96,7 @@ module pnj_update_host
     return ways;
   endfunction
 
-  localparam logic [NumCandidates-1:0] CandWays = cand_ways();
+  localparam logic [2**CandWidth-1:0] CandWays = cand_ways();
 
   state_e                                               state_q;
   logic                                                 done_q;
@@ -126,7 +128,7 @@ module pnj_update_host
   mem_id_t                                              perr_mem_q;
 
   // stored words and what the probe found
-  host_bucket_t                                         words_q          [NumWords];
+  host_bucket_t  [     NumWords-1:0]                    words_q;
   logic          [      NumWays-1:0][BucketEntries-1:0] home_match_q;
   logic          [ StashEntries-1:0]                    stash_valid_q;
   logic          [ StashEntries-1:0]                    stash_match_q;
@@ -169,6 +171,7 @@ module pnj_update_host
   cand_t                                                trace_parent;
   logic                                                 trace_home;
   word_t                                                trace_source;
+  host_bucket_t                                         trace_source_word;
   logic                                                 trace_entry;
 
   // decision
@@ -208,6 +211,28 @@ module pnj_update_host
   ptr_t                                                 expected_addr;
   logic                                                 unused_ret;
   logic                                                 unused_cmd;
+
+  function automatic index_t bucket_of(input cand_t cand);
+    index_t bucket;
+    bucket = '0;
+    for (int unsigned c = 0; c < NumCandidates; c++) begin
+      if (cand == cand_t'(c)) begin
+        bucket = cand_bucket_q[c];
+      end
+    end
+    return bucket;
+  endfunction
+
+  function automatic host_bucket_t word_of(input word_t word);
+    host_bucket_t value;
+    value = '0;
+    for (int unsigned w = 0; w < NumWords; w++) begin
+      if (word == word_t'(w)) begin
+        value = words_q[w];
+      end
+    end
+    return value;
+  endfunction
 
   // command
   assign host_ready_o = (state_q == StIdle) && !done_q;
@@ -290,7 +315,7 @@ module pnj_update_host
       expected_addr = ptr_t'(home_q[ret_read[0]]);
     end else begin
       expected_mem  = way_mem(CandWays[ret_cand]);
-      expected_addr = ptr_t'(cand_bucket_q[ret_cand]);
+      expected_addr = ptr_t'(bucket_of(ret_cand));
     end
   end
 
@@ -374,6 +399,7 @@ module pnj_update_host
   assign trace_source = trace_home ? word_t'(trace_cand_q[1])
       : word_t'(WordFirst) + word_t'(trace_parent);
   assign trace_entry = trace_cand_q[0];
+  assign trace_source_word = word_of(trace_source);
 
   // slot output register
   assign out_free = !out_valid_q || req_ready_i;
@@ -442,7 +468,7 @@ module pnj_update_host
       end
     end
     if (out_load && !load_read) begin
-      out_wdata_q <= words_q[step_write.word];
+      out_wdata_q <= word_of(step_write.word);
     end
   end
 
@@ -674,10 +700,10 @@ module pnj_update_host
 
     // moves from the free end of the path back to the home bucket, which is the commit
     if (state_q == StTrace) begin
-      words_q[trace_word_q][trace_slot_q] <= words_q[trace_source][trace_entry];
+      words_q[trace_word_q][trace_slot_q] <= trace_source_word[trace_entry];
       plan_q[plan_count_q] <= '{
           way: CandWays[trace_cand_q],
-          addr: ptr_t'(cand_bucket_q[trace_cand_q]),
+          addr: ptr_t'(bucket_of(trace_cand_q)),
           word: trace_word_q
       };
       if (trace_home) begin
