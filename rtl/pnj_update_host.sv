@@ -39,21 +39,23 @@ module pnj_update_host
   localparam int unsigned CandWidth = $clog2(NumCandidates + 1);
   localparam int unsigned ReadWidth = $clog2(NumReads + 1);
 
-  // stored words: the two homes, the candidates that have children, and the target, which is the
-  // free bucket of a path or the stash entry
-  localparam int unsigned WordFirst = NumWays;
-  localparam int unsigned WordTarget = NumWays + NumParents;
+  // stored words: the two homes, the buckets between a home and the free one, read again once the
+  // path is known, and the target, which is the free bucket of a path or the stash entry
+  localparam int unsigned WordPath = NumWays;
+  localparam int unsigned WordTarget = NumWays + Levels - 1;
   localparam int unsigned NumWords = WordTarget + 1;
   localparam int unsigned WordWidth = $clog2(NumWords);
 
   localparam int unsigned MaxWrites = Levels + 1;
   localparam int unsigned StepWidth = $clog2(MaxWrites + 1);
+  localparam int unsigned LevelWidth = $clog2(Levels);
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [CandWidth-1:0] cand_t;
   typedef logic [ReadWidth-1:0] read_t;
   typedef logic [WordWidth-1:0] word_t;
   typedef logic [StepWidth-1:0] step_t;
+  typedef logic [LevelWidth-1:0] level_t;
   typedef logic [StashIndexWidth-1:0] stash_index_t;
 
   localparam word_t Target = word_t'(WordTarget);
@@ -66,8 +68,10 @@ module pnj_update_host
     StDecide = 4'd4,
     StSearch = 4'd5,
     StPlan   = 4'd6,
-    StTrace  = 4'd7,
-    StWrite  = 4'd8
+    StPath   = 4'd7,
+    StReread = 4'd8,
+    StTrace  = 4'd9,
+    StWrite  = 4'd10
   } state_e;
 
   typedef struct packed {
@@ -80,6 +84,18 @@ module pnj_update_host
   // children of candidate p are 4 + 2p and 5 + 2p, one per entry of p's bucket, in the other way.
   function automatic cand_t parent_of(input cand_t cand);
     return (cand - cand_t'(FirstLevel)) >> 1;
+  endfunction
+
+  // level of a candidate, counted from 0
+  function automatic level_t level_of(input cand_t cand);
+    level_t level;
+    level = '0;
+    for (int unsigned l = 1; l < Levels; l++) begin
+      if (cand >= cand_t'(FirstLevel * (2 ** l - 1))) begin
+        level = level_t'(l);
+      end
+    end
+    return level;
   endfunction
 
   // numbers past the last candidate read as way 0, so that no select runs off the end
@@ -107,10 +123,13 @@ module pnj_update_host
   key_t                                                 key_q;
   host_entry_t                                          new_entry;
 
-  // hashes
-  key_t                                                 crc_key;
-  crc_t          [      NumWays-1:0]                    crc;
+  // hashes: the command key, then both entries of every word returned, in the polynomial of the
+  // way their other buckets are in
+  key_t          [BucketEntries-1:0]                    crc_key;
+  crc_t          [BucketEntries-1:0][      NumWays-1:0] crc;
+  crc_t          [      NumWays-1:0]                    key_crc_q;
   index_t        [      NumWays-1:0]                    home_q;
+  logic                                                 ret_way;
 
   // reads in flight and their returns
   logic          [     NumReads-1:0]                    pending_q;
@@ -136,15 +155,14 @@ module pnj_update_host
   // search generator, then a hash stage and a bucket stage in front of the slot register
   cand_t                                                gen_q;
   cand_t                                                gen_parent;
-  word_t                                                gen_word;
-  host_entry_t                                          gen_entry;
+  crc_t          [NumCandidates-1:0]                    cand_crc_q;
   logic                                                 gen_parent_ready;
   logic                                                 gen_skip;
   logic                                                 gen_advance;
   logic                                                 gen_feed;
   logic                                                 hash_valid_q;
   cand_t                                                hash_cand_q;
-  crc_t          [      NumWays-1:0]                    hash_crc_q;
+  crc_t                                                 hash_crc_q;
   logic                                                 hash_accept;
   logic                                                 bucket_valid_q;
   cand_t                                                bucket_cand_q;
@@ -164,7 +182,13 @@ module pnj_update_host
   logic                                                 search_stop;
   logic                                                 search_over;
 
-  // path from the free bucket back to the home, one hop a cycle
+  // path: its buckets above the free one are read again, then it is traced from the free end back
+  // to the home, one hop a cycle
+  cand_t                                                path_cand         [Levels];
+  cand_t         [       Levels-2:0]                    path_cand_q;
+  level_t                                               path_reads_q;
+  level_t                                               reread_q;
+  cand_t                                                reread_cand;
   cand_t                                                trace_cand_q;
   word_t                                                trace_word_q;
   logic                                                 trace_slot_q;
@@ -223,6 +247,17 @@ module pnj_update_host
     return bucket;
   endfunction
 
+  function automatic crc_t crc_of(input cand_t cand);
+    crc_t value;
+    value = '0;
+    for (int unsigned c = 0; c < NumCandidates; c++) begin
+      if (cand == cand_t'(c)) begin
+        value = cand_crc_q[c];
+      end
+    end
+    return value;
+  endfunction
+
   function automatic host_bucket_t word_of(input word_t word);
     host_bucket_t value;
     value = '0;
@@ -245,39 +280,35 @@ module pnj_update_host
           result: result_q
       };
 
-  // hashes of the command key, then of the entry behind each candidate
+  // hashes
   assign gen_parent = parent_of(gen_q);
-  assign gen_word = (gen_q < cand_t'(FirstLevel)) ? word_t'(gen_q[1])
-      : word_t'(WordFirst) + word_t'(gen_parent);
+  assign ret_way = (ret_read < read_t'(NumProbes)) ? ret_read[0] : CandWays[ret_cand];
 
-  always_comb begin
-    gen_entry = '0;
-    for (int unsigned w = 0; w < WordTarget; w++) begin
-      if (gen_word == word_t'(w)) begin
-        gen_entry = words_q[w][gen_q[0]];
-      end
+  for (genvar e = 0; e < BucketEntries; e++) begin : gen_entry_crc
+    if (e == 0) begin : gen_key
+      assign crc_key[e] = (state_q == StHash) ? key_q : entry_key(ret_word[e]);
+    end else begin : gen_entry
+      assign crc_key[e] = entry_key(ret_word[e]);
     end
+
+    pnj_crc16 #(
+        .DataWidth(HashDataWidth),
+        .Poly     (Way0Poly)
+    ) u_crc_way0 (
+        .seed_i(HashSeed),
+        .data_i(hash_data(crc_key[e])),
+        .crc_o (crc[e][0])
+    );
+
+    pnj_crc16 #(
+        .DataWidth(HashDataWidth),
+        .Poly     (Way1Poly)
+    ) u_crc_way1 (
+        .seed_i(HashSeed),
+        .data_i(hash_data(crc_key[e])),
+        .crc_o (crc[e][1])
+    );
   end
-
-  assign crc_key = (state_q == StHash) ? key_q : entry_key(gen_entry);
-
-  pnj_crc16 #(
-      .DataWidth(HashDataWidth),
-      .Poly     (Way0Poly)
-  ) u_crc_way0 (
-      .seed_i(HashSeed),
-      .data_i(hash_data(crc_key)),
-      .crc_o (crc[0])
-  );
-
-  pnj_crc16 #(
-      .DataWidth(HashDataWidth),
-      .Poly     (Way1Poly)
-  ) u_crc_way1 (
-      .seed_i(HashSeed),
-      .data_i(hash_data(crc_key)),
-      .crc_o (crc[1])
-  );
 
   // returns, in the order of the reads
   assign ret = ret_i[RetHost];
@@ -291,6 +322,12 @@ module pnj_update_host
   // returns are matched to their reads by order, so the tags of the slots are not kept
   assign unused_ret = ^{ret.data[RetDataWidth-1:HostBucketWidth], ret.walk, ret.pass2, ret.fmt,
                         ret.mtag, ret_stash.bad, ret_stash.entry, issued_mtag_i, ret_i};
+
+  // ancestors of the free bucket, nearest first
+  assign path_cand[0] = found_cand_q;
+  for (genvar l = 1; l < Levels; l++) begin : gen_path
+    assign path_cand[l] = parent_of(path_cand[l-1]);
+  end
 
   always_comb begin
     ret_read = '0;
@@ -344,7 +381,9 @@ module pnj_update_host
     end
   end
 
-  assign bucket_take = bucket_valid_q && !search_stop && (bucket_seen || out_free);
+  // A skipped candidate waits for the slot register like one that is read, so that the compare
+  // with the buckets read stays off the enables of the search pipeline.
+  assign bucket_take = bucket_valid_q && !search_stop && out_free;
   assign bucket_issue = bucket_take && !bucket_seen;
   assign bucket_accept = !bucket_valid_q || bucket_take;
   assign hash_accept = !hash_valid_q || bucket_accept;
@@ -397,9 +436,21 @@ module pnj_update_host
   assign trace_parent = parent_of(trace_cand_q);
   assign trace_home = (trace_cand_q < cand_t'(FirstLevel));
   assign trace_source = trace_home ? word_t'(trace_cand_q[1])
-      : word_t'(WordFirst) + word_t'(trace_parent);
+      : word_t'(WordPath) + word_t'(level_of(
+      trace_cand_q
+  )) - word_t'(1);
   assign trace_entry = trace_cand_q[0];
   assign trace_source_word = word_of(trace_source);
+
+  // the buckets of the path are read again from the top, in the order of their first reads
+  always_comb begin
+    reread_cand = path_cand_q[0];
+    for (int unsigned l = 1; l < Levels - 1; l++) begin
+      if (reread_q == level_t'(l)) begin
+        reread_cand = path_cand_q[l];
+      end
+    end
+  end
 
   // slot output register
   assign out_free = !out_valid_q || req_ready_i;
@@ -426,6 +477,12 @@ module pnj_update_host
         load_index = probe_q;
         load_way   = (probe_q == read_t'(1));
         load_addr  = (probe_q == read_t'(ProbeStash)) ? StashBase : ptr_t'(home_q[load_way]);
+      end
+      StReread: begin
+        out_load   = out_free && (reread_q < path_reads_q);
+        load_index = read_t'(reread_cand) + read_t'(NumProbes);
+        load_way   = CandWays[reread_cand];
+        load_addr  = ptr_t'(bucket_of(reread_cand));
       end
       StSearch: begin
         out_load   = bucket_issue;
@@ -588,10 +645,27 @@ module pnj_update_host
             state_q <= StIdle;
             done_q  <= 1'b1;
           end else if (found_q) begin
-            state_q <= StTrace;
+            state_q <= StPath;
           end else begin
             state_q <= StWrite;
             plan_count_q <= step_t'(1);
+          end
+        end
+        StPath: begin
+          state_q  <= StReread;
+          reread_q <= '0;
+        end
+        StReread: begin
+          if (out_load) begin
+            reread_q <= reread_q + level_t'(1);
+          end
+          if (reread_q == path_reads_q && !out_valid_q && pending_q == '0) begin
+            if (perr_q) begin
+              state_q <= StIdle;
+              done_q  <= 1'b1;
+            end else begin
+              state_q <= StTrace;
+            end
           end
         end
         StTrace: begin
@@ -623,20 +697,21 @@ module pnj_update_host
       result_q <= host_i.result;
       key_q <= host_key(host_i.vrf, host_i.family, host_i.prefix);
     end
-    if (state_q == StHash || gen_feed) begin
-      hash_crc_q <= crc;
+    if (state_q == StHash) begin
+      key_crc_q <= crc[0];
     end
     if (state_q == StHome) begin
       for (int unsigned w = 0; w < NumWays; w++) begin
-        home_q[w] <= index_t'(bucket_index(hash_crc_q[w], Buckets));
+        home_q[w] <= index_t'(bucket_index(key_crc_q[w], Buckets));
       end
     end
     if (gen_feed) begin
       hash_cand_q <= gen_q;
+      hash_crc_q  <= crc_of(gen_q);
     end
     if (bucket_accept && hash_valid_q) begin
       bucket_cand_q <= hash_cand_q;
-      bucket_q <= index_t'(bucket_index(hash_crc_q[CandWays[hash_cand_q]], Buckets));
+      bucket_q <= index_t'(bucket_index(hash_crc_q, Buckets));
     end
     if (bucket_issue) begin
       cand_bucket_q[bucket_cand_q] <= bucket_q;
@@ -645,18 +720,23 @@ module pnj_update_host
       perr_mem_q <= ret.mem;
     end
 
-    // words from the returns
+    // words from the returns, and the hashes of the entries whose other buckets are the children
     if (ret_mine) begin
       if (ret_read < read_t'(ProbeStash)) begin
         words_q[word_t'(ret_read[0])] <= ret_word;
         for (int unsigned s = 0; s < BucketEntries; s++) begin
           home_match_q[ret_read[0]][s] <= ret_word[s].valid && (entry_key(ret_word[s]) == key_q);
+          cand_crc_q[2*ret_read[0]+s]  <= crc[s][!ret_way];
         end
       end else if (ret_read == read_t'(ProbeStash)) begin
         stash_valid_q <= ret_stash.valid;
         stash_match_q <= ret_stash.match;
+      end else if (state_q == StReread) begin
+        words_q[word_t'(WordPath)+word_t'(level_of(ret_cand))] <= ret_word;
       end else if (ret_cand < cand_t'(NumParents)) begin
-        words_q[word_t'(WordFirst)+word_t'(ret_cand)] <= ret_word;
+        for (int unsigned s = 0; s < BucketEntries; s++) begin
+          cand_crc_q[cand_t'(FirstLevel)+2*ret_cand+cand_t'(s)] <= crc[s][!ret_way];
+        end
       end
     end
     if (ret_found) begin
@@ -693,6 +773,10 @@ module pnj_update_host
       plan_q[0] <= '{way: 1'b0, addr: StashBase + ptr_t'(stash_free_index), word: Target};
     end
     if (state_q == StPlan) begin
+      for (int unsigned l = 0; l < Levels - 1; l++) begin
+        path_cand_q[l] <= path_cand[level_of(found_cand_q)-level_t'(l)];
+      end
+      path_reads_q <= level_of(found_cand_q);
       trace_cand_q <= found_cand_q;
       trace_word_q <= Target;
       trace_slot_q <= found_slot_q;
@@ -723,6 +807,9 @@ module pnj_update_host
     if (state_q == StDecide) begin
       status_q <= perr_q ? StatusParity : (!home_hit && !stash_hit && delete_q) ? StatusNotFound
           : StatusOk;
+    end
+    if (state_q == StReread) begin
+      status_q <= perr_q ? StatusParity : StatusOk;
     end
     if (state_q == StPlan) begin
       status_q <= perr_q ? StatusParity : (!found_q && !stash_free) ? StatusTableFull : StatusOk;

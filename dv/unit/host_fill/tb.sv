@@ -12,7 +12,7 @@ module tb;
   localparam int unsigned Entries = 4 * Buckets;
   localparam int unsigned FullBuckets = 5120;
   localparam int unsigned HostRoutes = 16_384;
-  localparam int unsigned MaxSlots = 68;
+  localparam int unsigned MaxSlots = 71;
   localparam int unsigned ChainRepeats = 3;
   localparam int unsigned EntryBits = 157;
   localparam int unsigned CommandCycles = 5000;

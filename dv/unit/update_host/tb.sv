@@ -13,7 +13,7 @@ module tb;
   localparam int unsigned WordBits = 2 * EntryBits;
   localparam int unsigned StatusBits = EntryBits + 3 * Stash;
   localparam int unsigned WdataDepth = 4;
-  localparam int unsigned MaxSlots = 68;
+  localparam int unsigned MaxSlots = 71;
   localparam int unsigned MaxMoves = 4;
   localparam int unsigned FullBuckets = 5120;
   localparam int unsigned HostRoutes = 16_384;
@@ -203,6 +203,7 @@ module tb;
     int unsigned  cycles;
     int unsigned  writes_issued;
     bit           stop_mid_move;
+    bit           bad_reread;
   } command_t;
 
   command_t cmds[$];
@@ -229,12 +230,20 @@ module tb;
   int unsigned stash_deletes;
   int unsigned full_unchanged;
   int unsigned mid_move_resets;
+  bit reset_mid_move;
   int unsigned chain_lookups;
   int unsigned longest_chain;
 
   // keys met by the writes of the command whose slots are being carried out
   result_bits_t chain[key_t];
   int unsigned chain_owner;
+
+  // buckets read by that command; a bucket read a second time may have
+  // turned bad since its first read
+  bit read_before[int unsigned];
+  int unsigned read_owner;
+  int unsigned rereads;
+  int unsigned rereads_bad;
 
   // every mismatch is shown; the last line names the first
   function automatic void fail(string what);
@@ -560,7 +569,8 @@ module tb;
     cmd.start_cycle = 0;
     cmd.cycles = 0;
     cmd.writes_issued = 0;
-    cmd.stop_mid_move = (phase != PhaseFill) && chance(10);
+    cmd.stop_mid_move = (phase != PhaseFill) && chance(30);
+    cmd.bad_reread = !cmd.stop_mid_move && chance(10);
     if (cmds.size() != 0) overlaps++;
     cmds.push_back(cmd);
     host_cmd = '0;
@@ -648,6 +658,19 @@ module tb;
     cmds[owner].ops_left--;
     if (op.rd_en) begin
       way = (op.rd_mem == Way0) ? 0 : 1;
+      if (read_owner != cmds[owner].serial) begin
+        read_before.delete();
+        read_owner = cmds[owner].serial;
+      end
+      if (read_before.exists(way * 65536 + 32'(op.rd_addr))) begin
+        rereads++;
+        if (cmds[owner].bad_reread && !bad_way[way][op.rd_addr]) begin
+          cmds[owner].bad_reread   = 1'b0;
+          bad_way[way][op.rd_addr] = 1'b1;
+          rereads_bad++;
+        end
+      end
+      read_before[way*65536+32'(op.rd_addr)] = 1'b1;
       ret[RetHost] = '0;
       ret[RetHost].valid = 1'b1;
       ret[RetHost].mtag = op.mtag;
@@ -685,6 +708,9 @@ module tb;
       way = (op.wr_mem == Way0) ? 0 : 1;
       credits[way]++;
       cmds[owner].writes++;
+      if (cmds[owner].stop_mid_move && cmds[owner].writes == 1 && cmds[owner].want_writes > 1) begin
+        reset_mid_move = 1'b1;
+      end
       if (way == 0 && op.wr_addr >= StashBase) begin
         index = 32'(op.wr_addr - StashBase);
         before_write = new[1];
@@ -749,10 +775,6 @@ module tb;
       if (write) begin
         credits[way]--;
         cmds[$].writes_issued++;
-        if (cmds[$].stop_mid_move && cmds[$].predicted && cmds[$].want_writes > 1
-            && reset_at == 0) begin
-          reset_at = pick(1, 3);
-        end
       end else begin
         cmds[$].reads++;
         reads_out++;
@@ -831,7 +853,18 @@ module tb;
     end
 
     // memories, then the check of every command that is done with them
-    while (inflight.size() != 0 && inflight[0].due <= cycle) execute(inflight.pop_front());
+    while (inflight.size() != 0 && inflight[0].due <= cycle && !reset_mid_move) begin
+      execute(inflight.pop_front());
+    end
+
+    // a reset right after the first write of a path, with the others issued or not
+    if (reset_mid_move) begin
+      reset_mid_move = 1'b0;
+      mid_move_resets++;
+      reset_unit();
+      return;
+    end
+
     while (cmds.size() != 0 && cmds[0].completed && cmds[0].ops_left == 0) begin
       finish_command(cmds.pop_front());
     end
@@ -841,10 +874,6 @@ module tb;
     if (active && reset_at != 0) begin
       reset_at--;
       if (reset_at == 0) begin
-        if (cmds.size() != 0 && cmds[$].writes_issued != 0
-            && cmds[$].writes < cmds[$].want_writes) begin
-          mid_move_resets++;
-        end
         reset_unit();
         if (chance(50)) begin
           start_command();
@@ -900,9 +929,13 @@ module tb;
     stash_deletes = 0;
     full_unchanged = 0;
     mid_move_resets = 0;
+    reset_mid_move = 1'b0;
     chain_lookups = 0;
     longest_chain = 0;
     chain_owner = 0;
+    read_owner = 0;
+    rereads = 0;
+    rereads_bad = 0;
     foreach (status_seen[i]) status_seen[i] = 0;
     foreach (moves_seen[i]) moves_seen[i] = 0;
     phase = PhaseFill;
@@ -943,6 +976,7 @@ module tb;
     $display("deletes from the stash %0d, table full with nothing written %0d", stash_deletes,
              full_unchanged);
     $display("chain lookups %0d, longest chain %0d keys", chain_lookups, longest_chain);
+    $display("buckets of a path read again %0d, of them turned bad %0d", rereads, rereads_bad);
     $display("most slots %0d, most cycles %0d", most_slots, most_cycles);
     $display("resets %0d, in mid-move %0d, commands in the first cycle after reset %0d", resets,
              mid_move_resets, first_cycle_commands);
@@ -956,6 +990,7 @@ module tb;
     end
     if (moves_seen[1] == 0 || moves_seen[2] == 0 || moves_seen[3] == 0 || moves_seen[4] == 0
         || stash_adds == 0 || replaces == 0 || stash_deletes == 0 || full_unchanged == 0
+        || rereads == 0 || rereads_bad == 0
         || mid_move_resets == 0 || status_seen[StatusNotFound] == 0
         || status_seen[StatusParity] == 0 || first_cycle_commands == 0 || overlaps == 0) begin
       fail("a case was never met");
