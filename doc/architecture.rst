@@ -447,44 +447,50 @@ bucket or to a bucket already read is skipped together with its children,
 because everything below it has already been searched at the same or a
 smaller depth.
 
-Candidates leave a three-stage pipeline one per cycle: the CRC of the entry
-behind the candidate, the bucket index (the multiply), and the compare with
-the buckets already read. Each read is issued as soon as its parent's word
-has returned, so the reads of a level run back to back and several are in
-flight at once. The first candidate in this order whose bucket has a free
+The words of the candidates are not kept. When a word returns, the CRCs of
+both its entries in the other way are taken at once and kept for its two
+children, 16 bits each. Candidates then leave a three-stage pipeline one per
+cycle: the CRC of the candidate, the bucket index (the multiply), and the
+compare with the buckets already read. Each read is issued as soon as its
+parent's word has returned, so the reads of a level run back to back and
+several are in flight at once. The first candidate in this order whose bucket has a free
 entry ends the search. It is also the shallowest, so the path it closes has
 the fewest moves and never passes through one bucket twice.
 
-The writes run from the free end. The entry above moves into the free entry,
-the entry above that into the place just left, and the new key goes into its
-own home bucket last, which is the commit. Each write copies a key before the
-next write erases it, so every key on the path is found by every lookup at
-every cycle. The path is traced from the free end, one move a cycle, and the
-updater keeps in flops the words of both homes, of the 28 candidates of levels
-one to three and of the target. Without a path the key goes into the lowest
-free stash entry, and with the stash full the command completes TABLE_FULL
-with nothing written.
+The buckets between the homes and the free bucket (up to three) are then read
+again, top level first, so that the updater keeps only six words in flops:
+the two homes, these three and the free bucket. The host updater is the only
+writer of the host table and commands run one at a time, so the second read
+returns the word that the search saw. The path is traced from the free end,
+one move a cycle. The writes run from the free end as well. The entry above
+moves into the free entry, the entry above that into the place just left, and
+the new key goes into its own home bucket last, which is the commit. Each
+write copies a key before the next write erases it, so every key on the path
+is found by every lookup at every cycle. Without a path the key goes into the
+lowest free stash entry, and with the stash full the command completes
+TABLE_FULL with nothing written.
 
-No write is issued before every read has returned. A read with bad parity
-makes the command complete PARITY with nothing written, with the memory id of
-the first such read in ``detail``.
+No write is issued before every read has returned, the second reads of the
+path included. A read with bad parity makes the command complete PARITY with
+nothing written, with the memory id of the first such read in ``detail``.
 
 ============================= ===========================================
 Item                          Worst case
 ============================= ===========================================
 probe reads                   3
 search reads                  60
+second reads of the path      3
 writes                        5 (four moves and the commit)
-slots of one command          68
-cycles from acceptance to     ``80 + 4R`` for ``R`` up to 12, and
-completion                    ``68 + 5R`` above
+slots of one command          71
+cycles from acceptance to     ``86 + 5R`` for ``R`` up to 12, and
+completion                    ``74 + 6R`` above
 ============================= ===========================================
 
 Here ``R`` is the number of cycles from a read leaving the updater to its
 return, and every slot is taken in the cycle it is offered. A level of the
 search then starts ``R + 4`` cycles after the first read of the level above,
 so up to ``R = 12`` the 60 reads run almost without a gap. ``R`` is 6 in the
-unit testbench, which measured 104 cycles. At the top level a maintenance
+unit testbench, which measured 116 cycles. At the top level a maintenance
 slot may wait behind lookups, and every wait adds to the figure.
 
 Four levels are used because three were too few in a model of the table:
@@ -722,7 +728,7 @@ trie-updater slot that carries only a write to another memory or bank. This
 changes the slot issuer and is not yet adopted. ``MAX_UPDATE_SLOTS`` in the target
 run reports the measured figure.
 
-Host updates use at most 68 slots (see `Host table`_). An ECMP write of ``m`` members uses ``ceil(m/2)`` member words, one
+Host updates use at most 71 slots (see `Host table`_). An ECMP write of ``m`` members uses ``ceil(m/2)`` member words, one
 group read, the commit, one allocation and one release, at most 46 slots.
 
 Allocator

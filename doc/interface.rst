@@ -724,8 +724,8 @@ Command               Maintenance slots, worst case (derived)
 ===================== ===================================================
 route add or delete   134 (an IPv6 /127 added below a depth-1 node whose
                       parent holds 64 children); 104 for any IPv4 update
-host add or delete    68 (an add that moves four keys), in at most
-                      ``80 + 4R`` cycles when each read returns ``R``
+host add or delete    71 (an add that moves four keys), in at most
+                      ``86 + 5R`` cycles when each read returns ``R``
                       cycles after it is issued, ``R`` up to 12
 ECMP write            46 for 64 members
 ACL write             about 10,900

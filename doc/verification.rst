@@ -152,8 +152,8 @@ host updater   against a model of both ways and the stash: the fewest moves
                of every add (up to four), every key of a displacement chain
                looked up after every write, deletes from the stash,
                TABLE_FULL with nothing written, parity errors in a home, the
-               stash or a candidate, reset in mid-move, fill to the first
-               TABLE_FULL
+               stash, a candidate or a path bucket read again, reset after
+               the first write of a path, fill to the first TABLE_FULL
 host fill      the updater, slot issuer and host table with a stand-in
                scheduler: random adds to the first TABLE_FULL, which must
                come after 80% of the bucket entries are held, with lookups

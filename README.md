@@ -35,7 +35,8 @@ Built and tested at the top level:
   copy-on-write commit, parity barrier, deferred free on retirement of the commit slot, and a coalescing
   allocator per memory with a reserve for deletes.
 - Host routes (/32 and /128) in a two-way cuckoo table with an eight-entry stash, added and deleted
-  through the command port. A host hit wins over any trie match.
+  through the command port. A full pair of buckets starts a breadth-first search of up to four moves
+  for a free entry. A host hit wins over any trie match.
 - Per-word parity on every RAM, a parity flag per response, per-memory error counters, first-error
   capture and an interrupt. A sweep after reset clears every RAM word that can be read before it is
   written.
@@ -82,12 +83,13 @@ are random, IPv4 and IPv6 mixed, in one VRF or spread over 4,096 VRFs.
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 34 | `make figures` (rate_share) |
 | Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 87.4% (seed 2 of `make test`: 83.6%, missed) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
-| Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,046 to 17,550 (83.2% to 85.7%) | `make host-fill` |
-| Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 886 to 945 | `make test` (unit/host_fill) |
-| Maintenance slots of one host update, most seen at full size | none set (derived: 68) | 68 | `make host-fill` |
-| Cycles of one host update, every slot taken at once (read latency 6 cycles) | none set (derived: 104) | 104 | `make host-fill` (every_slot) |
+| Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
+| Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
+| Maintenance slots of one host update, most seen at full size | none set (derived: 71) | 71 | `make host-fill` |
+| Cycles of one host update, every slot taken at once (read latency 6 cycles) | none set (derived: 116) | 116 | `make host-fill` (every_slot) |
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +32.5 ps | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +52.9 ps | `make synth-stage` |
+| Setup slack of the host updater (full size) at 575 MHz | 0 or more | +24.1 ps (+82.5 ps on the netlist before repair) | `make build/synth/pnj_update_host.log` |
 
 The memory-per-prefix line of every one of the nine IPv4 cases and of the IPv6 cases is printed by the
 same run, at 200 prefixes each.
