@@ -194,6 +194,7 @@ module pnj_update_host
   logic                                                 trace_slot_q;
   cand_t                                                trace_parent;
   logic                                                 trace_home;
+  level_t                                               trace_level;
   word_t                                                trace_source;
   host_bucket_t                                         trace_source_word;
   logic                                                 trace_entry;
@@ -435,10 +436,9 @@ module pnj_update_host
   // entry, and a hop out of a home brings in the new key
   assign trace_parent = parent_of(trace_cand_q);
   assign trace_home = (trace_cand_q < cand_t'(FirstLevel));
+  assign trace_level = level_of(trace_cand_q);
   assign trace_source = trace_home ? word_t'(trace_cand_q[1])
-      : word_t'(WordPath) + word_t'(level_of(
-      trace_cand_q
-  )) - word_t'(1);
+      : word_t'(WordPath) + word_t'(trace_level) - word_t'(1);
   assign trace_entry = trace_cand_q[0];
   assign trace_source_word = word_of(trace_source);
 
