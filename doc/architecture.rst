@@ -450,12 +450,13 @@ smaller depth.
 The words of the candidates are not kept. When a word returns, the CRCs of
 both its entries in the other way are taken at once and kept for its two
 children, 16 bits each. Candidates then leave a three-stage pipeline one per
-cycle: the CRC of the candidate, the bucket index (the multiply), and the
-compare with the buckets already read. Each read is issued as soon as its
-parent's word has returned, so the reads of a level run back to back and
-several are in flight at once. The first candidate in this order whose bucket has a free
-entry ends the search. It is also the shallowest, so the path it closes has
-the fewest moves and never passes through one bucket twice.
+cycle: the CRC of the candidate taken from that store, the bucket index (the
+multiply), and the compare with the buckets already read. Each read is issued
+as soon as its parent's word has returned, so the reads of a level run back to
+back and several are in flight at once. The first candidate in this order
+whose bucket has a free entry ends the search. It is also the shallowest, so
+the path it closes has the fewest moves and never passes through one bucket
+twice.
 
 The buckets between the homes and the free bucket (up to three) are then read
 again, top level first, so that the updater keeps only six words in flops:
