@@ -11,10 +11,21 @@ module pnj_ram_macro_array #(
     output logic [    Width-1:0] rdata_o
 );
 
-  // macro choice and tiling
-  localparam bit WideMacro = (Width >= 128);
-  localparam int unsigned MacroDepth = WideMacro ? 256 : 2048;
-  localparam int unsigned MacroWidth = WideMacro ? 256 : 39;
+  // macro choice
+  localparam int unsigned KindNarrow = 0;
+  localparam int unsigned KindWide = 1;
+  localparam int unsigned KindRegfile = 2;
+
+  // Shallow narrow arrays take the 128x64 register file, used as a single port. Other arrays take
+  // whichever of the 2048x39 and 256x256 tilings has less macro area (3,354 and 2,752 um2 each).
+  localparam int unsigned NarrowCount = ((Width + 38) / 39) * ((Depth + 2047) / 2048);
+  localparam int unsigned WideCount = ((Width + 255) / 256) * ((Depth + 255) / 256);
+  localparam int unsigned Kind = (Width < 128 && Depth <= 256) ? KindRegfile :
+      (WideCount * 2752 < NarrowCount * 3354) ? KindWide : KindNarrow;
+
+  // tiling
+  localparam int unsigned MacroDepth = (Kind == KindNarrow) ? 2048 : (Kind == KindWide) ? 256 : 128;
+  localparam int unsigned MacroWidth = (Kind == KindNarrow) ? 39 : (Kind == KindWide) ? 256 : 64;
   localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
@@ -42,7 +53,7 @@ module pnj_ram_macro_array #(
     assign row_enable[r] = req_i && (row == RowWidth'(r));
 
     for (genvar c = 0; c < Columns; c++) begin : gen_column
-      if (WideMacro) begin : gen_wide
+      if (Kind == KindWide) begin : gen_wide
         fakeram7_256x256 u_macro (
             .clk    (clk_i),
             .ce_in  (row_enable[r]),
@@ -50,6 +61,18 @@ module pnj_ram_macro_array #(
             .addr_in(macro_addr),
             .wd_in  (tiled_wdata[c*MacroWidth+:MacroWidth]),
             .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end else if (Kind == KindRegfile) begin : gen_regfile
+        fakeregfile_128x64 u_macro (
+            .wclk     (clk_i),
+            .wen_in   (row_enable[r] && we_i),
+            .waddr_in (macro_addr),
+            .wdata_in (tiled_wdata[c*MacroWidth+:MacroWidth]),
+            .wmask_in ('1),
+            .rclk     (clk_i),
+            .ren_in   (row_enable[r] && !we_i),
+            .raddr_in (macro_addr),
+            .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth])
         );
       end else begin : gen_narrow
         fakeram7_2048x39 u_macro (

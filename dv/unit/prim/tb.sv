@@ -7,9 +7,9 @@ module tb;
   logic        rst_n;
   int unsigned seed;
   int unsigned cycle;
-  int unsigned errors       [11];
-  int unsigned activity     [11];
-  int unsigned flips        [ 3];
+  int unsigned errors       [13];
+  int unsigned activity     [13];
+  int unsigned flips        [ 5];
   int unsigned total_errors;
 
   tb_fifo #(
@@ -36,7 +36,8 @@ module tb;
       .transfers_o(activity[2])
   );
 
-  // flops, then macro tilings: narrow 2x2, wide 2x1, and narrow 3x1 with an empty mux row
+  // flops, then macro tilings: narrow 2x2, wide 2x1, narrow 3x1 with an empty mux row, and
+  // register files 1x2
   tb_ram #(
       .Depth(16),
       .Width(8),
@@ -83,6 +84,18 @@ module tb;
       .errors_o(errors[11]),
       .reads_o (activity[11]),
       .flips_o (flips[3])
+  );
+
+  tb_ram #(
+      .Depth(256),
+      .Width(38),
+      .Kind (3)
+  ) u_ram_regfile (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .errors_o(errors[12]),
+      .reads_o (activity[12]),
+      .flips_o (flips[4])
   );
 
   tb_rf #(
@@ -169,9 +182,9 @@ module tb;
       end
     end
     $display(
-        "seed %0d: fifo transfers %0d %0d %0d, ram reads %0d %0d %0d %0d, rf reads %0d %0d %0d",
+        "seed %0d: fifo transfers %0d %0d %0d, ram reads %0d %0d %0d %0d %0d, rf reads %0d %0d %0d",
         seed, activity[0], activity[1], activity[2], activity[3], activity[4], activity[5],
-        activity[11], activity[6], activity[7], activity[8]);
+        activity[11], activity[12], activity[6], activity[7], activity[8]);
     if (total_errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", total_errors);
     $finish;

@@ -1,7 +1,7 @@
 module tb_ram #(
     parameter int unsigned Depth = 16,
     parameter int unsigned Width = 8,
-    // 0 flops, 1 narrow macros, 2 wide macros
+    // 0 flops, 1 narrow macros, 2 wide macros, 3 register files
     parameter int unsigned Kind = 0,
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
@@ -48,8 +48,8 @@ module tb_ram #(
   endtask
 
   // a stored bit is flipped inside the array, in column 0 of row 0 where macros are used
-  localparam int unsigned FlipDepth = (Kind == 0) ? Depth : (Kind == 1) ? 2048 : 256;
-  localparam int unsigned FlipWidth = (Kind == 0) ? StoredWidth : (Kind == 1) ? 39 : 256;
+  localparam int unsigned FlipDepth = (Kind == 0) ? Depth : (Kind == 1) ? 2048 : (Kind == 2) ? 256 : 128;
+  localparam int unsigned FlipWidth = (Kind == 0) ? StoredWidth : (Kind == 1) ? 39 : (Kind == 2) ? 256 : 64;
 
   if (Kind == 0) begin : gen_flip
     function automatic void flip_array(input int unsigned address, input int unsigned position);
@@ -60,9 +60,14 @@ module tb_ram #(
       u_ram.gen_macro.u_array.gen_row[0].gen_column[0].gen_narrow.u_macro.flip_bit(address,
                                                                                    position);
     endfunction
-  end else begin : gen_flip
+  end else if (Kind == 2) begin : gen_flip
     function automatic void flip_array(input int unsigned address, input int unsigned position);
       u_ram.gen_macro.u_array.gen_row[0].gen_column[0].gen_wide.u_macro.flip_bit(address, position);
+    endfunction
+  end else begin : gen_flip
+    function automatic void flip_array(input int unsigned address, input int unsigned position);
+      u_ram.gen_macro.u_array.gen_row[0].gen_column[0].gen_regfile.u_macro.flip_bit(address,
+                                                                                    position);
     endfunction
   end
 
