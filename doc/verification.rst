@@ -166,6 +166,18 @@ checks that no response or completion for earlier traffic appears, that the
 sweep ends with SWEEP_DONE, that every table is empty, and that an APB
 access in the first cycle after reset completes correctly.
 
+The cases of ``dv/tb/tests.txt`` run in the reduced configuration
+(``Reduced = 1``), whose small memories let a test fill them in a few
+thousand commands. The case ``full_size`` in ``dv/tb/full`` builds the same
+testbench in the shipped configuration and runs in a few minutes. After the
+sweep it adds a route of each family in VRFs spread over the whole VRF range,
+so that the root pool holds more words than the reduced one can, every prefix
+length on one path in VRF 4095 with deep IPv6 routes that recirculate, and
+capacity case B cut to 512 prefixes. It then adds 200 host routes, deletes a
+third of the hosts and a third of the routes, and writes ECMP groups and ACL
+rules at both ends of their index ranges with routes and lookups that use
+them. The walker runs after each step, and the model checks every lookup.
+
 Tests
 -----
 

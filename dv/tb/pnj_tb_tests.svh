@@ -1413,6 +1413,158 @@ class pnj_tests;
     check_counters();
   endtask
 
+  // shipped configuration
+
+  task test_full_size();
+    route_t spread[$];
+    route_t routes[$];
+    address_t probes[$];
+    logic [127:0] hosts[$];
+    bit host_family[$];
+    int host_vrf[$];
+    int vrfs[$];
+    int members[$];
+    int sweep;
+    int occupancy[NumAlloc];
+    logic [127:0] base4 = {96'b0, env.next32()};
+    logic [127:0] base6 = random_prefix(1'b1, 128);
+    acl_rule_t rule;
+    lookup_item_t item;
+    pnj_command c;
+
+    start();
+    if (reduced) env.fail("full_size runs only in the shipped configuration");
+
+    // sweep
+    sweep = int'(env.sweep_cycle - env.reset_release_cycle);
+    env.note($sformatf("sweep took %0d cycles", sweep));
+    if (sweep < SweepWords || sweep > SweepWords + 128) env.fail($sformatf("sweep took %0d cycles", sweep));
+    env.expect_reg(RegStatus, 32'h1, "STATUS");
+    for (int a = 0; a < NumAlloc; a++) env.expect_reg(RegOccupancy + 12'(4 * a), 0, $sformatf("OCCUPANCY[%0d]", a));
+    for (int i = 0; i < 64; i++) look(env.range(0, 4095), 1'(i % 2), env.random128());
+    settle();
+    backpressure();
+
+    // one route per family in VRFs across the whole VRF range, more roots than the reduced pool holds
+    vrfs = '{0, 1, 4095, 4094, 2048, 2047};
+    while (vrfs.size() < plusarg_int("vrfs", 80)) vrfs.push_back(env.range(2, 4093));
+    foreach (vrfs[i]) begin
+      spread.push_back(route(vrfs[i], 1'b0, env.range(1, 32), random_prefix(1'b0, 32)));
+      spread.push_back(route(vrfs[i], 1'b1, env.range(1, 127), random_prefix(1'b1, 128)));
+    end
+    add_routes('{route(0, 1'b0, 0, '0), route(4095, 1'b1, 0, '0)});
+    add_routes(spread);
+
+    // every length on one path in the last VRF, and deep IPv6 routes that recirculate
+    for (int len = 1; len <= 32; len++) routes.push_back(route(4095, 1'b0, len, base4));
+    for (int len = 1; len <= 127; len++) routes.push_back(route(4095, 1'b1, len, base6));
+    for (int i = 0; i < 16; i++) routes.push_back(route(4095, 1'b1, env.range(68, 127), base6 ^ (128'(env.next32()) << 10)));
+    routes.push_back(route(4095, 1'b1, 84, random_prefix(1'b1, 84)));
+    add_routes(routes);
+    routes = {spread, routes};
+
+    // a generator case over several VRFs, with its lookups running meanwhile
+    load_case("capacity_spread_vrf", plusarg_int("count", 512), 1'b1);
+    settle();
+    if (env.no_memory_count > 0) env.fail("NO_MEMORY in the shipped configuration");
+    read_occupancy(occupancy);
+    if (occupancy[0] <= 64)
+      env.fail($sformatf("%0d root words in use, no more than the reduced root pool holds", occupancy[0]));
+
+    foreach (routes[i]) begin
+      address_t a;
+      look_around(routes[i].vrf, routes[i].family, routes[i].len, routes[i].prefix);
+      a.vrf = 12'(routes[i].vrf);
+      a.family = routes[i].family;
+      a.addr = routes[i].prefix | (env.random128() & ~prefix_mask('1, routes[i].len, routes[i].family));
+      if (!a.family) a.addr[127:32] = '0;
+      probes.push_back(a);
+    end
+    check_recirculations(probes, 400);
+    walk_check("routes loaded");
+
+    // host routes in every bucket range of the full table, over trie routes and on their own
+    for (int i = 0; i < plusarg_int("hosts", 200); i++) begin
+      bit family = 1'(env.range(0, 1));
+      int vrf = vrfs[env.range(0, vrfs.size() - 1)];
+      logic [127:0] addr = family ? random_prefix(1'b1, 128) : {96'b0, env.next32()};
+      hosts.push_back(addr);
+      host_family.push_back(family);
+      host_vrf.push_back(vrf);
+      c = host_add(id(), family, vrf, addr, random_result());
+      c.expect_completion(StOk);
+      env.send(c);
+      look(vrf, family, addr);
+    end
+    settle();
+    foreach (hosts[i]) begin
+      look(host_vrf[i], host_family[i], hosts[i]);
+      look(host_vrf[i], host_family[i], hosts[i] ^ 128'h1);
+      look(host_vrf[i] ^ 1, host_family[i], hosts[i]);
+    end
+    foreach (hosts[i]) begin
+      if (i % 3 != 0) continue;
+      c = host_delete(id(), host_family[i], host_vrf[i], hosts[i]);
+      c.expect_completion(StOk);
+      env.send(c);
+    end
+    settle();
+    foreach (hosts[i]) look(host_vrf[i], host_family[i], hosts[i]);
+
+    // a third of the routes out again
+    routes.shuffle();
+    foreach (routes[i]) begin
+      if (i % 3 != 0) continue;
+      c = route_delete(id(), routes[i].family, routes[i].vrf, routes[i].len, routes[i].prefix);
+      c.expect_completion(StOk);
+      load(c);
+      look_around(routes[i].vrf, routes[i].family, routes[i].len, routes[i].prefix);
+    end
+    settle();
+    walk_check("after the deletes");
+    check_counters();
+    env.note($sformatf("routes and hosts done with %0d errors", env.errors));
+
+    // ecmp groups at both ends of the group table, and routes that use them
+    for (int g = 0; g < 8; g++) begin
+      int group = g < 2 ? 1023 * g : env.range(2, 1022);
+      members.delete();
+      for (int m = 0; m < (g == 0 ? 64 : env.range(1, 64)); m++) members.push_back(env.range(0, 16383));
+      env.send(ecmp_write(id(), group, members));
+      env.send(route_add(id(), 1'b0, 4095, 16, {96'b0, 8'd172, 8'(g), 16'b0}, ecmp_result(group)));
+      env.send(route_add(id(), 1'b1, 4095, 48, (128'h2001_0DB8 << 96) | (128'(g) << 80), ecmp_result(group)));
+    end
+    settle();
+    for (int i = 0; i < 400; i++)
+      look(4095, 1'(i % 2), i % 2 ? (128'h2001_0DB8 << 96) | (128'(env.range(0, 8)) << 80) | (env.random128() >> 48)
+                                  : {96'b0, 8'd172, 8'(env.range(0, 8)), 16'(env.next32())});
+
+    // acl rules at both ends of the rule range, both families
+    for (int r = 0; r < 12; r++) begin
+      rule = acl_any(r < 2 ? 1023 * r : env.range(2, 1022), env.range(0, 255));
+      rule.family = 1'(r % 2);
+      rule.dst_len = rule.family ? env.range(0, 64) : env.range(0, 24);
+      rule.dst = prefix_mask(rule.family ? (128'h2001_0DB8 << 96) : {96'b0, 8'd172, 24'(env.next32())}, rule.dst_len,
+                             rule.family);
+      rule.dst_port_lo = env.range(0, 1) ? 443 : env.range(0, 2000);
+      rule.dst_port_hi = rule.dst_port_lo + env.range(0, 1000);
+      rule.proto_any = 1'(env.range(0, 1));
+      rule.protocol = 6;
+      env.send(acl_write(id(), rule));
+    end
+    env.send(acl_delete(id(), 1023));
+    settle();
+    for (int i = 0; i < 400; i++) begin
+      item = item_at(4095, 1'(i % 2), i % 2 ? (128'h2001_0DB8 << 96) | (env.random128() >> 32)
+                                           : {96'b0, 8'd172, 8'(env.range(0, 8)), 16'(env.next32())});
+      if (env.range(0, 1)) item.req.dst_port = 16'd443;
+      env.lookup(item);
+    end
+    settle();
+    walk_check("with ecmp and acl");
+    check_counters();
+  endtask
+
   // reset and backpressure
 
   task test_reset_mid_traffic();
@@ -1676,6 +1828,7 @@ class pnj_tests;
       "response_stall": test_response_stall();
       "memstats": test_memstats();
       "alloc_fill": test_alloc_fill();
+      "full_size": test_full_size();
       // variants of one test differ in their plusargs only
       default:
         if (name.substr(0, 10) == "route_churn") test_route_churn();

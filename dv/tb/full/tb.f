@@ -1,0 +1,2 @@
+-f dv/tb/tb.f
+-GReduced=0
