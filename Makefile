@@ -200,7 +200,9 @@ $(BUILD)/synth/pnj_trie_stage.log: SYNTH_PARAMS := -GStage=1
 
 synth-stage: $(BUILD)/synth/pnj_trie_stage.log $(BUILD)/synth/pnj_trie_root.log
 
+# the whole block at full size, then its macros per RAM
 synth: $(BUILD)/synth/pnj_lpm.log
+	@python3 syn/macro_table.py $(BUILD)/synth/pnj_lpm/pnj_lpm.v $(SLOW_LIBS) | tee $(BUILD)/synth/pnj_lpm/macros.txt
 
 $(BUILD)/synth/%.log: FORCE
 	@$(call synthesize,$*,$(SYNTH_PARAMS))
