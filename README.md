@@ -55,7 +55,11 @@ make elab                # synthesis lint: no latch, loop, undriven or multiply 
 make mutants             # the mutation table in dv/mutants/mutants.tsv
 make model               # Murphi models of the slot protocol (outside CI)
 make synth-stage         # one trie stage and the root, alone, at 575 MHz
+make synth               # the whole block at full size, with its macros per RAM (outside CI)
 ```
+
+The top-level cases run in the reduced configuration, except `tb/full/full_size`, which runs the
+shipped one.
 
 Tests listed in `dv/known_failures.txt` are run and reported but do not fail `make test`.
 
@@ -66,7 +70,7 @@ printed as `FIGURE` lines by `make figures` (the cases `latency`, `rate_share`, 
 and `alloc_fill` of `dv/tb/tests.txt`). Synthesis figures are the layout-estimate slack at the ASAP7
 slow corner; the same runs report the netlist before buffer repair at -1.7 ns (stage) and -2.9 ns
 (root), mostly on nets that fan out to many macro rows, which placement buffers. The whole block has
-not been synthesized or laid out yet.
+been synthesized (see Synthesis below) but not laid out.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -79,9 +83,67 @@ not been synthesized or laid out yet.
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +32.5 ps | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +52.9 ps | `make synth-stage` |
+| Setup slack of the whole block (full size) at 575 MHz | 0 or more | +1.9 ps | `make synth` |
 
 The memory-per-prefix line of every one of the nine IPv4 cases and of the IPv6 cases is printed by the
 same run, at 200 prefixes each.
+
+## Synthesis
+
+`make synth` synthesizes `pnj_lpm` flat in the shipped configuration (`Reduced = 0`) at the ASAP7 slow
+corner with RVT cells and the platform's RAM macros, constrained to 575 MHz by `syn/pnj.sdc`, and then
+lists the macros of every RAM (`syn/macro_table.py`). It is not part of CI, because the run takes over
+half an hour and about 8 GB. The commands and the run's own figures are in `tools/`.
+
+| Figure | Value |
+|---|---|
+| Cells | 1,202,143, of which 227,208 are registers |
+| Standard-cell area | 179,112 um2 |
+| Macros | 1,414 (944 x 2048x39, 462 x 256x256, 8 x 128x64 register file) |
+| Macro area | 4,439,612 um2 |
+| Total cell area | 4,618,725 um2 |
+| Macro bits | 105.7 Mbit, which hold the 78.3 Mbit of stored words of the macro map |
+| Worst setup slack, layout estimate | +1.9 ps |
+| Worst setup slack, netlist before buffer repair | -3,288.2 ps |
+
+The worst path by the layout estimate runs in S1, from the row select register of the wide RAM's read
+mux (bank 0) through the 57-row mux, the bitmap count and the child address add into the stage output
+register. The next three, at +22.3 to +26.7 ps, are the same path in S1 and S2, so every other path
+between registers has at least 26.7 ps, and every path from an input at least 88 ps. On the netlist before repair the worst path is the copy path of
+S2, from the wide RAM's read mux through the write-data parity into the compact RAM's write data, over
+two nets that each fan out to the 54 macro rows of a bank, which placement buffers.
+
+Macros per RAM, against the macro map of the architecture:
+
+| RAM | Macros | Map | Macro bits | Macro area (um2) |
+|---|---|---|---|---|
+| VRF table | 4 x 2048x39 | 4 | 319,488 | 13,415 |
+| root pool | 152 x 256x256 | 152 | 9,961,472 | 418,286 |
+| wide S1 | 114 x 256x256 | 114 | 7,471,104 | 313,715 |
+| wide S2 | 86 x 256x256 | 86 | 5,636,096 | 236,662 |
+| wide S3 | 38 x 256x256 | 38 | 2,490,368 | 104,572 |
+| wide S4 to S10 | 14 x 256x256 | 14 (2 each) | 917,504 | 38,527 |
+| compact S1 | 324 x 2048x39 | 324 | 25,878,528 | 1,086,650 |
+| compact S2 | 108 x 2048x39 | 108 | 8,626,176 | 362,217 |
+| compact S3 | 324 x 2048x39 | 324 | 25,878,528 | 1,086,650 |
+| compact S4 | 60 x 2048x39 | 60 | 4,792,320 | 201,231 |
+| compact S5 | 16 x 2048x39 | 16 | 1,277,952 | 53,662 |
+| compact S6, S7 | 24 x 2048x39 | 24 (12 each) | 1,916,928 | 80,493 |
+| compact S8 to S10 | 12 x 2048x39 | 12 (4 each) | 958,464 | 40,246 |
+| result | 10 x 2048x39 | 10 | 798,720 | 33,539 |
+| ECMP group | 1 x 2048x39 | 1 | 79,872 | 3,354 |
+| ECMP member | 6 x 2048x39 | 5 | 479,232 | 20,123 |
+| host way 0, 1 | 54 x 2048x39 | 54 (27 each) | 4,313,088 | 181,108 |
+| ACL address levels | 8 x 256x256 | 8 (4 per field) | 524,288 | 22,015 |
+| ACL port levels | 6 x 128x64 | 6 (3 per field) | 49,152 | 1,651 |
+| ACL vectors | 40 x 256x256 | 40 (10 per field) | 2,621,440 | 110,075 |
+| ACL protocol vector | 5 x 256x256 | 5 | 327,680 | 13,759 |
+| ACL DSCP vector | 5 x 256x256 | 5 | 327,680 | 13,759 |
+| ACL action | 1 x 2048x39 | 1 | 79,872 | 3,354 |
+| reorder buffer | 2 x 128x64 | 1 x 128x64 | 16,384 | 550 |
+
+The compact RAMs hold 51-bit words in two 39-bit macros, so a third of their macro bits is unused, as
+the map states.
 
 ## Known issues
 
@@ -95,11 +157,18 @@ same run, at 200 prefixes each.
   `tb/alloc_fill`, under the 85% target (87.4% with seed 1).
 - The worst route update derived in `doc/architecture.rst` costs 134 maintenance slots, over the
   128-slot target; the most measured so far is 34.
-- ACL and ECMP commands complete UNSUPPORTED (updaters not built), so `tb/acl_rules`, `tb/ecmp_groups`, `tb/hash_worked_example` and `tb/mixed_churn`
-  fail. They are listed in `dv/known_failures.txt`.
+- ACL and ECMP commands complete UNSUPPORTED (updaters not built), so `tb/acl_rules`, `tb/ecmp_groups`,
+  `tb/hash_worked_example`, `tb/mixed_churn` and the full-size case `tb/full/full_size` fail. They are
+  listed in `dv/known_failures.txt`. The sweep, route, host and lookup part of the full-size case
+  passes in both simulators.
 - The 200,000-cycle rate run and the 256k-prefix memory run have not been made; the figures above are
   from shorter runs.
 - In a model of the host updater's two-move path search, random keys met the first TABLE_FULL at about
   72% of the 2 x 5,120 x 2 entries, short of the 16k host routes required.
-- Not run yet: line and branch coverage, formal proofs, place and route, equivalence checking and a
-  gate-level test.
+- The whole block meets 575 MHz by only 1.9 ps by the layout estimate, on the wide RAM read path of S1
+  and S2. Placement has not been run to confirm it.
+- The ECMP member RAM is built as two banks of 5,120 words, three 2048x39 macros each, where the macro
+  map has one bank of five macros. The reorder buffer's side RAM has a word wider than 64 bits and takes
+  two 128x64 register files, where the map has one.
+- Not run yet: line and branch coverage, formal proofs, place and route, equivalence checking of the
+  netlist and a gate-level test.
