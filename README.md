@@ -68,7 +68,7 @@ Tests listed in `dv/known_failures.txt` are run and reported but do not fail `ma
 All simulation figures come from the reduced test configuration, seed 1, in the team simulator, and are
 printed as `FIGURE` lines by `make figures` (the cases `latency`, `rate_share`, `rate_burst`, `memstats`
 and `alloc_fill` of `dv/tb/tests.txt`). Synthesis figures are the layout-estimate slack at the ASAP7
-slow corner; the same runs report the netlist before buffer repair at -1.7 ns (stage) and -2.9 ns
+slow corner; the same runs report the netlist before buffer repair at -1.5 ns (stage) and -3.0 ns
 (root), mostly on nets that fan out to many macro rows, which placement buffers. The whole block has
 been synthesized (see Synthesis below) but not laid out.
 
@@ -81,8 +81,8 @@ been synthesized (see Synthesis below) but not laid out.
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 34 | `make figures` (rate_share) |
 | Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 87.4% (seed 2 of `make test`: 83.6%, missed) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
-| Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +32.5 ps | `make synth-stage` |
-| Setup slack of the root stage (full size) at 575 MHz | 0 or more | +52.9 ps | `make synth-stage` |
+| Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +22.6 ps | `make synth-stage` |
+| Setup slack of the root stage (full size) at 575 MHz | 0 or more | +34.4 ps | `make synth-stage` |
 | Setup slack of the whole block (full size) at 575 MHz | 0 or more | +1.9 ps | `make synth` |
 
 The memory-per-prefix line of every one of the nine IPv4 cases and of the IPv6 cases is printed by the
