@@ -27,7 +27,7 @@ has_top = $(filter rtl/pnj_lpm.sv,$(call list_files,$(1)))
 list_tops = $(if $(call has_top,$(1)),pnj_lpm,$(call list_modules,$(call list_files,$(1))))
 macro_tops = $(if $(call has_top,rtl/lpm.f),pnj_lpm,pnj_ram_sp pnj_rf_1r1w)
 
-.PHONY: all check-tools lint test elab model mutants figures synth-stage synth FORCE
+.PHONY: all check-tools lint test elab model mutants figures synth-stage synth-units synth FORCE
 all: lint test elab
 
 check-tools:
@@ -199,6 +199,9 @@ endef
 $(BUILD)/synth/pnj_trie_stage.log: SYNTH_PARAMS := -GStage=1
 
 synth-stage: $(BUILD)/synth/pnj_trie_stage.log $(BUILD)/synth/pnj_trie_root.log
+
+# units of the lookup path outside the trie, each alone
+synth-units: $(BUILD)/synth/pnj_nexthop.log
 
 synth: $(BUILD)/synth/pnj_lpm.log
 

@@ -60,8 +60,8 @@ recirculation into S1           1              (29)
 S1 to S10, pass 2               20             (49)
 result stage                    2              30 (51)
 reorder and join                1              31 (52)
-next-hop resolver               5              36 (57)
-output register                 1              37 (58)
+next-hop resolver               3              34 (55)
+output register                 1              35 (56)
 =============================== ============== ==========================
 
 Figures in parentheses are for a recirculated lookup. A stride-6 stage spends
@@ -527,6 +527,29 @@ A direct result passes through. An ECMP result reads the group word, picks
 member ``(hash * count) >> 16`` and reads its member word. An empty group
 gives a route miss. The resolver is the last unit that reads a table, and
 every maintenance slot leaving it is reported on ``mretire_o``.
+
+Slots arrive from the retirement register of ``pnj_reorder`` in sequence
+order, and every group and member access is made there. A group commit is
+therefore seen by exactly the lookups admitted after it, recirculated ones
+included, and a member block freed when the commit slot leaves the resolver
+is no longer read by any lookup. The unit is a fixed pipeline, with cycle 0
+the cycle in which the slot is on ``retire_i``:
+
+===== ==================================================================
+Cycle Step
+===== ==================================================================
+0     decode, group RAM read or write, three times the hash registered
+1     member choice on the group word as it leaves the RAM
+2     member RAM read or write
+3     response, return and retirement registered
+===== ==================================================================
+
+The group RAM address is decoded from the retirement register with no
+register of its own. The multiply takes the count two bits at a time, with
+the registered triple, so that it fits behind the RAM read in one cycle. A
+response is valid on ``rsp_valid_o`` and a return or retirement leaves four
+cycles after cycle 0. The group write-data FIFO is popped in cycle 0 and the
+member FIFO in cycle 2.
 
 Maintenance slots
 -----------------

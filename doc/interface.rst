@@ -663,12 +663,12 @@ Figures
 Latency
 ~~~~~~~
 
-A lookup that is not recirculated and does not wait takes 37 cycles from the
+A lookup that is not recirculated and does not wait takes 35 cycles from the
 cycle its request is accepted to the first cycle its response is valid. An
-IPv6 lookup that recirculates takes 58. A lookup accepted one cycle after a
+IPv6 lookup that recirculates takes 56. A lookup accepted one cycle after a
 recirculated one leaves one cycle after it, so the latency target of at most
 64 cycles for every lookup that is not recirculated holds while queueing after
-acceptance stays within 6 cycles. That bound holds inside the envelope below,
+acceptance stays within 8 cycles. That bound holds inside the envelope below,
 with ``rsp_ready_i`` high.
 
 Rate and no-stall envelope
