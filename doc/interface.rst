@@ -116,10 +116,12 @@ the order their requests were accepted. ``rsp_ready_i`` may be held low for
 any time. Admission into the pipeline needs one of 128 reorder credits,
 the next-hop resolver keeps room for every lookup it takes in its 8-entry
 response FIFO, and the 16-entry input FIFO holds requests waiting for
-admission. Backpressure on the response stream therefore reaches
-``req_ready_o`` once 153 requests are accepted and not answered (the input
-FIFO, one request in the admission register, 128 slots in flight and 8
-responses), and a response is never lost.
+admission. A credit is taken when a slot is admitted and returned when its
+entry retires into the resolver, so the admission register holds no request
+beyond the 128. Backpressure on the response stream therefore reaches
+``req_ready_o`` once 152 requests are accepted and not answered (16 in the
+input FIFO, 128 holding credits and 8 in the resolver), and a response is
+never lost.
 
 Lookup semantics
 ----------------
