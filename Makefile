@@ -201,7 +201,7 @@ $(BUILD)/synth/pnj_trie_stage.log: SYNTH_PARAMS := -GStage=1
 synth-stage: $(BUILD)/synth/pnj_trie_stage.log $(BUILD)/synth/pnj_trie_root.log
 
 # units of the lookup path outside the trie, each alone
-synth-units: $(BUILD)/synth/pnj_nexthop.log
+synth-units: $(BUILD)/synth/pnj_sched.log $(BUILD)/synth/pnj_nexthop.log
 
 synth: $(BUILD)/synth/pnj_lpm.log
 

@@ -51,17 +51,17 @@ output register and adds no cycle to a slot that goes on to the result stage.
 =============================== ============== ==========================
 Step                            Cycles         Lookup leaves at cycle
 =============================== ============== ==========================
-input FIFO and scheduler        2              2
-VRF table                       2              4
-S0 root                         3              7
-merge into S1                   1              8
-S1 to S10, pass 1               2 each, 20     28
-recirculation into S1           1              (29)
-S1 to S10, pass 2               20             (49)
-result stage                    2              30 (51)
-reorder and join                1              31 (52)
-next-hop resolver               3              34 (55)
-output register                 1              35 (56)
+input FIFO and scheduler        1              1
+VRF table                       2              3
+S0 root                         3              6
+merge into S1                   1              7
+S1 to S10, pass 1               2 each, 20     27
+recirculation into S1           1              (28)
+S1 to S10, pass 2               20             (48)
+result stage                    2              29 (50)
+reorder and join                1              30 (51)
+next-hop resolver               3              33 (54)
+output register                 1              34 (55)
 =============================== ============== ==========================
 
 Figures in parentheses are for a recirculated lookup. A stride-6 stage spends
@@ -72,14 +72,17 @@ form. The root stage takes a third cycle for its 64-bit chunk count.
 
 The host table and the ACL read in parallel with the trie and hand their
 results to in-order FIFOs in ``pnj_reorder`` at most 24 cycles after
-admission, ahead of the trie result at cycle 28.
+admission, ahead of the trie result at cycle 27.
 
 Scheduler
 ~~~~~~~~~
 
 Each cycle the scheduler issues one slot. An owed idle slot comes first, then
 a forced maintenance slot (see ``CTRL.MAINT_SHARE``), then the oldest waiting
-lookup, then a waiting maintenance slot, otherwise idle. A slot other than
+lookup, then a waiting maintenance slot, otherwise idle. A request accepted
+while the input FIFO is empty counts as waiting in its own cycle. If it wins
+the slot it is admitted from the port and never enters the FIFO, so the input
+FIFO and scheduler take one cycle in the table above. A slot other than
 idle needs a reorder credit (128 in all, one returned per retired entry) and
 takes the next 7-bit sequence number, which is its reorder index. The ECMP
 hash is computed here and travels in ``admit_t``.

@@ -95,9 +95,10 @@ as stated, except where the table says otherwise.
      - With three-cycle stages a recirculated lookup took 87 cycles, and every
        lookup behind it was late.
      - high
-     - Two-cycle stride-6 stages and a three-cycle next-hop resolver. The
-       recirculated path is 56 cycles, so the bound for other lookups holds
-       with up to 8 cycles of queueing.
+     - Two-cycle stride-6 stages, a three-cycle next-hop resolver and
+       admission from the port when no lookup waits. The recirculated path is
+       55 cycles, so the bound for other lookups holds with up to 9 cycles of
+       queueing.
      - ``tb/latency``, ``tb/rate_share``, ``tb/rate_burst``
    * - DR-12
      - One port sending minimum frames under a /120 recirculated a third of
@@ -152,7 +153,7 @@ as stated, except where the table says otherwise.
        queueing.
      - high
      - Recirculations merge at S1 ahead of a small in-order FIFO, with an
-       idle slot owed for each slot they displace, and the next-hop resolver
-       is two cycles shorter. Queueing after acceptance must stay within 8
-       cycles inside the envelope, and the queue depths follow from that.
+       idle slot owed for each slot they displace, and the fixed path is three
+       cycles shorter. Queueing after acceptance must stay within 9 cycles
+       inside the envelope, and the queue depths follow from that.
      - ``tb/latency``, ``tb/rate_burst``

@@ -665,12 +665,12 @@ Figures
 Latency
 ~~~~~~~
 
-A lookup that is not recirculated and does not wait takes 35 cycles from the
+A lookup that is not recirculated and does not wait takes 34 cycles from the
 cycle its request is accepted to the first cycle its response is valid. An
-IPv6 lookup that recirculates takes 56. A lookup accepted one cycle after a
+IPv6 lookup that recirculates takes 55. A lookup accepted one cycle after a
 recirculated one leaves one cycle after it, so the latency target of at most
 64 cycles for every lookup that is not recirculated holds while queueing after
-acceptance stays within 8 cycles. That bound holds inside the envelope below,
+acceptance stays within 9 cycles. That bound holds inside the envelope below,
 with ``rsp_ready_i`` high.
 
 Rate and no-stall envelope
@@ -703,8 +703,8 @@ inside it, and outside it turns request stalls into longer latency:
 ============================ ===== ===========================================
 Queue                        Depth Derivation
 ============================ ===== ===========================================
-input FIFO                   6     one cycle in its register plus at most 5 of
-                                   waiting, one arrival per cycle
+input FIFO                   5     at most 5 cycles of waiting, one arrival
+                                   per cycle
 merge FIFO                   4     one entry per recirculation whose idle slot
                                    has not yet reached the merge; the loop is
                                    shorter than 16 requests

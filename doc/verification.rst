@@ -273,7 +273,7 @@ request stall cycles at 77.6%  0 over 200,000    ``make figures``
 load, 500,000 updates/s        cycles
 latency, lookups not           at most 64 cycles ``make figures``
 recirculated
-queueing after acceptance      at most 8 cycles  ``make figures``
+queueing after acceptance      at most 9 cycles  ``make figures``
 slots per route update         at most 128       ``make figures``
 bits per IPv4 prefix, /24-     at most 96        ``make figures``
 concentrated random case

@@ -62,8 +62,10 @@ module pnj_sched
   logic                                lookup_push_ready;
   logic                                flow_push_ready;
   logic                                flow_waiting;
+  logic                                lookup_queued;
   logic                                lookup_waiting;
   logic                                lookup_pop;
+  logic                                lookup_bypass;
   logic         [LookupCountWidth-1:0] lookup_count;
   logic         [LookupCountWidth-1:0] flow_count;
   logic                                req_stalled;
@@ -85,9 +87,10 @@ module pnj_sched
   slot_kind_e                          issue_kind;
   logic                                issue;
 
-  logic         [   HashDataWidth-1:0] hash_data;
-  addr_t                               hash_dst;
-  addr_t                               hash_src;
+  logic         [   HashDataWidth-1:0] low_data;
+  logic         [   HashDataWidth-1:0] high_data;
+  hash_t                               low_hash;
+  hash_t                               high_hash;
   hash_t                               flow_hash;
   hash_t                               seed_hash;
   hash_t                               hash;
@@ -128,10 +131,10 @@ module pnj_sched
   ) u_route_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(req_valid_i && sweep_done_i),
+      .push_valid_i(req_valid_i && sweep_done_i && !lookup_bypass),
       .push_ready_o(lookup_push_ready),
       .push_data_i (route_entry),
-      .pop_valid_o (lookup_waiting),
+      .pop_valid_o (lookup_queued),
       .pop_ready_i (lookup_pop),
       .pop_data_o  (route_head),
       .count_o     (lookup_count)
@@ -143,7 +146,7 @@ module pnj_sched
   ) u_flow_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(req_valid_i && sweep_done_i),
+      .push_valid_i(req_valid_i && sweep_done_i && !lookup_bypass),
       .push_ready_o(flow_push_ready),
       .push_data_i (flow_entry),
       .pop_valid_o (flow_waiting),
@@ -152,20 +155,28 @@ module pnj_sched
       .count_o     (flow_count)
   );
 
+  // A request that finds both fifos empty is issued from the port in the cycle it is accepted,
+  // and enters the fifos only when the slot goes to someone else.
   always_comb begin
-    lookup_head.tag = route_head.tag;
-    lookup_head.vrf = route_head.vrf;
-    lookup_head.family = route_head.family;
-    lookup_head.src_addr = flow_head.src_addr;
-    lookup_head.dst_addr = route_head.dst_addr;
-    lookup_head.protocol = flow_head.protocol;
-    lookup_head.src_port = flow_head.src_port;
-    lookup_head.dst_port = flow_head.dst_port;
-    lookup_head.dscp = route_head.dscp;
+    if (lookup_queued) begin
+      lookup_head.tag = route_head.tag;
+      lookup_head.vrf = route_head.vrf;
+      lookup_head.family = route_head.family;
+      lookup_head.src_addr = flow_head.src_addr;
+      lookup_head.dst_addr = route_head.dst_addr;
+      lookup_head.protocol = flow_head.protocol;
+      lookup_head.src_port = flow_head.src_port;
+      lookup_head.dst_port = flow_head.dst_port;
+      lookup_head.dscp = route_head.dscp;
+    end else begin
+      lookup_head = req_i;
+    end
   end
 
+  assign lookup_waiting = lookup_queued || lookup_accept_o;
+
   assign maint_ready_o = sweep_done_i && maint_push_ready;
-  assign maint_entry   = '{op: maint_op_i, key: maint_key_i};
+  assign maint_entry = '{op: maint_op_i, key: maint_key_i};
 
   pnj_fifo #(
       .Depth(MaintDepth),
@@ -198,31 +209,48 @@ module pnj_sched
   end
 
   assign issue = issue_kind != SlotIdle;
-  assign lookup_pop = issue_kind == SlotLookup;
+  assign lookup_pop = issue_kind == SlotLookup && lookup_queued;
+  assign lookup_bypass = issue_kind == SlotLookup && !lookup_queued;
   assign maint_pop = issue_kind == SlotMaint;
 
   // ecmp hash
-  // The crc is linear in seed and message, so the message part is taken as a request enters the
-  // fifo and the seed part is added at admission. That keeps the long xor trees off the fifo read
-  // and still uses the seed of the admission cycle.
-  always_comb begin
-    hash_dst = req_i.dst_addr;
-    hash_src = req_i.src_addr;
-    if (req_i.family == FamIpv4) begin
-      hash_dst[AddrWidth-1:Ipv4Width] = '0;
-      hash_src[AddrWidth-1:Ipv4Width] = '0;
-    end
-  end
-
-  assign hash_data = {hash_dst, hash_src, req_i.protocol, req_i.src_port, req_i.dst_port};
+  // The crc is linear in seed and message, so the message part is taken as a request arrives and
+  // the seed part is added at admission, which keeps the xor trees off the fifo read. The upper
+  // address bits have a tree of their own that the family gates at the end, to keep the family's
+  // fan-out off the front of the trees.
+  assign low_data = {
+    (AddrWidth - Ipv4Width)'(0),
+    req_i.dst_addr[Ipv4Width-1:0],
+    (AddrWidth - Ipv4Width)'(0),
+    req_i.src_addr[Ipv4Width-1:0],
+    req_i.protocol,
+    req_i.src_port,
+    req_i.dst_port
+  };
+  assign high_data = {
+    req_i.dst_addr[AddrWidth-1:Ipv4Width],
+    Ipv4Width'(0),
+    req_i.src_addr[AddrWidth-1:Ipv4Width],
+    (Ipv4Width + ProtoWidth + 2 * PortWidth)'(0)
+  };
 
   pnj_crc16 #(
       .DataWidth(HashDataWidth)
-  ) u_flow_hash (
+  ) u_low_hash (
       .seed_i('0),
-      .data_i(hash_data),
-      .crc_o (flow_hash)
+      .data_i(low_data),
+      .crc_o (low_hash)
   );
+
+  pnj_crc16 #(
+      .DataWidth(HashDataWidth)
+  ) u_high_hash (
+      .seed_i('0),
+      .data_i(high_data),
+      .crc_o (high_hash)
+  );
+
+  assign flow_hash = (req_i.family == FamIpv6) ? low_hash ^ high_hash : low_hash;
 
   pnj_crc16 #(
       .DataWidth(HashDataWidth)
@@ -232,7 +260,7 @@ module pnj_sched
       .crc_o (seed_hash)
   );
 
-  assign hash = flow_head.flow_hash ^ seed_hash;
+  assign hash = (lookup_queued ? flow_head.flow_hash : flow_hash) ^ seed_hash;
 
   // slot and admission record
   always_comb begin
@@ -313,7 +341,7 @@ module pnj_sched
   `PNJ_ASSERT(lookup_count_a, lookup_count <= LookupCountWidth'(InputDepth))
   `PNJ_ASSERT(
       fifos_together_a,
-      flow_count == lookup_count && flow_waiting == lookup_waiting && flow_push_ready == lookup_push_ready)
+      flow_count == lookup_count && flow_waiting == lookup_queued && flow_push_ready == lookup_push_ready)
   `PNJ_ASSERT(maint_count_a, maint_count <= MaintCountWidth'(MaintDepth))
   `PNJ_ASSERT(bubble_paid_a, bubble_owed_q |-> issue_kind == SlotIdle)
   `PNJ_ASSERT(idle_before_sweep_a, !sweep_done_i |-> issue_kind == SlotIdle)

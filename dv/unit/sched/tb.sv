@@ -10,7 +10,7 @@ module tb;
   localparam int unsigned MergeDepth = 8;
   localparam int unsigned FrontLatency = 5;
   localparam int unsigned StageLatency = 20;
-  localparam int unsigned PassLatency = 8;
+  localparam int unsigned PassLatency = 7;
   localparam int unsigned ResultLatency = 2;
   localparam int unsigned HistorySize = 32;
   localparam int unsigned WatchdogCycles = 1000000;
@@ -703,12 +703,13 @@ module tb;
     finish_slot(done_slot);
     if (bubble) bubbles++;
 
-    model_schedule();
+    // a request accepted into an empty queue can take the slot of the same cycle
     if (req_valid && req_ready) begin
       pending_req.accepted = cycle;
       lookup_queue.push_back(pending_req);
       pending_req_valid = 1'b0;
     end
+    model_schedule();
     if (maint_valid && maint_ready) begin
       maint_queue.push_back(pending_maint);
       pending_maint_valid = 1'b0;

@@ -55,7 +55,7 @@ make elab                # synthesis lint: no latch, loop, undriven or multiply 
 make mutants             # the mutation table in dv/mutants/mutants.tsv
 make model               # Murphi models of the slot protocol (outside CI)
 make synth-stage         # one trie stage and the root, alone, at 575 MHz
-make synth-units         # the next-hop resolver, alone, at 575 MHz
+make synth-units         # the scheduler and the next-hop resolver, each alone, at 575 MHz
 ```
 
 Tests listed in `dv/known_failures.txt` are run and reported but do not fail `make test`.
@@ -74,13 +74,14 @@ not been synthesized or laid out yet.
 |---|---|---|---|
 | Request stall cycles at 77.6% offered load with 500,000 route updates/s, largest recirculated share | 0 over 200,000 cycles | 0 over 50,000 cycles | `make figures` (rate_share) |
 | Request stall cycles, longest recirculating burst | 0 over 200,000 cycles | 0 over 50,000 cycles | `make figures` (rate_burst) |
-| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 59 | `make figures` (rate_share) |
-| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 63 | `make figures` (latency, rate_burst) |
+| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 58 | `make figures` (rate_share) |
+| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 62 | `make figures` (latency, rate_burst) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 34 | `make figures` (rate_share) |
 | Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 87.4% (seed 2 of `make test`: 83.6%, missed) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +32.5 ps | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +52.9 ps | `make synth-stage` |
+| Setup slack of the scheduler at 575 MHz | 0 or more | +4.9 ps | `make synth-units` |
 | Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +6.9 ps | `make synth-units` |
 
 The memory-per-prefix line of every one of the nine IPv4 cases and of the IPv6 cases is printed by the
