@@ -32,6 +32,7 @@ module pnj_nexthop
   localparam int unsigned ReserveWidth = $clog2(OutputDepth + 1);
   localparam int unsigned GroupCountWidth = GroupWordWidth - 1 - MemberPtrWidth;
   localparam int unsigned ProductWidth = HashWidth + GroupCountWidth;
+  localparam int unsigned CountDigits = (GroupCountWidth - 1) / 2;
   localparam int unsigned MemberDepth = alloc_depth(AllocMember, Reduced);
   localparam int unsigned MemberAddrWidth = $clog2(MemberDepth);
   localparam int unsigned NumBanks = 2;
@@ -80,7 +81,7 @@ module pnj_nexthop
   } copy_word_t;
 
   logic         [     PipeDepth-1:0] valid_q;
-  stage_t                            stage_q           [PipeDepth];
+  stage_t                            stage_q           [  PipeDepth];
   stage_t                            entry;
 
   logic                              sweep_done_q;
@@ -107,7 +108,7 @@ module pnj_nexthop
   logic         [  ProductWidth-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [  ProductWidth-1:0] hash_triple_q;
-  logic         [  ProductWidth-1:0] partial           [        3];
+  logic         [  ProductWidth-1:0] partial           [CountDigits];
 
   stage_t                            member_stage;
   member_ptr_t                       member_index;
@@ -119,15 +120,15 @@ module pnj_nexthop
   member_addr_t                      write_addr;
   logic                              read_bank;
   logic                              write_bank;
-  copy_word_t                        copy_q            [        2];
+  copy_word_t                        copy_q            [          2];
   copy_word_t                        copy_last;
   copy_word_t                        copy_prev;
   copy_word_t                        member_wsource;
   logic                              copy_forward;
   logic         [      NumBanks-1:0] bank_req;
   logic         [      NumBanks-1:0] bank_we;
-  bank_addr_t                        bank_addr         [ NumBanks];
-  member_word_t                      bank_rdata        [ NumBanks];
+  bank_addr_t                        bank_addr         [   NumBanks];
+  member_word_t                      bank_rdata        [   NumBanks];
   logic         [      NumBanks-1:0] bank_rperr;
 
   // hash and offset are spent before the last stage
@@ -305,23 +306,27 @@ module pnj_nexthop
       .rperr_o  (group_rperr)
   );
 
-  // member choice, on the group word as it leaves the ram
+  // member choice
+  // The multiply runs behind the group ram in the same cycle, so three times the hash is registered
+  // a cycle early and the count is taken two bits at a time. Its top bit is set only for a count of
+  // 64 and adds the hash shifted.
   assign group_word = group_entry_t'(group_rdata);
-  // The multiply runs behind the group ram in one cycle, so three times the hash is taken a cycle
-  // early and the count is read two bits at a time, which leaves four partial products.
+
   always_comb begin
-    for (int unsigned digit = 0; digit < 3; digit++) begin
+    product = '0;
+    if (group_word.count[GroupCountWidth-1]) begin
+      product = ProductWidth'(stage_q[StageProduct].hash) << (GroupCountWidth - 1);
+    end
+    for (int unsigned digit = 0; digit < CountDigits; digit++) begin
       case (group_word.count[2*digit+:2])
         2'd1: partial[digit] = ProductWidth'(stage_q[StageProduct].hash) << (2 * digit);
         2'd2: partial[digit] = ProductWidth'(stage_q[StageProduct].hash) << (2 * digit + 1);
         2'd3: partial[digit] = hash_triple_q << (2 * digit);
         default: partial[digit] = '0;
       endcase
+      product = product + partial[digit];
     end
   end
-
-  assign product = partial[0] + partial[1] + partial[2] +
-      (group_word.count[6] ? ProductWidth'(stage_q[StageProduct].hash) << 6 : '0);
 
   // member read or write
   assign member_stage = stage_q[StageMember];
