@@ -141,8 +141,9 @@ allocator      pops and refills, bump pointers, splits and one-word
                64-word merge limit, release hold and allocation hold, reserve
                rule, broken lists and LOST_WORDS, OCCUPANCY; random churn
                against a bitmap of owned words, with no word owned twice
-scheduler and  priority, owed idle slots, merge FIFO, forced maintenance,
-recirculation  credits, order of sequence numbers, queueing bound
+scheduler and  priority, admission from the port, owed idle slots, merge
+recirculation  FIFO, forced maintenance, credits, order of sequence numbers,
+               queueing bound
 command decode every malformed case of the interface specification alone and
                in pairs for the reason priority, early and late TLAST,
                completion order, completion backpressure
