@@ -51,17 +51,17 @@ output register and adds no cycle to a slot that goes on to the result stage.
 =============================== ============== ==========================
 Step                            Cycles         Lookup leaves at cycle
 =============================== ============== ==========================
-input FIFO and scheduler        2              2
-VRF table                       2              4
-S0 root                         3              7
-merge into S1                   1              8
-S1 to S10, pass 1               2 each, 20     28
-recirculation into S1           1              (29)
-S1 to S10, pass 2               20             (49)
-result stage                    2              30 (51)
-reorder and join                1              31 (52)
-next-hop resolver               5              36 (57)
-output register                 1              37 (58)
+input FIFO and scheduler        1              1
+VRF table                       2              3
+S0 root                         3              6
+merge into S1                   1              7
+S1 to S10, pass 1               2 each, 20     27
+recirculation into S1           1              (28)
+S1 to S10, pass 2               20             (48)
+result stage                    2              29 (50)
+reorder and join                1              30 (51)
+next-hop resolver               3              33 (54)
+output register                 1              34 (55)
 =============================== ============== ==========================
 
 Figures in parentheses are for a recirculated lookup. A stride-6 stage spends
@@ -72,14 +72,17 @@ form. The root stage takes a third cycle for its 64-bit chunk count.
 
 The host table and the ACL read in parallel with the trie and hand their
 results to in-order FIFOs in ``pnj_reorder`` at most 24 cycles after
-admission, ahead of the trie result at cycle 28.
+admission, ahead of the trie result at cycle 27.
 
 Scheduler
 ~~~~~~~~~
 
 Each cycle the scheduler issues one slot. An owed idle slot comes first, then
 a forced maintenance slot (see ``CTRL.MAINT_SHARE``), then the oldest waiting
-lookup, then a waiting maintenance slot, otherwise idle. A slot other than
+lookup, then a waiting maintenance slot, otherwise idle. A request accepted
+while the input FIFO is empty counts as waiting in its own cycle. If it wins
+the slot it is admitted from the port and never enters the FIFO, so the input
+FIFO and scheduler take one cycle in the table above. A slot other than
 idle needs a reorder credit (128 in all, one returned per retired entry) and
 takes the next 7-bit sequence number, which is its reorder index. The ECMP
 hash is computed here and travels in ``admit_t``.
@@ -573,6 +576,29 @@ A direct result passes through. An ECMP result reads the group word, picks
 member ``(hash * count) >> 16`` and reads its member word. An empty group
 gives a route miss. The resolver is the last unit that reads a table, and
 every maintenance slot leaving it is reported on ``mretire_o``.
+
+Slots arrive from the retirement register of ``pnj_reorder`` in sequence
+order, and every group and member access is made there. A group commit is
+therefore seen by exactly the lookups admitted after it, recirculated ones
+included, and a member block freed when the commit slot leaves the resolver
+is no longer read by any lookup. The unit is a fixed pipeline, with cycle 0
+the cycle in which the slot is on ``retire_i``:
+
+===== ==================================================================
+Cycle Step
+===== ==================================================================
+0     decode, group RAM read or write, three times the hash registered
+1     member choice on the group word as it leaves the RAM
+2     member RAM read or write
+3     response, return and retirement registered
+===== ==================================================================
+
+The group RAM address is decoded from the retirement register with no
+register of its own. The multiply takes the count two bits at a time, with
+the registered triple, so that it fits behind the RAM read in one cycle. A
+response is valid on ``rsp_valid_o`` and a return or retirement leaves four
+cycles after cycle 0. The group write-data FIFO is popped in cycle 0 and the
+member FIFO in cycle 2.
 
 Maintenance slots
 -----------------

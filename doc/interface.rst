@@ -116,10 +116,12 @@ the order their requests were accepted. ``rsp_ready_i`` may be held low for
 any time. Admission into the pipeline needs one of 128 reorder credits,
 the next-hop resolver keeps room for every lookup it takes in its 8-entry
 response FIFO, and the 16-entry input FIFO holds requests waiting for
-admission. Backpressure on the response stream therefore reaches
-``req_ready_o`` once 153 requests are accepted and not answered (the input
-FIFO, one request in the admission register, 128 slots in flight and 8
-responses), and a response is never lost.
+admission. A credit is taken when a slot is admitted and returned when its
+entry retires into the resolver, so the admission register holds no request
+beyond the 128. Backpressure on the response stream therefore reaches
+``req_ready_o`` once 152 requests are accepted and not answered (16 in the
+input FIFO, 128 holding credits and 8 in the resolver), and a response is
+never lost.
 
 Lookup semantics
 ----------------
@@ -663,12 +665,12 @@ Figures
 Latency
 ~~~~~~~
 
-A lookup that is not recirculated and does not wait takes 37 cycles from the
+A lookup that is not recirculated and does not wait takes 34 cycles from the
 cycle its request is accepted to the first cycle its response is valid. An
-IPv6 lookup that recirculates takes 58. A lookup accepted one cycle after a
+IPv6 lookup that recirculates takes 55. A lookup accepted one cycle after a
 recirculated one leaves one cycle after it, so the latency target of at most
 64 cycles for every lookup that is not recirculated holds while queueing after
-acceptance stays within 6 cycles. That bound holds inside the envelope below,
+acceptance stays within 9 cycles. That bound holds inside the envelope below,
 with ``rsp_ready_i`` high.
 
 Rate and no-stall envelope
@@ -701,8 +703,8 @@ inside it, and outside it turns request stalls into longer latency:
 ============================ ===== ===========================================
 Queue                        Depth Derivation
 ============================ ===== ===========================================
-input FIFO                   6     one cycle in its register plus at most 5 of
-                                   waiting, one arrival per cycle
+input FIFO                   5     at most 5 cycles of waiting, one arrival
+                                   per cycle
 merge FIFO                   4     one entry per recirculation whose idle slot
                                    has not yet reached the merge; the loop is
                                    shorter than 16 requests

@@ -141,8 +141,9 @@ allocator      pops and refills, bump pointers, splits and one-word
                64-word merge limit, release hold and allocation hold, reserve
                rule, broken lists and LOST_WORDS, OCCUPANCY; random churn
                against a bitmap of owned words, with no word owned twice
-scheduler and  priority, owed idle slots, merge FIFO, forced maintenance,
-recirculation  credits, order of sequence numbers, queueing bound
+scheduler and  priority, admission from the port, owed idle slots, merge
+recirculation  FIFO, forced maintenance, credits, order of sequence numbers,
+               queueing bound
 command decode every malformed case of the interface specification alone and
                in pairs for the reason priority, early and late TLAST,
                completion order, completion backpressure
@@ -299,7 +300,7 @@ request stall cycles at 77.6%  0 over 200,000    ``make figures``
 load, 500,000 updates/s        cycles
 latency, lookups not           at most 64 cycles ``make figures``
 recirculated
-queueing after acceptance      at most 6 cycles  ``make figures``
+queueing after acceptance      at most 9 cycles  ``make figures``
 slots per route update         at most 128       ``make figures``
 bits per IPv4 prefix, /24-     at most 96        ``make figures``
 concentrated random case
