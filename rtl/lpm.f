@@ -28,6 +28,8 @@ rtl/pnj_acl_search.sv
 rtl/pnj_acl_classifier.sv
 rtl/pnj_acl_matcher.sv
 rtl/pnj_acl.sv
+rtl/pnj_update_acl_classes.sv
+rtl/pnj_update_acl.sv
 rtl/pnj_update_host.sv
 rtl/pnj_update_decode.sv
 rtl/pnj_update_slots.sv

@@ -104,7 +104,6 @@ module pnj_lpm
   logic ecmp_done;
   status_e ecmp_status;
   logic [7:0] ecmp_detail;
-  logic acl_stub_done_q;
   logic ecmp_stub_done_q;
   logic update_parity;
   logic unused_cmds;
@@ -153,6 +152,10 @@ module pnj_lpm
   logic host_done_q;
   status_e host_status_q;
   logic [7:0] host_detail_q;
+  logic acl_done_q;
+  status_e acl_status_q;
+  logic [7:0] acl_detail_q;
+  logic acl_accept;
   logic [3:0] maint_queued_q;
   logic slots_settled;
   logic host_accept;
@@ -397,6 +400,9 @@ module pnj_lpm
       host_done_q <= 1'b0;
       host_status_q <= StatusOk;
       host_detail_q <= '0;
+      acl_done_q <= 1'b0;
+      acl_status_q <= StatusOk;
+      acl_detail_q <= '0;
     end else begin
       maint_queued_q <= maint_queued_q + 4'(maint_valid && maint_ready) - 4'(admit.kind == SlotMaint);
       if (route_done) begin
@@ -412,6 +418,13 @@ module pnj_lpm
         host_detail_q <= host_detail;
       end else if (slots_settled) begin
         host_done_q <= 1'b0;
+      end
+      if (acl_done) begin
+        acl_done_q <= 1'b1;
+        acl_status_q <= acl_status;
+        acl_detail_q <= acl_detail;
+      end else if (slots_settled) begin
+        acl_done_q <= 1'b0;
       end
     end
   end
@@ -444,9 +457,9 @@ module pnj_lpm
       .acl_valid_o       (acl_cmd_valid),
       .acl_ready_i       (acl_cmd_ready),
       .acl_o             (acl_cmd),
-      .acl_done_i        (acl_done),
-      .acl_status_i      (acl_status),
-      .acl_detail_i      (acl_detail),
+      .acl_done_i        (acl_done_q && slots_settled),
+      .acl_status_i      (acl_status_q),
+      .acl_detail_i      (acl_detail_q),
       .ecmp_valid_o      (ecmp_cmd_valid),
       .ecmp_ready_i      (ecmp_cmd_ready),
       .ecmp_o            (ecmp_cmd),
@@ -510,38 +523,52 @@ module pnj_lpm
       .ret_i        (ret)
   );
 
-  // stand-ins until the acl rule and ecmp group updaters are built: each command completes
-  // UNSUPPORTED the cycle after it is taken, using no slot
+  pnj_update_acl #(
+      .Requester(ReqAcl)
+  ) u_update_acl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .acl_valid_i    (acl_cmd_valid),
+      .acl_ready_o    (acl_cmd_ready),
+      .acl_i          (acl_cmd),
+      .acl_done_o     (acl_done),
+      .acl_status_o   (acl_status),
+      .acl_detail_o   (acl_detail),
+      .update_parity_o(update_parity),
+      .req_valid_o    (req_valid[ReqAcl]),
+      .req_ready_i    (req_ready[ReqAcl]),
+      .req_op_o       (req_op[ReqAcl]),
+      .req_key_o      (req_key[ReqAcl]),
+      .req_wdata_o    (req_wdata[ReqAcl]),
+      .issued_mtag_i  (issued_mtag),
+      .ret_i          (ret)
+  );
+
+  // stand-in until the ecmp group updater is built: each command completes UNSUPPORTED the cycle
+  // after it is taken, using no slot
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      acl_stub_done_q <= 1'b0;
       ecmp_stub_done_q <= 1'b0;
     end else begin
-      acl_stub_done_q <= acl_cmd_valid && acl_cmd_ready;
       ecmp_stub_done_q <= ecmp_cmd_valid && ecmp_cmd_ready;
     end
   end
 
-  assign acl_cmd_ready = 1'b1;
-  assign acl_done = acl_stub_done_q;
-  assign acl_status = StatusUnsupported;
-  assign acl_detail = '0;
   assign ecmp_cmd_ready = 1'b1;
   assign ecmp_done = ecmp_stub_done_q;
   assign ecmp_status = StatusUnsupported;
   assign ecmp_detail = '0;
-  assign update_parity = 1'b0;
 
   for (genvar r = 0; r < NumRequesters; r++) begin : gen_spare_req
-    if (r == ReqEcmp || r == ReqAcl) begin : gen_tie
+    if (r == ReqEcmp) begin : gen_tie
       assign req_valid[r] = 1'b0;
       assign req_op[r] = '0;
       assign req_key[r] = '0;
       assign req_wdata[r] = '0;
     end
   end
-  // the stand-ins take the command record whole only when their updaters land
-  assign unused_cmds = ^{acl_cmd, ecmp_cmd};
+  // the stand-in takes the command record whole only when its updater lands
+  assign unused_cmds = ^ecmp_cmd;
 
   pnj_alloc #(
       .Reduced(Reduced)
@@ -575,6 +602,7 @@ module pnj_lpm
   );
 
   assign host_accept = host_cmd_valid && host_cmd_ready;
+  assign acl_accept = acl_cmd_valid && acl_cmd_ready;
 
   // a command that reaches no updater uses no slot. its zero count is reported three cycles
   // after its completion, behind the count of the route command before it
@@ -585,7 +613,7 @@ module pnj_lpm
     end else begin
       if (cpl_event) begin
         updater_pending_q <= 1'b0;
-      end else if ((route_valid && route_ready) || host_accept) begin
+      end else if ((route_valid && route_ready) || host_accept || acl_accept) begin
         updater_pending_q <= 1'b1;
       end
       zero_slots_q <= {zero_slots_q[1:0], cpl_event && !updater_pending_q};
@@ -609,8 +637,8 @@ module pnj_lpm
       .maint_key_o  (maint_key),
       .wdata_o      (wdata),
       .wdata_pop_i  (wdata_pop),
-      .cmd_start_i  (cmd_start || host_accept),
-      .cmd_done_i   (route_done || host_done),
+      .cmd_start_i  (cmd_start || host_accept || acl_accept),
+      .cmd_done_i   (route_done || host_done || acl_done),
       .slots_valid_o(slots_valid),
       .slots_o      (slots_count)
   );
