@@ -1,0 +1,15 @@
++incdir+rtl
+rtl/pnj_pkg.sv
+rtl/pnj_acl_pkg.sv
+rtl/pnj_fifo.sv
+rtl/pnj_ram_sp.sv
+rtl/pnj_acl_first.sv
+rtl/pnj_acl_wdata.sv
+rtl/pnj_acl_search.sv
+rtl/pnj_acl_classifier.sv
+rtl/pnj_acl_matcher.sv
+rtl/pnj_acl.sv
+rtl/pnj_update_slots.sv
+rtl/pnj_update_acl_classes.sv
+rtl/pnj_update_acl.sv
+dv/unit/update_acl/tb.sv
