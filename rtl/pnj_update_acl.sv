@@ -26,7 +26,7 @@ module pnj_update_acl
 
   localparam int unsigned MaxBounds = ClassDepth - 1;
   localparam int unsigned RankWidth = ClassWidth + 1;
-  localparam int unsigned MaxInflight = 4;
+  localparam int unsigned MaxInflight = 8;
   localparam int unsigned InflightWidth = $clog2(MaxInflight + 1);
   localparam int unsigned NumEdges = 2 * NumRangeFields;
   localparam int unsigned StackWidth = $clog2(NumEdges + 1);
