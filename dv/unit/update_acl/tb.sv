@@ -636,7 +636,7 @@ module tb;
       fail($sformatf("rule %0d %s completed %s, expected %s", cmd.rule,
                      cmd.remove ? "delete" : "write", status.name(), expected.name()));
     end
-    if (status == StatusOk || (cmd.remove && status == StatusOk)) begin
+    if (status == StatusOk) begin
       rules[cmd.rule] = in_flight_after;
     end
     repeat (Latency) step();
@@ -788,7 +788,7 @@ module tb;
     lookup_percent = 20;
   endtask
 
-  // a word that the check reads gets bad parity old_answer the command
+  // a word that the check reads gets bad parity before the command
   task automatic parity_before_write();
     rule_t rule = random_rule();
     acl_cmd_t cmd;
@@ -825,7 +825,40 @@ module tb;
     audit("after a parity error before the first write");
   endtask
 
-  // a word goes bad new_answer the check, while the updater is moving boundaries or writing columns
+  // a delete that meets bad parity in its scan changes nothing
+  task automatic parity_before_delete();
+    acl_cmd_t cmd = '0;
+    status_e status;
+    logic [7:0] detail;
+    int index = valid_index();
+    int field = range(0, 3);
+    int count = 0;
+    int mem;
+    int addr;
+    if (index < 0) return;
+    backdoor();
+    for (int rank = 1; rank < 512; rank++) count += !image[field][rank].unused;
+    if (count != 0) begin
+      int rank = range(1, count);
+      mem = 32 + 9 * field + level_of(rank);
+      addr = addr_of(rank);
+    end else begin
+      mem = 70 + field;
+      addr = 0;
+    end
+    flip(mem, addr);
+    cmd.remove = 1'b1;
+    cmd.rule = 10'(index);
+    command(cmd, '{valid: 1'b0, default: '0}, status, detail, 1'b0);
+    if (status != StatusParity || detail != 8'(mem)) begin
+      fail($sformatf("delete with bad word in memory %0d completed %s detail %0d", mem,
+                     status.name(), detail));
+    end
+    flip(mem, addr);
+    audit("after a parity error in a delete's scan");
+  endtask
+
+  // a word goes bad after the check, while the updater is moving boundaries or writing columns
   task automatic parity_after_check(bit in_move);
     rule_t rule;
     acl_cmd_t cmd;
@@ -978,6 +1011,7 @@ module tb;
     split_under_lookups();
     parity_before_write();
     parity_before_write();
+    parity_before_delete();
     parity_after_check(1'b1);
     parity_after_check(1'b0);
     churn(commands / 4);
