@@ -33,6 +33,7 @@ pnj_reorder        trie results by sequence number, joined in order with
 pnj_nexthop        ECMP group and member reads, response output
 pnj_update_decode  command decode and checks, completions
 pnj_update_trie    route walk, build and commit
+pnj_update_acl     ACL rule write and delete
 pnj_update_slots   maintenance slot issue, write-data bus, return routing
 pnj_alloc          free-space manager of every allocatable memory
 pnj_regs           APB registers, counters, error capture, interrupt
@@ -495,30 +496,86 @@ RAM holds the 8-bit action of each rule.
 Rule write and delete
 ~~~~~~~~~~~~~~~~~~~~~
 
-A rule write first reads every boundary and vector word it will use and
-checks their parity. Any error completes PARITY before anything is written.
-Then, per field, each new boundary gets a free class, the vector of the class
-it splits is copied into that class, and the boundary is inserted by moving
-the ranks above it up by one, from the top down, so that every intermediate
-state holds one duplicate boundary and classifies exactly as before. The
-last write makes the boundary live. The rule's column is then written in every
-class of every field by read-modify-write, with its valid bit still clear,
-and setting the valid bit is the commit. If a read still fails after the
-check, the moved boundaries are moved back before the command completes
-PARITY.
+``pnj_update_acl`` runs ACL commands as requester 4 of ``pnj_update_slots``.
+Per address and port field it keeps the number of boundaries in use, a
+512-bit map of the classes in use and a 512-bit map of the classes that lie
+inside the range of the rule being written. A free class is found by a search
+over the map, 64 classes per step. Reads are issued up to eight ahead of their
+returns, which wait in an eight-entry buffer, so no step stores more than eight
+words.
 
-A delete reads and checks every word it will use, clears the valid bit (the
-commit), then releases boundaries whose reference count reaches zero by moving
-the ranks above down and returning the class. A parity error after the commit
-is handled as stated in the interface specification.
+A rule's range in a field starts at a boundary on its low end unless that is
+0, and ends at a boundary on the value after its high end unless that is the
+top of the field. An IPv4 prefix is placed in ``::ffff:0:0/96`` first. The
+``refcount`` of a boundary counts the rule edges that lie on it.
 
-Slot cost of a rule write, derived: the check reads at most 4 x 511 boundary
-words and 2,368 vector words, the inserts move at most 4 x 2 x 511 boundaries
-at one slot each, and the column pass reads and writes 2,368 vector words, a
-read of one field paired with a write of another in each slot. That is at most
-about 10,900 slots. A delete checks at most 4 x 511 boundary words and moves
-at most 4 x 2 x 511, about 6,100 slots with the commit and the reference
-count writes.
+A rule write runs these steps:
+
+#. The rule-valid bit is read. A valid rule completes IN_USE.
+#. Each address and port field is scanned: the base class vector, every
+   boundary word in rank order, and the class vector of each boundary's
+   class. The scan finds the rank of each edge of the rule, whether an equal
+   boundary exists, and which classes lie inside the range. The protocol and
+   DSCP vectors are read after the scan.
+#. A read with bad parity completes PARITY, and a field that would need more
+   than 511 boundaries completes TABLE_FULL. Nothing has been written.
+#. The first write after reset fills the protocol and DSCP tables with one
+   class per value.
+#. Per field, the edge past the range is placed first and the low end second.
+   An existing boundary has its ``refcount`` raised. A new boundary takes a
+   free class, the vector of the class it splits is copied into that class,
+   the ranks from the top down to the insert rank move up by one, and the new
+   word is written last. Every intermediate state holds one duplicate
+   boundary and classifies exactly as before.
+#. Per field, every class vector in use is read and written back with the
+   rule's bit set for the classes inside the range. For protocol and DSCP the
+   bit is set in the class of the rule's value, or in every class for any.
+#. The action is written, then the rule-valid bit, which is the commit.
+
+A read with bad parity after step 3 ends the step it is in. A move that ends
+early is moved back, the class taken for it is freed, and the edges already
+placed are released in reverse order before the command completes PARITY. The
+rule's column may then differ in some classes, which no lookup sees while the
+rule is invalid.
+
+A rule delete reads the rule-valid bit (NOT_FOUND when it is clear) and scans
+the four range fields as a write does. The rule's edges are the ranks where
+its bit in the class vectors turns on and off. A parity error in the scan
+completes PARITY with nothing written. Otherwise the rule-valid bit is
+cleared, which is the commit, and each edge is released. Its boundary is
+read, and either its ``refcount`` is lowered, or at 1 the ranks above it move
+down by one from the bottom up, the top rank is written unused and the class
+is freed. The classes on either side of a released boundary then agree in the
+bit of every valid rule, so they merge without a lookup seeing a change. The
+deleted rule's column is left as it is, because a write rewrites every class
+of the column. A parity error in a release moves back what was moved, ends the
+releases and completes OK with ``IRQ_STATUS.UPDATE_PARITY`` raised.
+
+Slot costs, with ``n`` the boundaries of the field before the step:
+
+============================ ==========================================
+Step                         Slots
+============================ ==========================================
+rule-valid read              1
+scan of a range field        2n + 1
+protocol and DSCP check      320
+tables after reset           320, once
+new boundary at rank ``k``   2(n - k + 1) + 3
+existing boundary            2
+column of a range field      2 per class in use
+protocol and DSCP column     640
+action and commit            2
+release, ``refcount`` over 1 2
+release of rank ``k``        2(n - k) + 2
+delete commit                1
+============================ ==========================================
+
+The worst write finds 509 boundaries in each range field and both of the
+rule's edges new and below all of them. It costs 4 x (1,019 + 1,021 + 1,023 +
+1,024) + 1,283 = 17,631 slots, or 17,311 after the first write. The worst
+delete finds 511 boundaries in each field and the rule's edges at ranks 1 and
+2, and costs 1 + 4 x 1,023 + 1 + 4 x 2,040 = 12,254 slots. The unit testbench
+of the updater prints the largest counts it meets as a ``FIGURE`` line.
 
 Next-hop resolver
 -----------------

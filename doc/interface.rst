@@ -726,8 +726,8 @@ route add or delete   134 (an IPv6 /127 added below a depth-1 node whose
                       parent holds 64 children); 104 for any IPv4 update
 host add or delete    20
 ECMP write            46 for 64 members
-ACL write             about 10,900
-ACL delete            about 6,100
+ACL write             17,631 (17,311 except for the first write after reset)
+ACL delete            12,254
 ===================== ===================================================
 
 The 134-slot case is over the 128-slot target. ACL writes are not meant to
