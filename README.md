@@ -40,10 +40,13 @@ Built and tested at the top level:
   capture and an interrupt. A sweep after reset clears every RAM word that can be read before it is
   written.
 
-The ACL classifier and matcher (lookup side) are in the top level, so every response carries the
-ACL answer of the rules in its tables. Not built yet: the ACL rule updater and the ECMP group
-updater. ACL and ECMP commands complete with status UNSUPPORTED, so the ACL tables stay empty (no
-response has an ACL hit), and ECMP groups stay empty (an ECMP route misses).
+- ACL of 1,024 rules: classifier by binary search on ranges per address and port field, class
+  vectors, first match by lowest index. Rules are written and deleted through the command port by
+  boundary insert and release, with the rule-valid bit as the commit, and a write that fails leaves
+  the tables as they were.
+
+Not built yet: the ECMP group updater. ECMP commands complete with status UNSUPPORTED, so ECMP
+groups stay empty (an ECMP route misses).
 
 ## Build and test
 
@@ -95,8 +98,8 @@ same run, at 200 prefixes each.
   `tb/alloc_fill`, under the 85% target (87.4% with seed 1).
 - The worst route update derived in `doc/architecture.rst` costs 134 maintenance slots, over the
   128-slot target; the most measured so far is 34.
-- ACL and ECMP commands complete UNSUPPORTED (updaters not built), so `tb/acl_rules`, `tb/ecmp_groups`, `tb/hash_worked_example` and `tb/mixed_churn`
-  fail. They are listed in `dv/known_failures.txt`.
+- ECMP commands complete UNSUPPORTED (updater not built), so `tb/ecmp_groups`,
+  `tb/hash_worked_example` and `tb/mixed_churn` fail. They are listed in `dv/known_failures.txt`.
 - The 200,000-cycle rate run and the 256k-prefix memory run have not been made; the figures above are
   from shorter runs.
 - In a model of the host updater's two-move path search, random keys met the first TABLE_FULL at about
