@@ -27,6 +27,7 @@ module pnj_update_acl
   localparam int unsigned MaxBounds = ClassDepth - 1;
   localparam int unsigned RankWidth = ClassWidth + 1;
   localparam int unsigned MaxInflight = 8;
+  localparam int unsigned WideDepth = 4;
   localparam int unsigned InflightWidth = $clog2(MaxInflight + 1);
   localparam int unsigned NumEdges = 2 * NumRangeFields;
   localparam int unsigned StackWidth = $clog2(NumEdges + 1);
@@ -39,6 +40,7 @@ module pnj_update_acl
   typedef logic [1:0] field_t;
   typedef logic [InflightWidth-1:0] inflight_t;
   typedef logic [StackWidth-1:0] stack_ptr_t;
+  typedef logic [$clog2(NumEdges)-1:0] stack_index_t;
 
   typedef enum logic [3:0] {
     StIdle    = 4'd0,
@@ -77,11 +79,13 @@ module pnj_update_acl
     addr_t                    value;
   } bound_t;
 
+  // a vector word is kept whole only where it is written back
   typedef struct packed {
-    logic                  perr;
-    mem_id_t               mem;
-    ptr_t                  addr;
-    logic [WdataWidth-1:0] data;
+    logic                      perr;
+    mem_id_t                   mem;
+    ptr_t                      addr;
+    logic                      rule_bit;
+    logic [AddrBoundWidth-1:0] word;
   } ret_entry_t;
 
   typedef struct packed {
@@ -118,9 +122,10 @@ module pnj_update_acl
     return rank_t'({addr, 1'b1} << (IndexWidth - 32'(level)));
   endfunction
 
-  // a boundary word takes the low bits of a return
+  // a port boundary takes the low bits of a return
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bound_t unpack_bound(input field_t field, input logic [WdataWidth-1:0] word);
+  function automatic bound_t unpack_bound(input field_t field,
+                                          input logic [AddrBoundWidth-1:0] word);
     bound_t bound;
     if (is_address(field)) begin
       bound = bound_t'(word[AddrBoundWidth-1:0]);
@@ -219,6 +224,7 @@ module pnj_update_acl
   // edges done, for the delete's releases and a write's rollback
   edge_ref_t  [        NumEdges-1:0] stack_q;
   stack_ptr_t                        stack_ptr_q;
+  edge_ref_t                         stack_top;
 
   // current edge
   edge_e                             edge_q;
@@ -242,6 +248,9 @@ module pnj_update_acl
   ret_entry_t                        ret_entry;
   logic                              head_valid;
   ret_entry_t                        head;
+  logic                              wide_stream;
+  logic                              wide_valid;
+  logic       [      WdataWidth-1:0] wide_data;
   logic                              pop;
   logic                              head_bound;
   bound_t                            head_word;
@@ -287,7 +296,14 @@ module pnj_update_acl
   // returns are kept in order; reads are issued only while their return has room
   assign ret = ret_i[RetAcl];
   assign ret_mine = ret.valid && (mtag_requester(ret.mtag) == RequesterWidth'(Requester));
-  assign ret_entry = '{perr: ret.perr, mem: ret.mem, addr: ret.addr, data: ret.data};
+  assign ret_entry = '{
+          perr: ret.perr,
+          mem: ret.mem,
+          addr: ret.addr,
+          rule_bit: ret.data[cmd_q.rule],
+          word: ret.data[AddrBoundWidth-1:0]
+      };
+  assign wide_stream = (state_q == StColumn) || (state_q == StEdge && edge_q == EdCopy);
   assign unused_ret = ^{ret.walk, ret.pass2, ret.fmt, ret.mtag, issued_mtag_i, ret_i};
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -306,10 +322,26 @@ module pnj_update_acl
       .pop_data_o  (head),
       .count_o     ()
   );
+
+  pnj_fifo #(
+      .Depth        (WideDepth),
+      .T            (logic [WdataWidth-1:0]),
+      .CreditChecked(1'b1)
+  ) u_wide_returns (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(ret_mine && wide_stream),
+      .push_ready_o(),
+      .push_data_i (ret.data),
+      .pop_valid_o (wide_valid),
+      .pop_ready_i (pop && wide_stream),
+      .pop_data_o  (wide_data),
+      .count_o     ()
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign head_bound  = (head.mem >= MemAclBoundBase) && (head.mem < MemAclProto);
-  assign head_word   = unpack_bound(field_q, head.data);
+  assign head_word   = unpack_bound(field_q, head.word);
   assign head_rank   = addr_rank(head.mem, head.addr);
   assign move_target = move_up_q ? head_rank + 1'b1 : head_rank - 1'b1;
 
@@ -397,13 +429,13 @@ module pnj_update_acl
                 pop = out_free;
                 pop_load = out_free;
                 load_op = write_op(vector_mem(32'(field_q)), ptr_t'(edge_class_q));
-                load_wdata = head.data;
+                load_wdata = wide_data;
               end
               EdMove, EdUndo: begin
                 pop = out_free;
                 pop_load = out_free;
                 load_op = write_op(rank_mem(field_q, move_target), rank_addr(move_target));
-                load_wdata = head.data;
+                load_wdata = WdataWidth'(head.word);
               end
               default: pop = 1'b1;
             endcase
@@ -412,7 +444,7 @@ module pnj_update_acl
             pop = out_free;
             pop_load = out_free;
             load_op = write_op(head.mem, head.addr);
-            load_wdata = head.data;
+            load_wdata = wide_data;
             load_wdata[cmd_q.rule] = column_bit;
           end
           default: pop = 1'b1;
@@ -468,8 +500,7 @@ module pnj_update_acl
         end
         StColumn: begin
           // range fields skip the classes not in use
-          issue = (inflight_q < inflight_t'(MaxInflight))
-              && (column_q >= 3'(NumRangeFields) || used);
+          issue = (inflight_q < inflight_t'(WideDepth)) && (column_q >= 3'(NumRangeFields) || used);
           load_read = 1'b1;
           load_op = read_op(vector_mem(32'(column_q)), ptr_t'(item_q));
         end
@@ -670,7 +701,7 @@ module pnj_update_acl
 
         StValid: begin
           if (pop) begin
-            if (cmd_q.remove != head.data[0]) begin
+            if (cmd_q.remove != head.word[0]) begin
               status_q <= cmd_q.remove ? StatusNotFound : StatusInUse;
               detail_q <= '0;
               state_q  <= StFinish;
@@ -915,10 +946,10 @@ module pnj_update_acl
                   update_parity_q <= late_perr_q;
                 end
               end else begin
-                field_q <= stack_q[stack_ptr_q-1'b1].field;
-                edge_rank_q <= stack_q[stack_ptr_q-1'b1].rank;
-                item_q <= stack_q[stack_ptr_q-1'b1].rank;
-                item_last_q <= stack_q[stack_ptr_q-1'b1].rank;
+                field_q <= stack_top.field;
+                edge_rank_q <= stack_top.rank;
+                item_q <= stack_top.rank;
+                item_last_q <= stack_top.rank;
                 items_left_q <= 1'b1;
                 stack_ptr_q <= stack_ptr_q - 1'b1;
                 edge_q <= EdRefRead;
@@ -1079,7 +1110,7 @@ module pnj_update_acl
     end
 
     if (state_q == StScan && pop && !head_bound) begin
-      bit_q <= head.data[cmd_q.rule];
+      bit_q <= head.rule_bit;
       bit_rank_q <= vector_pop_q;
     end
   end
@@ -1099,9 +1130,11 @@ module pnj_update_acl
 
   always_ff @(posedge clk_i) begin
     if (stack_push) begin
-      stack_q[stack_ptr_q] <= stack_entry;
+      stack_q[stack_index_t'(stack_ptr_q)] <= stack_entry;
     end
   end
+
+  assign stack_top = stack_q[stack_index_t'(stack_ptr_q-1'b1)];
 
   assign acl_done_o = done_q;
   assign acl_status_o = status_q;
@@ -1120,6 +1153,7 @@ module pnj_update_acl
   `PNJ_ASSERT(command_held_a, acl_valid_i && !acl_ready_o |=> acl_valid_i && $stable(acl_i))
   `PNJ_ASSUME_NEVER(ret_unexpected_a, ret_mine && inflight_q == '0)
   `PNJ_ASSERT(inflight_bound_a, inflight_q <= inflight_t'(MaxInflight))
+  `PNJ_ASSERT(wide_in_step_a, pop && wide_stream |-> wide_valid)
 
   // ordering: nothing is written before the check passes, and the valid bit goes last
   `PNJ_ASSERT(write_after_check_a, req_valid_o && req_op_o.wr_en |-> checked_q)
