@@ -501,8 +501,9 @@ Per address and port field it keeps the number of boundaries in use, a
 512-bit map of the classes in use and a 512-bit map of the classes that lie
 inside the range of the rule being written. A free class is found by a search
 over the map, 64 classes per step. Reads are issued up to eight ahead of their
-returns, which wait in an eight-entry buffer, so no step stores more than eight
-words.
+returns, which wait in an eight-entry buffer of boundary words. A class vector
+is kept whole only by the steps that write it back, a class copy and the
+column pass, which keep up to four in flight.
 
 A rule's range in a field starts at a boundary on its low end unless that is
 0, and ends at a boundary on the value after its high end unless that is the
