@@ -730,8 +730,8 @@ host add or delete    71 (an add that moves four keys), in at most
                       ``86 + 5R`` cycles when each read returns ``R``
                       cycles after it is issued, ``R`` up to 12
 ECMP write            46 for 64 members
-ACL write             about 10,900
-ACL delete            about 6,100
+ACL write             17,631 (17,311 except for the first write after reset)
+ACL delete            12,254
 ===================== ===================================================
 
 The 134-slot case is over the 128-slot target. ACL writes are not meant to
