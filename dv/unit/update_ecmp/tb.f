@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/pnj_pkg.sv
+rtl/pnj_update_ecmp.sv
+dv/unit/update_ecmp/tb.sv
