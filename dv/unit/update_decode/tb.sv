@@ -38,6 +38,8 @@ module tb;
     status_e            status;
     logic        [ 7:0] detail;
     route_cmd_t         route_cmd;
+    acl_cmd_t           acl_cmd;
+    ecmp_cmd_t          ecmp_cmd;
 
     function new(input string name, input reason_e reason);
       label = name;
@@ -315,7 +317,7 @@ module tb;
         status = StatusOk;
       end else begin
         to_side = (kind != KindNone);
-        status = StatusUnsupported;
+        status = StatusOk;
       end
       route_cmd.opcode = opcode_e'(head[63:56]);
       route_cmd.cmd_id = head[55:40];
@@ -328,7 +330,45 @@ module tb;
       end else begin
         route_cmd.prefix = '0;
       end
+
+      // acl and ecmp records as the beats give them; only a command without fault reaches them
+      acl_cmd = '0;
+      ecmp_cmd = '0;
+      if (reason == 0 && kind == KindAclWrite) begin
+        acl_cmd.rule = head[39:30];
+        acl_cmd.action = head[29:22];
+        acl_cmd.family = family_e'(head[21]);
+        acl_cmd.proto_any = head[20];
+        acl_cmd.protocol = head[19:12];
+        acl_cmd.dscp_any = head[11];
+        acl_cmd.dscp = head[10:5];
+        acl_cmd.src_port_lo = beats[1][63:48];
+        acl_cmd.src_port_hi = beats[1][47:32];
+        acl_cmd.dst_port_lo = beats[1][31:16];
+        acl_cmd.dst_port_hi = beats[1][15:0];
+        acl_cmd.src_len = beats[2][15:8];
+        acl_cmd.dst_len = beats[2][7:0];
+        acl_cmd.src_prefix = {beats[3], beats[4]};
+        acl_cmd.dst_prefix = {beats[5], beats[6]};
+      end
+      if (reason == 0 && kind == KindAclDelete) begin
+        acl_cmd.remove = 1'b1;
+        acl_cmd.rule = head[39:30];
+      end
+      if (reason == 0 && kind == KindEcmp) begin
+        ecmp_cmd.group = head[39:30];
+        ecmp_cmd.count = 7'(count);
+        for (int member = 0; member < count; member++) begin
+          ecmp_cmd.members[member] = beats[1+member/4][16*(member%4)+:14];
+        end
+      end
       modeled = reason_e'(reason);
+    endfunction
+
+    // a delete carries only its rule index
+    function bit acl_matches(input acl_cmd_t seen);
+      if (acl_cmd.remove) return seen.remove === 1'b1 && seen.rule === acl_cmd.rule;
+      return seen === acl_cmd;
     endfunction
   endclass
   /* verilator lint_on DECLFILENAME */
@@ -364,14 +404,18 @@ module tb;
   status_e            cpl_event_status;
   logic               busy;
 
-  // acl and ecmp updaters answer UNSUPPORTED the cycle after they take a command, as the
-  // top level's stand-ins do; the records they carry are not checked here
   logic               acl_valid;
+  logic               acl_ready;
   acl_cmd_t           acl;
   logic               acl_done;
+  status_e            acl_status;
+  logic        [ 7:0] acl_detail;
   logic               ecmp_valid;
+  logic               ecmp_ready;
   ecmp_cmd_t          ecmp;
   logic               ecmp_done;
+  status_e            ecmp_status;
+  logic        [ 7:0] ecmp_detail;
 
   int unsigned        seed;
   int unsigned        cycle;
@@ -392,9 +436,9 @@ module tb;
   int unsigned        route_ready_percent;
   int unsigned        max_answer_delay;
 
-  // updater stub
+  // updater stub, standing in for each kind of updater in turn
   bit                 stub_busy;
-  bit                 stub_host;
+  int                 stub_kind;
   int unsigned        stub_wait;
   bit                 stub_start;
   bit                 stub_finish;
@@ -422,6 +466,9 @@ module tb;
   int unsigned        first_cycle_headers;
   int unsigned        stalled_completions;
   int unsigned        completions;
+  int unsigned        side_records            [KindAclWrite:KindEcmp];
+  int unsigned        side_same_cycle         [KindAclWrite:KindEcmp];
+  int unsigned        side_waits              [KindAclWrite:KindEcmp];
 
   pnj_update_decode u_dut (
       .clk_i             (clk),
@@ -448,31 +495,21 @@ module tb;
       .host_status_i     (host_status),
       .host_detail_i     (host_detail),
       .acl_valid_o       (acl_valid),
-      .acl_ready_i       (1'b1),
+      .acl_ready_i       (acl_ready),
       .acl_o             (acl),
       .acl_done_i        (acl_done),
-      .acl_status_i      (StatusUnsupported),
-      .acl_detail_i      (8'd0),
+      .acl_status_i      (acl_status),
+      .acl_detail_i      (acl_detail),
       .ecmp_valid_o      (ecmp_valid),
-      .ecmp_ready_i      (1'b1),
+      .ecmp_ready_i      (ecmp_ready),
       .ecmp_o            (ecmp),
       .ecmp_done_i       (ecmp_done),
-      .ecmp_status_i     (StatusUnsupported),
-      .ecmp_detail_i     (8'd0),
+      .ecmp_status_i     (ecmp_status),
+      .ecmp_detail_i     (ecmp_detail),
       .cpl_event_o       (cpl_event),
       .cpl_event_status_o(cpl_event_status),
       .busy_o            (busy)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acl_done <= 1'b0;
-      ecmp_done <= 1'b0;
-    end else begin
-      acl_done <= acl_valid;
-      ecmp_done <= ecmp_valid;
-    end
-  end
 
   function automatic bit percent(input int unsigned value);
     return $urandom_range(0, 99) < value;
@@ -872,7 +909,7 @@ module tb;
         fail($sformatf("%s: route command %h, expected %h", front.label, route, front.route_cmd));
       end
       front.issued = 1'b1;
-      stub_host = 1'b0;
+      stub_kind = KindRoute;
       if (route_done) same_cycle_answers++;
       else stub_start = 1'b1;
     end
@@ -881,15 +918,53 @@ module tb;
         fail($sformatf("%s: host command %h, expected %h", front.label, host, front.route_cmd));
       end
       front.issued = 1'b1;
-      stub_host = 1'b1;
+      stub_kind = KindHost;
       if (host_done) same_cycle_host_answers++;
       else stub_start = 1'b1;
     end
-    if ((acl_valid || ecmp_valid) && front != null && !front.issued) front.issued = 1'b1;
-    if ((acl_done || ecmp_done) && front != null && front.to_side && !front.answered) begin
-      front.answered = 1'b1;
-      front.answer_status = StatusUnsupported;
-      front.answer_detail = '0;
+    if (acl_valid && !acl_ready && front != null) side_waits[KindAclWrite]++;
+    if (ecmp_valid && !ecmp_ready && front != null) side_waits[KindEcmp]++;
+    if (acl_valid && acl_ready && front != null) begin
+      if (!front.acl_matches(acl)) begin
+        fail($sformatf("%s: acl record %h, expected %h", front.label, acl, front.acl_cmd));
+      end
+      front.issued = 1'b1;
+      stub_kind = front.acl_cmd.remove ? KindAclDelete : KindAclWrite;
+      side_records[stub_kind]++;
+      if (acl_done) side_same_cycle[stub_kind]++;
+      else stub_start = 1'b1;
+    end
+    if (ecmp_valid && ecmp_ready && front != null) begin
+      if (ecmp !== front.ecmp_cmd) begin
+        fail($sformatf("%s: ecmp record %h, expected %h", front.label, ecmp, front.ecmp_cmd));
+      end
+      front.issued = 1'b1;
+      stub_kind = KindEcmp;
+      side_records[KindEcmp]++;
+      if (ecmp_done) side_same_cycle[KindEcmp]++;
+      else stub_start = 1'b1;
+    end
+    if (acl_valid && front == null) fail("acl_valid without a command");
+    if (ecmp_valid && front == null) fail("ecmp_valid without a command");
+    if (acl_done) begin
+      if (front == null || !front.issued || front.answered || !front.to_side || !front.to_acl) begin
+        fail("acl_done without an acl command");
+      end else begin
+        front.answered = 1'b1;
+        front.answer_status = acl_status;
+        front.answer_detail = acl_detail;
+      end
+      stub_finish = 1'b1;
+    end
+    if (ecmp_done) begin
+      if (front == null || !front.issued || front.answered || !front.to_side || front.to_acl) begin
+        fail("ecmp_done without an ecmp command");
+      end else begin
+        front.answered = 1'b1;
+        front.answer_status = ecmp_status;
+        front.answer_detail = ecmp_detail;
+      end
+      stub_finish = 1'b1;
     end
     if (route_valid && front == null) fail("route_valid without a command");
     if (host_valid && front == null) fail("host_valid without a command");
@@ -923,8 +998,8 @@ module tb;
     if (cpl_tvalid && cpl_tready && front != null) begin
       status_e status;
       logic [7:0] detail;
-      status = front.to_updater ? front.answer_status : front.status;
-      detail = front.to_updater ? front.answer_detail : front.detail;
+      status = (front.to_updater || front.to_side) ? front.answer_status : front.status;
+      detail = (front.to_updater || front.to_side) ? front.answer_detail : front.detail;
       if (cpl_tdata[63:48] !== '0 || cpl_tdata[39:36] !== '0 || cpl_tdata[7:0] !== '0) begin
         fail("completion reserved bits set");
       end
@@ -973,6 +1048,12 @@ module tb;
     host_ready   <= percent(route_ready_percent);
     host_status  <= status_e'($urandom_range(0, 7));
     host_detail  <= 8'($urandom);
+    acl_ready    <= percent(route_ready_percent);
+    acl_status   <= status_e'($urandom_range(0, 7));
+    acl_detail   <= 8'($urandom);
+    ecmp_ready   <= percent(route_ready_percent);
+    ecmp_status  <= status_e'($urandom_range(0, 7));
+    ecmp_detail  <= 8'($urandom);
     answer_now = percent(25);
   endtask
 
@@ -992,12 +1073,20 @@ module tb;
   always_comb begin
     route_done = 1'b0;
     host_done  = 1'b0;
+    acl_done   = 1'b0;
+    ecmp_done  = 1'b0;
     if (rst_n && stub_busy && stub_wait == 0) begin
-      if (stub_host) host_done = 1'b1;
-      else route_done = 1'b1;
+      case (stub_kind)
+        KindHost: host_done = 1'b1;
+        KindAclWrite, KindAclDelete: acl_done = 1'b1;
+        KindEcmp: ecmp_done = 1'b1;
+        default: route_done = 1'b1;
+      endcase
     end
     if (rst_n && !stub_busy && route_valid && route_ready && answer_now) route_done = 1'b1;
     if (rst_n && !stub_busy && host_valid && host_ready && answer_now) host_done = 1'b1;
+    if (rst_n && !stub_busy && acl_valid && acl_ready && answer_now) acl_done = 1'b1;
+    if (rst_n && !stub_busy && ecmp_valid && ecmp_ready && answer_now) ecmp_done = 1'b1;
   end
 
   task automatic start_reset();
@@ -1061,7 +1150,18 @@ module tb;
     host_ready = 1'b0;
     host_status = StatusOk;
     host_detail = '0;
-    stub_host = 1'b0;
+    acl_ready = 1'b0;
+    acl_status = StatusOk;
+    acl_detail = '0;
+    ecmp_ready = 1'b0;
+    ecmp_status = StatusOk;
+    ecmp_detail = '0;
+    stub_kind = KindRoute;
+    foreach (side_records[kind]) begin
+      side_records[kind] = 0;
+      side_same_cycle[kind] = 0;
+      side_waits[kind] = 0;
+    end
     host_answers = 0;
     same_cycle_host_answers = 0;
 
@@ -1150,19 +1250,25 @@ module tb;
         "seed %0d: %0d completions, %0d route answers (%0d same cycle), %0d resets in a command,",
         seed, completions, answered_seen, same_cycle_answers, resets_in_command);
     $display("  %0d host answers (%0d same cycle)", host_answers, same_cycle_host_answers);
+    $display("  acl write, acl delete and ecmp records checked: %0d, %0d, %0d",
+             side_records[KindAclWrite], side_records[KindAclDelete], side_records[KindEcmp]);
     $display(
         "  %0d resets while executing, %0d headers in the first cycle after reset, %0d stalled completion cycles",
         resets_in_execute, first_cycle_headers, stalled_completions);
     for (int code = 1; code < NumReasonCodes; code++) begin
       if (reasons_seen[code] == 0) fail($sformatf("reason %0d never seen", code));
     end
-    for (int opcode = 5; opcode <= 7; opcode++) begin
-      if (unsupported_seen[opcode] == 0)
-        fail($sformatf("opcode %0d never completed unsupported", opcode));
-    end
-    for (int opcode = 3; opcode <= 4; opcode++) begin
+    for (int opcode = 1; opcode <= 7; opcode++) begin
       if (unsupported_seen[opcode] != 0)
-        fail($sformatf("opcode %0d completed unsupported", opcode));
+        fail($sformatf("opcode %0d completed unsupported without its updater", opcode));
+    end
+    foreach (side_records[kind]) begin
+      if (side_records[kind] == 0 || side_same_cycle[kind] == 0) begin
+        fail($sformatf("records or same-cycle answers of command kind %0d not covered", kind));
+      end
+    end
+    if (side_waits[KindAclWrite] == 0 || side_waits[KindEcmp] == 0) begin
+      fail("acl or ecmp record never held while its updater was busy");
     end
     if (answered_seen == 0 || same_cycle_answers == 0) fail("route answers not covered");
     if (host_answers == 0 || same_cycle_host_answers == 0) fail("host answers not covered");
