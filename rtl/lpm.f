@@ -29,6 +29,7 @@ rtl/pnj_acl_classifier.sv
 rtl/pnj_acl_matcher.sv
 rtl/pnj_acl.sv
 rtl/pnj_update_host.sv
+rtl/pnj_update_ecmp.sv
 rtl/pnj_update_decode.sv
 rtl/pnj_update_slots.sv
 rtl/pnj_update_walk.sv

@@ -105,7 +105,6 @@ module pnj_lpm
   status_e ecmp_status;
   logic [7:0] ecmp_detail;
   logic acl_stub_done_q;
-  logic ecmp_stub_done_q;
   logic update_parity;
   logic unused_cmds;
   logic nh_room;
@@ -144,6 +143,23 @@ module pnj_lpm
   mtag_t commit_mtag;
   logic cmd_abort;
   logic alloc_busy;
+  logic trie_alloc_valid;
+  alloc_req_t trie_alloc_req;
+  logic trie_free_valid;
+  free_req_t trie_free_req;
+  logic trie_cmd_start;
+  logic trie_cmd_commit;
+  mtag_t trie_commit_mtag;
+  logic trie_cmd_abort;
+  logic ecmp_alloc_valid;
+  alloc_req_t ecmp_alloc_req;
+  logic ecmp_free_valid;
+  free_req_t ecmp_free_req;
+  logic ecmp_cmd_start;
+  logic ecmp_cmd_commit;
+  mtag_t ecmp_commit_mtag;
+  logic ecmp_cmd_abort;
+  logic ecmp_alloc_owner_q;
   logic [NumAlloc-1:0][31:0] occupancy;
   logic lost_valid;
   logic [15:0] lost_words;
@@ -153,6 +169,10 @@ module pnj_lpm
   logic host_done_q;
   status_e host_status_q;
   logic [7:0] host_detail_q;
+  logic ecmp_done_q;
+  status_e ecmp_status_q;
+  logic [7:0] ecmp_detail_q;
+  logic ecmp_accept;
   logic [3:0] maint_queued_q;
   logic slots_settled;
   logic host_accept;
@@ -397,6 +417,9 @@ module pnj_lpm
       host_done_q <= 1'b0;
       host_status_q <= StatusOk;
       host_detail_q <= '0;
+      ecmp_done_q <= 1'b0;
+      ecmp_status_q <= StatusOk;
+      ecmp_detail_q <= '0;
     end else begin
       maint_queued_q <= maint_queued_q + 4'(maint_valid && maint_ready) - 4'(admit.kind == SlotMaint);
       if (route_done) begin
@@ -412,6 +435,13 @@ module pnj_lpm
         host_detail_q <= host_detail;
       end else if (slots_settled) begin
         host_done_q <= 1'b0;
+      end
+      if (ecmp_done) begin
+        ecmp_done_q <= 1'b1;
+        ecmp_status_q <= ecmp_status;
+        ecmp_detail_q <= ecmp_detail;
+      end else if (slots_settled) begin
+        ecmp_done_q <= 1'b0;
       end
     end
   end
@@ -450,9 +480,9 @@ module pnj_lpm
       .ecmp_valid_o      (ecmp_cmd_valid),
       .ecmp_ready_i      (ecmp_cmd_ready),
       .ecmp_o            (ecmp_cmd),
-      .ecmp_done_i       (ecmp_done),
-      .ecmp_status_i     (ecmp_status),
-      .ecmp_detail_i     (ecmp_detail),
+      .ecmp_done_i       (ecmp_done_q && slots_settled),
+      .ecmp_status_i     (ecmp_status_q),
+      .ecmp_detail_i     (ecmp_detail_q),
       .cpl_event_o       (cpl_event),
       .cpl_event_status_o(cpl_event_status),
       .busy_o            (engine_busy)
@@ -474,18 +504,18 @@ module pnj_lpm
       .req_wdata_o     (req_wdata[ReqTrie]),
       .issued_mtag_i   (issued_mtag),
       .ret_i           (ret),
-      .alloc_valid_o   (alloc_valid),
+      .alloc_valid_o   (trie_alloc_valid),
       .alloc_ready_i   (alloc_ready),
-      .alloc_o         (alloc_req),
-      .alloc_rsp_valid_i(alloc_rsp_valid),
+      .alloc_o         (trie_alloc_req),
+      .alloc_rsp_valid_i(alloc_rsp_valid && !ecmp_alloc_owner_q),
       .alloc_rsp_i     (alloc_rsp),
-      .free_valid_o    (free_valid),
+      .free_valid_o    (trie_free_valid),
       .free_ready_i    (free_ready),
-      .free_o          (free_req),
-      .cmd_start_o     (cmd_start),
-      .cmd_commit_o    (cmd_commit),
-      .commit_mtag_o   (commit_mtag),
-      .cmd_abort_o     (cmd_abort),
+      .free_o          (trie_free_req),
+      .cmd_start_o     (trie_cmd_start),
+      .cmd_commit_o    (trie_cmd_commit),
+      .commit_mtag_o   (trie_commit_mtag),
+      .cmd_abort_o     (trie_cmd_abort),
       .alloc_busy_i    (alloc_busy)
   );
 
@@ -510,15 +540,67 @@ module pnj_lpm
       .ret_i        (ret)
   );
 
-  // stand-ins until the acl rule and ecmp group updaters are built: each command completes
-  // UNSUPPORTED the cycle after it is taken, using no slot
+  pnj_update_ecmp #(
+      .Requester(ReqEcmp)
+  ) u_update_ecmp (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .ecmp_valid_i     (ecmp_cmd_valid),
+      .ecmp_ready_o     (ecmp_cmd_ready),
+      .ecmp_i           (ecmp_cmd),
+      .ecmp_done_o      (ecmp_done),
+      .ecmp_status_o    (ecmp_status),
+      .ecmp_detail_o    (ecmp_detail),
+      .req_valid_o      (req_valid[ReqEcmp]),
+      .req_ready_i      (req_ready[ReqEcmp]),
+      .req_op_o         (req_op[ReqEcmp]),
+      .req_key_o        (req_key[ReqEcmp]),
+      .req_wdata_o      (req_wdata[ReqEcmp]),
+      .issued_mtag_i    (issued_mtag),
+      .ret_i            (ret),
+      .alloc_valid_o    (ecmp_alloc_valid),
+      .alloc_ready_i    (alloc_ready),
+      .alloc_o          (ecmp_alloc_req),
+      .alloc_rsp_valid_i(alloc_rsp_valid && ecmp_alloc_owner_q),
+      .alloc_rsp_i      (alloc_rsp),
+      .free_valid_o     (ecmp_free_valid),
+      .free_ready_i     (free_ready),
+      .free_o           (ecmp_free_req),
+      .cmd_start_o      (ecmp_cmd_start),
+      .cmd_commit_o     (ecmp_cmd_commit),
+      .commit_mtag_o    (ecmp_commit_mtag),
+      .cmd_abort_o      (ecmp_cmd_abort),
+      .alloc_busy_i     (alloc_busy)
+  );
+
+  // allocator shared by the trie and ecmp updaters; commands run one at a time, so at most one
+  // of them drives it. the response goes back to the updater that made the request
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      ecmp_alloc_owner_q <= 1'b0;
+    end else if (ecmp_alloc_valid && alloc_ready) begin
+      ecmp_alloc_owner_q <= 1'b1;
+    end else if (trie_alloc_valid && alloc_ready) begin
+      ecmp_alloc_owner_q <= 1'b0;
+    end
+  end
+
+  assign alloc_valid = trie_alloc_valid || ecmp_alloc_valid;
+  assign alloc_req = ecmp_alloc_valid ? ecmp_alloc_req : trie_alloc_req;
+  assign free_valid = trie_free_valid || ecmp_free_valid;
+  assign free_req = ecmp_free_valid ? ecmp_free_req : trie_free_req;
+  assign cmd_start = trie_cmd_start || ecmp_cmd_start;
+  assign cmd_commit = trie_cmd_commit || ecmp_cmd_commit;
+  assign commit_mtag = ecmp_cmd_commit ? ecmp_commit_mtag : trie_commit_mtag;
+  assign cmd_abort = trie_cmd_abort || ecmp_cmd_abort;
+
+  // stand-in until the acl rule updater is built: each command completes UNSUPPORTED the cycle
+  // after it is taken, using no slot
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       acl_stub_done_q <= 1'b0;
-      ecmp_stub_done_q <= 1'b0;
     end else begin
       acl_stub_done_q <= acl_cmd_valid && acl_cmd_ready;
-      ecmp_stub_done_q <= ecmp_cmd_valid && ecmp_cmd_ready;
     end
   end
 
@@ -526,22 +608,14 @@ module pnj_lpm
   assign acl_done = acl_stub_done_q;
   assign acl_status = StatusUnsupported;
   assign acl_detail = '0;
-  assign ecmp_cmd_ready = 1'b1;
-  assign ecmp_done = ecmp_stub_done_q;
-  assign ecmp_status = StatusUnsupported;
-  assign ecmp_detail = '0;
   assign update_parity = 1'b0;
 
-  for (genvar r = 0; r < NumRequesters; r++) begin : gen_spare_req
-    if (r == ReqEcmp || r == ReqAcl) begin : gen_tie
-      assign req_valid[r] = 1'b0;
-      assign req_op[r] = '0;
-      assign req_key[r] = '0;
-      assign req_wdata[r] = '0;
-    end
-  end
-  // the stand-ins take the command record whole only when their updaters land
-  assign unused_cmds = ^{acl_cmd, ecmp_cmd};
+  assign req_valid[ReqAcl] = 1'b0;
+  assign req_op[ReqAcl] = '0;
+  assign req_key[ReqAcl] = '0;
+  assign req_wdata[ReqAcl] = '0;
+  // the stand-in takes the command record whole only when its updater lands
+  assign unused_cmds = ^acl_cmd;
 
   pnj_alloc #(
       .Reduced(Reduced)
@@ -575,6 +649,7 @@ module pnj_lpm
   );
 
   assign host_accept = host_cmd_valid && host_cmd_ready;
+  assign ecmp_accept = ecmp_cmd_valid && ecmp_cmd_ready;
 
   // a command that reaches no updater uses no slot. its zero count is reported three cycles
   // after its completion, behind the count of the route command before it
@@ -585,7 +660,7 @@ module pnj_lpm
     end else begin
       if (cpl_event) begin
         updater_pending_q <= 1'b0;
-      end else if ((route_valid && route_ready) || host_accept) begin
+      end else if ((route_valid && route_ready) || host_accept || ecmp_accept) begin
         updater_pending_q <= 1'b1;
       end
       zero_slots_q <= {zero_slots_q[1:0], cpl_event && !updater_pending_q};
@@ -610,12 +685,15 @@ module pnj_lpm
       .wdata_o      (wdata),
       .wdata_pop_i  (wdata_pop),
       .cmd_start_i  (cmd_start || host_accept),
-      .cmd_done_i   (route_done || host_done),
+      .cmd_done_i   (route_done || host_done || ecmp_done),
       .slots_valid_o(slots_valid),
       .slots_o      (slots_count)
   );
 
   `PNJ_ASSUME_NEVER(slot_counts_collide_a, slots_valid && zero_slots_q[2])
+  `PNJ_ASSERT(one_allocator_user_a, !(ecmp_alloc_valid && trie_alloc_valid)
+                                    && !(ecmp_free_valid && trie_free_valid)
+                                    && !(ecmp_cmd_start && trie_cmd_start))
   `PNJ_ASSUME_NEVER(maint_queue_underflow_a, maint_queued_q == '0 && admit.kind == SlotMaint && !(maint_valid && maint_ready))
   `PNJ_ASSERT(rsp_stable_a, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
   `PNJ_ASSERT(cpl_stable_a, cpl_tvalid_o && !cpl_tready_i |=> cpl_tvalid_o && $stable(cpl_tdata_o))

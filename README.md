@@ -36,14 +36,17 @@ Built and tested at the top level:
   allocator per memory with a reserve for deletes.
 - Host routes (/32 and /128) in a two-way cuckoo table with an eight-entry stash, added and deleted
   through the command port. A host hit wins over any trie match.
+- ECMP group writes through the command port. The members are written in pairs into a newly
+  allocated block of the member RAM, and one write of the group word swaps in the new base and count.
+  The old block is released once that write has left the next-hop resolver. A count of 0 empties the
+  group.
 - Per-word parity on every RAM, a parity flag per response, per-memory error counters, first-error
   capture and an interrupt. A sweep after reset clears every RAM word that can be read before it is
   written.
 
 The ACL classifier and matcher (lookup side) are in the top level, so every response carries the
-ACL answer of the rules in its tables. Not built yet: the ACL rule updater and the ECMP group
-updater. ACL and ECMP commands complete with status UNSUPPORTED, so the ACL tables stay empty (no
-response has an ACL hit), and ECMP groups stay empty (an ECMP route misses).
+ACL answer of the rules in its tables. The ACL rule updater is not built yet. ACL commands complete
+with status UNSUPPORTED, so the ACL tables stay empty and no response has an ACL hit.
 
 ## Build and test
 
@@ -95,8 +98,8 @@ same run, at 200 prefixes each.
   `tb/alloc_fill`, under the 85% target (87.4% with seed 1).
 - The worst route update derived in `doc/architecture.rst` costs 134 maintenance slots, over the
   128-slot target; the most measured so far is 34.
-- ACL and ECMP commands complete UNSUPPORTED (updaters not built), so `tb/acl_rules`, `tb/ecmp_groups`, `tb/hash_worked_example` and `tb/mixed_churn`
-  fail. They are listed in `dv/known_failures.txt`.
+- ACL commands complete UNSUPPORTED (updater not built), so `tb/acl_rules` and `tb/mixed_churn` fail.
+  They are listed in `dv/known_failures.txt`.
 - The 200,000-cycle rate run and the 256k-prefix memory run have not been made; the figures above are
   from shorter runs.
 - In a model of the host updater's two-move path search, random keys met the first TABLE_FULL at about
