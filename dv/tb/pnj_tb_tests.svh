@@ -1307,6 +1307,7 @@ class pnj_tests;
     int members[$];
     pnj_command c;
     lookup_item_t item;
+    logic [31:0] slots;
     start();
     backpressure();
     for (int g = 0; g < 16; g++) begin
@@ -1334,6 +1335,22 @@ class pnj_tests;
     end
     env.auto_lookups = 0;
     settle();
+
+    // slots of 64-member rewrites, the allocator's included
+    env.write(RegMaxUpdateSlots, 0);
+    env.auto_lookups = 1 << 30;
+    for (int round = 0; round < 24; round++) begin
+      members.delete();
+      for (int m = 0; m < 64; m++) members.push_back(env.range(0, 16383));
+      env.send(ecmp_write(id(), round % 8, members));
+    end
+    env.auto_lookups = 0;
+    settle();
+    env.read(RegLastUpdateSlots, slots);
+    if (slots < 34) env.fail($sformatf("LAST_UPDATE_SLOTS %0d after a 64-member write, under the 34 it issues itself", slots));
+    env.read(RegMaxUpdateSlots, slots);
+    figure("max_update_slots_ecmp_64", $sformatf("%0d", slots), "46");
+    if (slots > 46) env.fail($sformatf("MAX_UPDATE_SLOTS %0d over the 46 derived for a 64-member ECMP write", slots));
     check_counters();
   endtask
 

@@ -65,8 +65,8 @@ Tests listed in `dv/known_failures.txt` are run and reported but do not fail `ma
 ## Measured results
 
 All simulation figures come from the reduced test configuration, seed 1, in the team simulator, and are
-printed as `FIGURE` lines by `make figures` (the cases `latency`, `rate_share`, `rate_burst`, `memstats`
-and `alloc_fill` of `dv/tb/tests.txt`). Synthesis figures are the layout-estimate slack at the ASAP7
+printed as `FIGURE` lines by `make figures` (the cases `latency`, `rate_share`, `rate_burst`, `memstats`,
+`alloc_fill` and `ecmp_groups` of `dv/tb/tests.txt`). Synthesis figures are the layout-estimate slack at the ASAP7
 slow corner; the same runs report the netlist before buffer repair at -1.7 ns (stage) and -2.9 ns
 (root), mostly on nets that fan out to many macro rows, which placement buffers. The whole block has
 not been synthesized or laid out yet.
@@ -78,6 +78,7 @@ not been synthesized or laid out yet.
 | Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 61 | `make figures` (rate_share) |
 | Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 65 (missed) | `make figures` (latency, rate_burst) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 34 | `make figures` (rate_share) |
+| Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 36 | `make figures` (ecmp_groups) |
 | Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 87.4% (seed 2 of `make test`: 83.6%, missed) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +32.5 ps | `make synth-stage` |
