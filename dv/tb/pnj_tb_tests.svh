@@ -1391,6 +1391,44 @@ class pnj_tests;
     check_counters();
   endtask
 
+  // a rewrite of a group whose word reads back bad completes PARITY and leaves the group as it was
+  task test_ecmp_parity();
+    int members[$];
+    pnj_command c;
+    start();
+    env.write(RegIrqEnable, 32'h1);
+    for (int m = 0; m < 5; m++) members.push_back(300 + m);
+    env.send(ecmp_write(id(), 3, members));
+    env.send(route_add(id(), 1'b0, 2, 16, 128'h0A03_0000, ecmp_result(3)));
+    settle();
+    if (!backdoor_ready(2, 1'b0)) return;
+
+    port.flip_bit(23, 3, 0);
+    pnj_model_config(819, 0, 23);
+    members = '{400, 401};
+    c = ecmp_write(id(), 3, members);
+    c.expect_completion(StParity, 23);
+    env.send(c);
+    settle();
+    pnj_model_config(819, 0, -1);
+    parity_lookups(2, 1'b0, 128'h0A03_0001, 5, 1, -1);
+    settle();
+    env.expect_reg(RegIrqStatus, 32'hB, "IRQ_STATUS");
+    env.write(RegIrqStatus, 32'hA);
+    expect_parity_capture(23, 3, 5);
+
+    // once the word is good again the old members answer, and the rewrite goes through
+    port.flip_bit(23, 3, 0);
+    parity_lookups(2, 1'b0, 128'h0A03_0001, 5, 0, RouteWhole);
+    c = ecmp_write(id(), 3, members);
+    c.expect_completion(StOk);
+    env.send(c);
+    settle();
+    parity_lookups(2, 1'b0, 128'h0A03_0001, 5, 0, RouteWhole);
+    settle();
+    check_counters();
+  endtask
+
   task test_mixed_churn();
     acl_rule_t rule;
     int members[$];
@@ -1687,6 +1725,7 @@ class pnj_tests;
       "acl_rules": test_acl_rules();
       "ecmp_groups": test_ecmp_groups();
       "hash_worked_example": test_hash_worked_example();
+      "ecmp_parity": test_ecmp_parity();
       "mixed_churn": test_mixed_churn();
       "reset_mid_traffic": test_reset_mid_traffic();
       "response_backpressure": test_response_backpressure();
