@@ -66,10 +66,10 @@ Tests listed in `dv/known_failures.txt` are run and reported but do not fail `ma
 
 All simulation figures come from the reduced test configuration, seed 1, in the team simulator, and are
 printed as `FIGURE` lines by `make figures` (the cases `latency`, `rate_share`, `rate_burst`, `memstats`,
-`alloc_fill` and `ecmp_groups` of `dv/tb/tests.txt`). Synthesis figures are the layout-estimate slack at the ASAP7
-slow corner; the same runs report the netlist before buffer repair at -1.7 ns (stage) and -2.9 ns
-(root), mostly on nets that fan out to many macro rows, which placement buffers. The whole block has
-not been synthesized or laid out yet.
+`alloc_fill` and `ecmp_groups` of `dv/tb/tests.txt`). Synthesis figures are the layout-estimate slack
+at the ASAP7 slow corner; the same runs report the netlist before buffer repair at -1.7 ns (stage) and
+-2.9 ns (root), mostly on nets that fan out to many macro rows, which placement buffers. The whole
+block has not been synthesized or laid out yet.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
