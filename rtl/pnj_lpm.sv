@@ -573,8 +573,8 @@ module pnj_lpm
       .alloc_busy_i     (alloc_busy)
   );
 
-  // allocator shared by the trie and ecmp updaters; commands run one at a time, so at most one
-  // of them drives it. the response goes back to the updater that made the request
+  // the trie and ecmp updaters share the allocator. commands run one at a time, so at most one
+  // of them drives it, and the response goes back to the updater that asked
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       ecmp_alloc_owner_q <= 1'b0;

@@ -106,7 +106,7 @@ module pnj_update_ecmp
           base: (count_q != '0) ? member_ptr_t'(base_q << 1) : '0
       };
 
-  // returns: the group read is the only read, so its return is recognized by the requester alone
+  // the group read is the only read, so the requester field alone marks its return
   assign ret = ret_i[RetNexthop];
   assign ret_mine = ret.valid && (mtag_requester(ret.mtag) == RequesterWidth'(Requester));
   assign ret_group = group_entry_t'(ret.data[GroupWordWidth-1:0]);
@@ -162,8 +162,7 @@ module pnj_update_ecmp
   assign req_key_o = '0;
   assign req_wdata_o = WdataWidth'(out_wdata_q);
 
-  // allocator requests: the old block is freed before the new one is taken, so that the
-  // reserve counts it
+  // the old block is freed before the new one is taken, so that the reserve counts it
   assign free_valid_o = (state_q == StFree) && old_q.valid && (old_q.count != '0);
   assign free_o = '{
           mem: alloc_id_t'(AllocMember),
@@ -325,8 +324,8 @@ module pnj_update_ecmp
                     ret_mine && (ret.mem != MemGroup || ret.addr != ptr_t'(group_q)))
   `PNJ_ASSUME_NEVER(rsp_unexpected_a, alloc_rsp_valid_i && state_q != StAllocWait)
 
-  // order: member writes land in the new block, and the group write is the last slot, issued
-  // once every member write has gone out and the group read has come back good
+  // member writes land in the new block, and the group write is the last slot, issued once
+  // every member write has gone out and the group read has come back good
   `PNJ_ASSERT(commit_after_members_a,
               req_valid_o && out_commit |-> words_left_q == '0 && !read_pending_q && !perr_q)
   `PNJ_ASSERT(writes_after_read_a, req_valid_o && req_op_o.wr_en |-> !read_pending_q && !perr_q)

@@ -331,7 +331,7 @@ module tb;
         route_cmd.prefix = '0;
       end
 
-      // acl and ecmp records as the beats give them; only a command without fault reaches them
+      // acl and ecmp records as the beats give them, for a command without fault
       acl_cmd = '0;
       ecmp_cmd = '0;
       if (reason == 0 && kind == KindAclWrite) begin

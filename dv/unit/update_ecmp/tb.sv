@@ -147,7 +147,7 @@ module tb;
   bit group_bad[GroupDepth];
   member_word_t member_ram[MemberWords];
 
-  // allocator model: first fit over the member words, frees held until their commit retires
+  // allocator model, first fit, with frees held until their commit retires
   bit used[MemberWords];
   int pending_free_addr;
   int pending_free_size;
