@@ -33,6 +33,7 @@ pnj_reorder        trie results by sequence number, joined in order with
 pnj_nexthop        ECMP group and member reads, response output
 pnj_update_decode  command decode and checks, completions
 pnj_update_trie    route walk, build and commit
+pnj_update_ecmp    ECMP group write
 pnj_update_slots   maintenance slot issue, write-data bus, return routing
 pnj_alloc          free-space manager of every allocatable memory
 pnj_regs           APB registers, counters, error capture, interrupt
@@ -527,6 +528,24 @@ A direct result passes through. An ECMP result reads the group word, picks
 member ``(hash * count) >> 16`` and reads its member word. An empty group
 gives a route miss. The resolver is the last unit that reads a table, and
 every maintenance slot leaving it is reported on ``mretire_o``.
+
+Group writes
+~~~~~~~~~~~~
+
+``pnj_update_ecmp`` runs an ECMP write as a requester of ``pnj_update_slots``
+and shares the allocator with the trie updater. It waits until the allocator
+is idle, reads the group word, and once the read has returned with good parity
+frees the old member block, if the group was valid, and allocates
+``ceil(count/2)`` words. The members are then written in pairs from the
+write-data FIFO, member ``2k`` in the even half of word ``k`` and member
+``2k+1`` in the odd half, with a 0 odd half after an odd count. The group word
+write that follows is the commit, and the old block goes to the deferred-free
+queue keyed on it. A count of 0 takes no block and commits an empty word.
+
+A group read with bad parity completes PARITY and a refused allocation
+completes NO_MEMORY. Both come before the first write, and the command then
+aborts its allocator command, so the group, the member RAM and the lists are
+left as they were.
 
 Maintenance slots
 -----------------
