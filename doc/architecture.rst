@@ -34,6 +34,7 @@ pnj_nexthop        ECMP group and member reads, response output
 pnj_update_decode  command decode and checks, completions
 pnj_update_trie    route walk, build and commit
 pnj_update_acl     ACL rule write and delete
+pnj_update_ecmp    ECMP group write
 pnj_update_slots   maintenance slot issue, write-data bus, return routing
 pnj_alloc          free-space manager of every allocatable memory
 pnj_regs           APB registers, counters, error capture, interrupt
@@ -642,7 +643,7 @@ included, and a member block freed when the commit slot leaves the resolver
 is no longer read by any lookup. The unit is a fixed pipeline, with cycle 0
 the cycle in which the slot is on ``retire_i``:
 
-===== ==================================================================
+===== ===========================================================
 Cycle Step
 ===== ==================================================================
 0     decode, group RAM read or write, three times the hash registered
@@ -657,6 +658,24 @@ the registered triple, so that it fits behind the RAM read in one cycle. A
 response is valid on ``rsp_valid_o`` and a return or retirement leaves four
 cycles after cycle 0. The group write-data FIFO is popped in cycle 0 and the
 member FIFO in cycle 2.
+=======
+Group writes
+~~~~~~~~~~~~
+
+``pnj_update_ecmp`` runs an ECMP write as a requester of ``pnj_update_slots``
+and shares the allocator with the trie updater. It waits until the allocator
+is idle, reads the group word, and once the read has returned with good parity
+frees the old member block, if the group was valid, and allocates
+``ceil(count/2)`` words. The members are then written in pairs from the
+write-data FIFO, member ``2k`` in the even half of word ``k`` and member
+``2k+1`` in the odd half, with a 0 odd half after an odd count. The group word
+write that follows is the commit, and the old block goes to the deferred-free
+queue keyed on it. A count of 0 takes no block and commits an empty word.
+
+A group read with bad parity completes PARITY and a refused allocation
+completes NO_MEMORY. Both come before the first write, and the command then
+aborts its allocator command, so the group, the member RAM and the lists are
+left as they were.
 
 Maintenance slots
 -----------------

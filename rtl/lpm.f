@@ -31,6 +31,7 @@ rtl/pnj_acl.sv
 rtl/pnj_update_acl_classes.sv
 rtl/pnj_update_acl.sv
 rtl/pnj_update_host.sv
+rtl/pnj_update_ecmp.sv
 rtl/pnj_update_decode.sv
 rtl/pnj_update_slots.sv
 rtl/pnj_update_walk.sv

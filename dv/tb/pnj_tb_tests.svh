@@ -1307,6 +1307,7 @@ class pnj_tests;
     int members[$];
     pnj_command c;
     lookup_item_t item;
+    logic [31:0] slots;
     start();
     backpressure();
     for (int g = 0; g < 16; g++) begin
@@ -1334,6 +1335,22 @@ class pnj_tests;
     end
     env.auto_lookups = 0;
     settle();
+
+    // slots of 64-member rewrites, the allocator's included
+    env.write(RegMaxUpdateSlots, 0);
+    env.auto_lookups = 1 << 30;
+    for (int round = 0; round < 24; round++) begin
+      members.delete();
+      for (int m = 0; m < 64; m++) members.push_back(env.range(0, 16383));
+      env.send(ecmp_write(id(), round % 8, members));
+    end
+    env.auto_lookups = 0;
+    settle();
+    env.read(RegLastUpdateSlots, slots);
+    if (slots < 34) env.fail($sformatf("LAST_UPDATE_SLOTS %0d after a 64-member write, under the 34 it issues itself", slots));
+    env.read(RegMaxUpdateSlots, slots);
+    figure("max_update_slots_ecmp_64", $sformatf("%0d", slots), "46");
+    if (slots > 46) env.fail($sformatf("MAX_UPDATE_SLOTS %0d over the 46 derived for a 64-member ECMP write", slots));
     check_counters();
   endtask
 
@@ -1371,6 +1388,44 @@ class pnj_tests;
       end
       settle();
     end
+    check_counters();
+  endtask
+
+  // a rewrite of a group whose word reads back bad completes PARITY and leaves the group as it was
+  task test_ecmp_parity();
+    int members[$];
+    pnj_command c;
+    start();
+    env.write(RegIrqEnable, 32'h1);
+    for (int m = 0; m < 5; m++) members.push_back(300 + m);
+    env.send(ecmp_write(id(), 3, members));
+    env.send(route_add(id(), 1'b0, 2, 16, 128'h0A03_0000, ecmp_result(3)));
+    settle();
+    if (!backdoor_ready(2, 1'b0)) return;
+
+    port.flip_bit(23, 3, 0);
+    pnj_model_config(819, 0, 23);
+    members = '{400, 401};
+    c = ecmp_write(id(), 3, members);
+    c.expect_completion(StParity, 23);
+    env.send(c);
+    settle();
+    pnj_model_config(819, 0, -1);
+    parity_lookups(2, 1'b0, 128'h0A03_0001, 5, 1, -1);
+    settle();
+    env.expect_reg(RegIrqStatus, 32'hB, "IRQ_STATUS");
+    env.write(RegIrqStatus, 32'hA);
+    expect_parity_capture(23, 3, 5);
+
+    // once the word is good again the old members answer, and the rewrite goes through
+    port.flip_bit(23, 3, 0);
+    parity_lookups(2, 1'b0, 128'h0A03_0001, 5, 0, RouteWhole);
+    c = ecmp_write(id(), 3, members);
+    c.expect_completion(StOk);
+    env.send(c);
+    settle();
+    parity_lookups(2, 1'b0, 128'h0A03_0001, 5, 0, RouteWhole);
+    settle();
     check_counters();
   endtask
 
@@ -1822,6 +1877,7 @@ class pnj_tests;
       "acl_rules": test_acl_rules();
       "ecmp_groups": test_ecmp_groups();
       "hash_worked_example": test_hash_worked_example();
+      "ecmp_parity": test_ecmp_parity();
       "mixed_churn": test_mixed_churn();
       "reset_mid_traffic": test_reset_mid_traffic();
       "response_backpressure": test_response_backpressure();

@@ -37,6 +37,10 @@ Built and tested at the top level:
 - Host routes (/32 and /128) in a two-way cuckoo table with an eight-entry stash, added and deleted
   through the command port. A full pair of buckets starts a breadth-first search of up to four moves
   for a free entry. A host hit wins over any trie match.
+- ECMP group writes through the command port. The members are written in pairs into a newly
+  allocated block of the member RAM, and one write of the group word swaps in the new base and count.
+  The old block is released once that write has left the next-hop resolver. A count of 0 empties the
+  group.
 - Per-word parity on every RAM, a parity flag per response, per-memory error counters, first-error
   capture and an interrupt. A sweep after reset clears every RAM word that can be read before it is
   written.
@@ -45,9 +49,6 @@ Built and tested at the top level:
   vectors, first match by lowest index. Rules are written and deleted through the command port by
   boundary insert and release, with the rule-valid bit as the commit, and a write that fails leaves
   the tables as they were.
-
-Not built yet: the ECMP group updater. ECMP commands complete with status UNSUPPORTED, so ECMP
-groups stay empty (an ECMP route misses).
 
 ## Build and test
 
@@ -72,8 +73,8 @@ Tests listed in `dv/known_failures.txt` are run and reported but do not fail `ma
 ## Measured results
 
 All simulation figures come from the reduced test configuration, seed 1, in the team simulator, and are
-printed as `FIGURE` lines by `make figures` (the cases `latency`, `rate_share`, `rate_burst`, `memstats`
-and `alloc_fill` of `dv/tb/tests.txt`). Synthesis figures are the layout-estimate slack at the ASAP7
+printed as `FIGURE` lines by `make figures` (the cases `latency`, `rate_share`, `rate_burst`, `memstats`,
+`alloc_fill` and `ecmp_groups` of `dv/tb/tests.txt`). Synthesis figures are the layout-estimate slack at the ASAP7
 slow corner; the same runs report the netlist before buffer repair at -1.5 ns (stage), -3.0 ns
 (root) and -0.8 ns (next-hop resolver), mostly on nets that fan out to many macro rows, which placement buffers. The whole block has
 been synthesized (see Synthesis below) but not laid out.
@@ -89,6 +90,7 @@ are random, IPv4 and IPv6 mixed, in one VRF or spread over 4,096 VRFs.
 | Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 58 | `make figures` (rate_share) |
 | Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 62 | `make figures` (latency, rate_burst) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 34 | `make figures` (rate_share) |
+| Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 36 | `make figures` (ecmp_groups) |
 | Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 87.4% (seed 2 of `make test`: 83.6%, missed) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
@@ -171,10 +173,6 @@ the map states.
   `tb/alloc_fill`, under the 85% target (87.4% with seed 1).
 - The worst route update derived in `doc/architecture.rst` costs 134 maintenance slots, over the
   128-slot target; the most measured so far is 34.
-- ECMP commands complete UNSUPPORTED (updater not built), so `tb/ecmp_groups`,
-  `tb/hash_worked_example`, `tb/mixed_churn` and the full-size case `tb/full/full_size` fail. They are
-  listed in `dv/known_failures.txt`. The sweep, route, host and lookup part of the full-size case
-  passes in both simulators.
 - The 200,000-cycle rate run and the 256k-prefix memory run have not been made; the figures above are
   from shorter runs.
 - The whole block meets 575 MHz by only 1.9 ps by the layout estimate, on the wide RAM read path of S1
