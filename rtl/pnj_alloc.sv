@@ -31,6 +31,12 @@ module pnj_alloc
     output logic      [WdataWidth-1:0] req_wdata_o,
     input  mtag_t                      issued_mtag_i,
 
+    input  logic          ride_i,
+    output logic    [1:0] rider_valid_o,
+    output mem_id_t [1:0] rider_mem_o,
+    output ptr_t    [1:0] rider_addr_o,
+    input  logic    [1:0] rider_take_i,
+
     input mret_t   [NumRet-1:0] ret_i,
     input retire_t              mretire_i,
 
@@ -239,6 +245,15 @@ module pnj_alloc
   alloc_id_t                                         refill_pick;
   logic                                              refill_load;
   alloc_slot_t                                       issue_head;
+
+  // refill reads that wait for a carrier slot of the trie updater
+  logic          [  NumAlloc-1:0]                    refill_alone;
+  logic          [  NumAlloc-1:0]                    rideable;
+  logic          [  NumAlloc-1:0]                    rider_grant;
+  logic          [           2:0][              1:0] rider_found;
+  alloc_id_t     [           2:0][              1:0] rider_pick;
+  logic          [           1:0]                    rider_valid_q;
+  alloc_id_t     [           1:0]                    rider_mem_q;
 
   assign issue_empty = issue_index_q == issue_count_q;
 
@@ -737,14 +752,79 @@ module pnj_alloc
   end
 
   // slot issue: one burst at a time, from the allocation, the release engine or a refill
+  // while the trie updater can carry reads, a one-read refill waits for a carrier unless an
+  // allocation in its memory needs it
+  for (genvar a = 0; a < NumAlloc; a++) begin : gen_ride
+    assign refill_alone[a] = !ride_i || refill_pair[a] || (req_valid_q && (req_q.mem == alloc_id_t'(a)));
+    assign rideable[a] = refill_req[a] && !refill_alone[a];
+  end
+
   always_comb begin
     refill_found = 1'b0;
     refill_pick  = '0;
     for (int a = NumAlloc - 1; a >= 0; a--) begin
-      if (refill_req[a]) begin
+      if (refill_req[a] && refill_alone[a]) begin
         refill_found = 1'b1;
         refill_pick  = alloc_id_t'(a);
       end
+    end
+  end
+
+  // two candidates in different memories, so that a carrier write always misses one of them;
+  // the next pair is formed for each possible take, which comes late in the cycle
+  function automatic logic [NumAlloc-1:0] one_hot(input alloc_id_t alloc);
+    logic [NumAlloc-1:0] bits;
+    bits = '0;
+    bits[alloc] = 1'b1;
+    return bits;
+  endfunction
+
+  always_comb begin
+    for (int unsigned k = 0; k < 3; k++) begin
+      logic [NumAlloc-1:0] left;
+      left = rideable;
+      if (k != 0) left = left & ~one_hot(rider_mem_q[k-1]);
+      rider_found[k] = '0;
+      rider_pick[k]  = '0;
+      for (int unsigned i = 0; i < 2; i++) begin
+        for (int a = NumAlloc - 1; a >= 0; a--) begin
+          if (left[a]) begin
+            rider_found[k][i] = 1'b1;
+            rider_pick[k][i]  = alloc_id_t'(a);
+          end
+        end
+        if (rider_found[k][i]) left[rider_pick[k][i]] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rider_valid_q <= '0;
+      rider_mem_q   <= '0;
+    end else if (rider_take_i[0]) begin
+      rider_valid_q <= rider_found[1];
+      rider_mem_q   <= rider_pick[1];
+    end else if (rider_take_i[1]) begin
+      rider_valid_q <= rider_found[2];
+      rider_mem_q   <= rider_pick[2];
+    end else begin
+      rider_valid_q <= rider_found[0];
+      rider_mem_q   <= rider_pick[0];
+    end
+  end
+
+  // a candidate is offered only while its memory still wants the same read
+  for (genvar i = 0; i < 2; i++) begin : gen_rider
+    assign rider_valid_o[i] = rider_valid_q[i] && rideable[rider_mem_q[i]];
+    assign rider_mem_o[i]   = mem_id(32'(rider_mem_q[i]));
+    assign rider_addr_o[i]  = refill_addr[rider_mem_q[i]];
+  end
+
+  always_comb begin
+    rider_grant = '0;
+    for (int unsigned i = 0; i < 2; i++) begin
+      if (rider_take_i[i]) rider_grant[rider_mem_q[i]] = 1'b1;
     end
   end
 
@@ -754,7 +834,7 @@ module pnj_alloc
                        !rel_burst_valid;
 
   always_comb begin
-    refill_grant = '0;
+    refill_grant = rider_grant;
     refill_grant[refill_pick] = refill_load;
   end
 
@@ -890,5 +970,8 @@ module pnj_alloc
   `PNJ_ASSERT(no_allocation_in_relist_a, relist_active |-> !plan_valid_q && !apply_valid_q)
   `PNJ_ASSERT(abort_when_answered_a, cmd_abort_i |-> !req_valid_q)
   `PNJ_ASSERT(burst_once_a, !(apply_valid_q && plan_ok_q && rel_burst_valid && rel_burst_ready))
+  `PNJ_ASSERT(rider_offered_a, rider_take_i[0] |-> rider_valid_o[0])
+  `PNJ_ASSERT(rider_offered_1_a, rider_take_i[1] |-> rider_valid_o[1])
+  `PNJ_ASSERT(rider_apart_a, !(refill_load && rider_grant[refill_pick]))
 
 endmodule

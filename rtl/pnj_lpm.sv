@@ -144,6 +144,11 @@ module pnj_lpm
   mtag_t commit_mtag;
   logic cmd_abort;
   logic alloc_busy;
+  logic ride;
+  logic [1:0] rider_valid;
+  mem_id_t [1:0] rider_mem;
+  ptr_t [1:0] rider_addr;
+  logic [1:0] rider_take;
   logic [NumAlloc-1:0][31:0] occupancy;
   logic lost_valid;
   logic [15:0] lost_words;
@@ -486,6 +491,7 @@ module pnj_lpm
       .cmd_commit_o    (cmd_commit),
       .commit_mtag_o   (commit_mtag),
       .cmd_abort_o     (cmd_abort),
+      .ride_o          (ride),
       .alloc_busy_i    (alloc_busy)
   );
 
@@ -567,6 +573,11 @@ module pnj_lpm
       .req_key_o        (req_key[ReqAlloc]),
       .req_wdata_o      (req_wdata[ReqAlloc]),
       .issued_mtag_i    (issued_mtag),
+      .ride_i           (ride),
+      .rider_valid_o    (rider_valid),
+      .rider_mem_o      (rider_mem),
+      .rider_addr_o     (rider_addr),
+      .rider_take_i     (rider_take),
       .ret_i            (ret),
       .mretire_i        (mretire),
       .occupancy_o      (occupancy),
@@ -593,7 +604,9 @@ module pnj_lpm
   end
 
   pnj_update_slots #(
-      .NumReq(NumRequesters)
+      .NumReq (NumRequesters),
+      .Carrier(ReqTrie),
+      .Rider  (ReqAlloc)
   ) u_update_slots (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
@@ -603,6 +616,10 @@ module pnj_lpm
       .req_key_i    (req_key),
       .req_wdata_i  (req_wdata),
       .issued_mtag_o(issued_mtag),
+      .rider_valid_i(rider_valid),
+      .rider_mem_i  (rider_mem),
+      .rider_addr_i (rider_addr),
+      .rider_take_o (rider_take),
       .maint_valid_o(maint_valid),
       .maint_ready_i(maint_ready),
       .maint_op_o   (maint_op),

@@ -6,6 +6,8 @@ module pnj_update_slots
     parameter int unsigned NumReq = 2,
     parameter int unsigned FifoDepth = 4,
     parameter int unsigned ResultFifoDepth = 16,
+    parameter int unsigned Carrier = 0,
+    parameter int unsigned Rider = NumReq - 1,
     localparam int unsigned ReqIndexWidth = (NumReq > 1) ? $clog2(NumReq) : 1,
     localparam int unsigned TagCountWidth = MtagWidth - ReqIndexWidth,
     localparam int unsigned SlotCountWidth = 16,
@@ -19,6 +21,10 @@ module pnj_update_slots
     input key_t [NumReq-1:0] req_key_i,
     input logic [NumReq-1:0][WdataWidth-1:0] req_wdata_i,
     output mtag_t issued_mtag_o,
+    input logic [1:0] rider_valid_i,
+    input mem_id_t [1:0] rider_mem_i,
+    input ptr_t [1:0] rider_addr_i,
+    output logic [1:0] rider_take_o,
     output logic maint_valid_o,
     input logic maint_ready_i,
     output maint_op_t maint_op_o,
@@ -51,6 +57,13 @@ module pnj_update_slots
   logic        [WdataWidth-1:0] grant_data;
   tag_count_t                   grant_count;
   logic                         grant_push;
+
+  // a read of the rider requester, carried by a write-only slot of the carrier
+  logic                         carrier_open;
+  logic        [           1:0] rider_fits;
+  logic                         merge;
+  logic                         merge_pick;
+  logic                         out_merged_q;
 
   // write-data credits, one counter per memory
   logic        [  MemSpace-1:0] has_credit;
@@ -117,6 +130,17 @@ module pnj_update_slots
   end
 
   assign grant_push = accept && grant_op.wr_en && (grant_op.wr_src == WsrcFifo);
+
+  // the vrf entry is written only by a commit, whose tag must stay the carrier's own
+  assign carrier_open = grant[Carrier] && req_op_i[Carrier].wr_en && !req_op_i[Carrier].rd_en &&
+                        !req_op_i[Carrier].walk && (req_op_i[Carrier].wr_mem != MemVrf);
+  for (genvar i = 0; i < 2; i++) begin : gen_rider
+    assign rider_fits[i] = rider_valid_i[i] && (rider_mem_i[i] != req_op_i[Carrier].wr_mem);
+  end
+  assign merge = carrier_open && (rider_fits != '0);
+  assign merge_pick = !rider_fits[0];
+  assign rider_take_o = {merge && merge_pick, merge && !merge_pick};
+
   // mtag: requester index in the top bits, that requester's count below
   assign req_ready_o = grant;
   assign issued_mtag_o = {grant_index, grant_count};
@@ -173,7 +197,7 @@ module pnj_update_slots
       last_q <= req_index_t'(NumReq - 1);
     end else if (accept) begin
       for (int unsigned r = 0; r < NumReq; r++) begin
-        if (grant[r]) begin
+        if (grant[r] || (merge && (r == Rider))) begin
           tag_count_q[r] <= tag_count_q[r] + tag_count_t'(1);
         end
       end
@@ -184,11 +208,13 @@ module pnj_update_slots
   // slot register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_push_q  <= 1'b0;
+      out_valid_q  <= 1'b0;
+      out_push_q   <= 1'b0;
+      out_merged_q <= 1'b0;
     end else if (room) begin
-      out_valid_q <= accept;
-      out_push_q  <= grant_push;
+      out_valid_q  <= accept;
+      out_push_q   <= grant_push;
+      out_merged_q <= merge;
     end
   end
 
@@ -197,6 +223,13 @@ module pnj_update_slots
       out_op_q <= grant_op;
       out_op_q.mtag <= issued_mtag_o;
       out_key_q <= grant_key;
+      // the return of a carried read goes to the rider by its tag
+      if (merge) begin
+        out_op_q.rd_en <= 1'b1;
+        out_op_q.rd_mem <= rider_mem_i[merge_pick];
+        out_op_q.rd_addr <= rider_addr_i[merge_pick];
+        out_op_q.mtag <= {req_index_t'(Rider), tag_count_q[Rider]};
+      end
     end
     if (grant_push) begin
       out_data_q <= grant_data;
@@ -263,5 +296,9 @@ module pnj_update_slots
   `PNJ_ASSERT(one_accept_a, $onehot0(req_valid_i & req_ready_o))
   `PNJ_ASSERT(push_with_slot_a, wdata_o.valid |-> maint_valid_o && maint_ready_i && out_push_q)
   `PNJ_ASSUME_NEVER(start_with_done_a, cmd_start_i && cmd_done_i)
+  `PNJ_ASSERT(rider_taken_once_a, $onehot0(rider_take_o))
+  `PNJ_ASSERT(rider_with_carrier_a, (rider_take_o != '0) |-> accept && carrier_open)
+  `PNJ_ASSERT(rider_other_memory_a,
+              maint_valid_o && out_merged_q |-> (maint_op_o.rd_mem != maint_op_o.wr_mem))
 
 endmodule

@@ -36,6 +36,7 @@ module pnj_update_trie
     output logic                        cmd_commit_o,
     output mtag_t                       commit_mtag_o,
     output logic                        cmd_abort_o,
+    output logic                        ride_o,
     input  logic                        alloc_busy_i
 );
 
@@ -410,6 +411,9 @@ module pnj_update_trie
   assign route_done_o = (state_q == TrieDone);
   assign route_status_o = status_q;
   assign route_detail_o = detail_q;
+
+  // allocator refill reads may wait for a write-only build slot until the commit goes out
+  assign ride_o = (state_q == TrieBlocks) || ((state_q == TrieBuild) && !commit_issued_q);
 
   `PNJ_ASSERT(req_stable_a, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_op_o)
                             && $stable(req_wdata_o))

@@ -39,6 +39,10 @@ module tb #(
   logic                                            cmd_done;
   logic                                            slots_valid;
   logic        [             15:0]                 slots;
+  logic        [              1:0]                 rider_valid;
+  mem_id_t     [              1:0]                 rider_mem;
+  ptr_t        [              1:0]                 rider_addr;
+  logic        [              1:0]                 rider_take;
 
   int unsigned                                     seed;
   int unsigned                                     cycle;
@@ -71,6 +75,7 @@ module tb #(
   int unsigned                                     ready_percent;
   int unsigned                                     pop_percent;
   int unsigned                                     write_percent;
+  int unsigned                                     rider_percent;
   mem_id_t                                         hot               [NumHot];
   int unsigned                                     frozen_mem;
   int unsigned                                     frozen_cycles;
@@ -86,6 +91,7 @@ module tb #(
   int unsigned                                     full_result_fifos;
   int unsigned                                     commands;
   int unsigned                                     resets;
+  int unsigned                                     carried;
 
   pnj_update_slots #(
       .NumReq         (NumReq),
@@ -100,6 +106,10 @@ module tb #(
       .req_key_i    (req_key),
       .req_wdata_i  (req_wdata),
       .issued_mtag_o(issued_mtag),
+      .rider_valid_i(rider_valid),
+      .rider_mem_i  (rider_mem),
+      .rider_addr_i (rider_addr),
+      .rider_take_o (rider_take),
       .maint_valid_o(maint_valid),
       .maint_ready_i(maint_ready),
       .maint_op_o   (maint_op),
@@ -178,6 +188,9 @@ module tb #(
   // checks of one cycle at the falling edge, then the model steps over the coming edge
   task automatic observe();
     bit room;
+    bit merge;
+    int merge_pick;
+    logic [1:0] expected_take;
     bit eligible[NumReq];
     int winner;
     int unsigned eligible_count;
@@ -203,6 +216,24 @@ module tb #(
     if (room && winner >= 0) expected_ready[winner] = 1'b1;
     if (req_ready !== expected_ready) begin
       fail($sformatf("req_ready %b, expected %b", req_ready, expected_ready));
+    end
+
+    // a write-only slot of requester 0, other than a vrf write, carries a read of the last one
+    merge = 1'b0;
+    merge_pick = 0;
+    if (room && winner == 0 && req_op[0].wr_en && !req_op[0].rd_en && !req_op[0].walk &&
+        req_op[0].wr_mem != MemVrf) begin
+      for (int i = 1; i >= 0; i--) begin
+        if (rider_valid[i] && rider_mem[i] != req_op[0].wr_mem) begin
+          merge = 1'b1;
+          merge_pick = i;
+        end
+      end
+    end
+    expected_take = '0;
+    if (merge) expected_take[merge_pick] = 1'b1;
+    if (rider_take !== expected_take) begin
+      fail($sformatf("rider_take %b, expected %b", rider_take, expected_take));
     end
 
     // slot register and push bus
@@ -292,7 +323,17 @@ module tb #(
         request.op.mtag = {ReqIndexWidth'(r), tag_count[r]};
         request.key = req_key[r];
         request.data = req_wdata[r];
-        sent[r].push_back(request);
+        if (merge) begin
+          request.op.rd_en = 1'b1;
+          request.op.rd_mem = rider_mem[merge_pick];
+          request.op.rd_addr = rider_addr[merge_pick];
+          request.op.mtag = {ReqIndexWidth'(NumReq - 1), tag_count[NumReq-1]};
+          tag_count[NumReq-1]++;
+          sent[NumReq-1].push_back(request);
+          carried++;
+        end else begin
+          sent[r].push_back(request);
+        end
         out_valid = 1'b1;
         out_request = request;
         out_push = fifo_write(req_op[r].wr_en, req_op[r].wr_src);
@@ -345,6 +386,11 @@ module tb #(
       end
       taken[r] = 1'b0;
     end
+    for (int i = 0; i < 2; i++) begin
+      rider_valid[i] <= percent(rider_percent);
+      rider_mem[i] <= (i == 0) ? pick_mem() : mem_id_t'($urandom_range(0, NumMem - 1));
+      rider_addr[i] <= ptr_t'($urandom);
+    end
     req_valid <= valid_next;
     req_op <= op_next;
     req_key <= key_next;
@@ -379,6 +425,7 @@ module tb #(
     write_percent = 60;
     foreach (offer_percent[r]) offer_percent[r] = percent(20) ? 100 : $urandom_range(5, 95);
     fifo_percent  = $urandom_range(20, 95);
+    rider_percent = percent(30) ? 0 : $urandom_range(10, 90);
     ready_percent = percent(25) ? 100 : $urandom_range(5, 95);
     pop_percent   = $urandom_range(5, 90);
     foreach (hot[i]) hot[i] = mem_id_t'($urandom_range(0, NumMem - 1));
@@ -389,6 +436,7 @@ module tb #(
   task automatic result_fill_mix();
     write_percent = 100;
     fifo_percent  = 100;
+    rider_percent = 0;
     ready_percent = 100;
     foreach (offer_percent[r]) offer_percent[r] = 100;
     foreach (hot[i]) hot[i] = MemResult;
@@ -415,6 +463,7 @@ module tb #(
     full_result_fifos = 0;
     commands = 0;
     resets = 0;
+    carried = 0;
     frozen_mem = 0;
     frozen_cycles = 0;
     clear_model();
@@ -423,6 +472,9 @@ module tb #(
 
     rst_n = 1'b0;
     req_valid = '0;
+    rider_valid = '0;
+    rider_mem = '0;
+    rider_addr = '0;
     req_op = '0;
     req_key = '0;
     req_wdata = '0;
@@ -478,13 +530,14 @@ module tb #(
     $display(
         "seed %0d: %0d slots, %0d pushes, %0d credit stalls, %0d full fifos, %0d contended cycles,",
         seed, accepted, pushes, credit_stalls, full_fifos, contended);
-    $display("  %0d full result fifos, %0d commands, %0d resets", full_result_fifos, commands,
-             resets);
+    $display("  %0d full result fifos, %0d commands, %0d resets, %0d carried reads",
+             full_result_fifos, commands, resets, carried);
     if (pushes < 1000 || credit_stalls == 0 || full_fifos == 0 || full_result_fifos == 0 ||
         (NumReq > 1 && contended == 0)) begin
       fail("traffic not covered");
     end
     if (commands < 10 || resets < 2) fail("commands or resets not covered");
+    if (NumReq > 1 && carried == 0) fail("no read carried");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

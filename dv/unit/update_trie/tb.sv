@@ -71,6 +71,7 @@ module tb;
       .cmd_commit_o     (cmd_commit),
       .commit_mtag_o    (commit_mtag),
       .cmd_abort_o      (cmd_abort),
+      .ride_o           (),
       .alloc_busy_i     (alloc_busy)
   );
 
