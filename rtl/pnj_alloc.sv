@@ -94,6 +94,7 @@ module pnj_alloc
   logic          [  NumAlloc-1:0]                    plan_ok;
   ptr_t          [  NumAlloc-1:0]                    plan_addr;
   logic          [  NumAlloc-1:0]                    plan_lead;
+  logic          [  NumAlloc-1:0]                    plan_high;
   ptr_t          [  NumAlloc-1:0]                    plan_lead_addr;
   list_t         [  NumAlloc-1:0]                    plan_list;
   logic          [  NumAlloc-1:0]                    plan_bump;
@@ -131,6 +132,7 @@ module pnj_alloc
   logic                                              plan_bump_q;
   logic                                              plan_larger_q;
   logic                                              plan_lead_q;
+  logic                                              plan_high_q;
   ptr_t                                              plan_whole_q;
   ptr_t                                              plan_lead_addr_q;
   list_t                                             plan_list_q;
@@ -297,7 +299,7 @@ module pnj_alloc
 
   assign rest_size  = plan_whole_q - ptr_t'(plan_lead_q) - ptr_t'(req_q.size);
   assign rest_words = plan_whole_q[SizeWidth-1:0] - SizeWidth'(plan_lead_q) - req_q.size;
-  assign rest_start = plan_addr_q + ptr_t'(req_q.size);
+  assign rest_start = plan_high_q ? plan_lead_addr_q : plan_addr_q + ptr_t'(req_q.size);
   assign rest_list  = list_t'(rest_words - 1'b1);
 
   always_comb begin
@@ -390,6 +392,7 @@ module pnj_alloc
       plan_bump_q <= 1'b0;
       plan_larger_q <= 1'b0;
       plan_lead_q <= 1'b0;
+      plan_high_q <= 1'b0;
       plan_whole_q <= '0;
       plan_lead_addr_q <= '0;
       plan_list_q <= '0;
@@ -410,6 +413,7 @@ module pnj_alloc
         plan_bump_q <= plan_bump[req_q.mem];
         plan_larger_q <= plan_larger[req_q.mem];
         plan_lead_q <= plan_lead[req_q.mem];
+        plan_high_q <= plan_high[req_q.mem];
         plan_whole_q <= plan_whole[req_q.mem];
         plan_lead_addr_q <= plan_lead_addr[req_q.mem];
         plan_list_q <= plan_list[req_q.mem];
@@ -419,7 +423,7 @@ module pnj_alloc
         plan_valid_q  <= 1'b0;
         apply_valid_q <= 1'b1;
         // last word of the block being split, whose end tag the rest takes over
-        plan_last_q   <= plan_lead_addr_q + plan_whole_q - 1'b1;
+        plan_last_q   <= plan_high_q ? plan_addr_q - 1'b1 : plan_lead_addr_q + plan_whole_q - 1'b1;
       end
       if (apply_valid_q) begin
         apply_valid_q <= 1'b0;
@@ -473,6 +477,7 @@ module pnj_alloc
     record.addr = plan_addr_q;
     record.size = req_q.size;
     record.lead = plan_lead_q;
+    record.high = plan_high_q;
     record.whole = plan_whole_q;
     record.rest = rest;
   end
@@ -701,6 +706,7 @@ module pnj_alloc
         .plan_ok_o(plan_ok[a]),
         .plan_addr_o(plan_addr[a]),
         .plan_lead_o(plan_lead[a]),
+        .plan_high_o(plan_high[a]),
         .plan_lead_addr_o(plan_lead_addr[a]),
         .plan_bump_o(plan_bump[a]),
         .plan_larger_o(plan_larger[a]),

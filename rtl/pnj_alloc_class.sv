@@ -22,6 +22,7 @@ module pnj_alloc_class
     output logic plan_ok_o,
     output ptr_t plan_addr_o,
     output logic plan_lead_o,
+    output logic plan_high_o,
     output ptr_t plan_lead_addr_o,
     output logic plan_bump_o,
     output logic plan_larger_o,
@@ -107,6 +108,7 @@ module pnj_alloc_class
   logic                   plan_ok;
   ptr_t                   plan_addr;
   logic                   plan_lead;
+  logic                   plan_high;
   ptr_t                   plan_lead_addr;
   logic                   plan_bump;
   logic                   plan_larger;
@@ -188,6 +190,7 @@ module pnj_alloc_class
   count_t                reserve_need;
   logic                  gate_ok;
   logic                  bump_ok;
+  logic                  bump_open;
   logic                  bump_lead;
   logic                  choose_wait;
   logic                  choice_own_q;
@@ -204,6 +207,7 @@ module pnj_alloc_class
   logic                  take_bump;
   logic                  take_larger;
   logic                  lead;
+  logic                  high;
 
   assign own_list = list_t'(size_q - 1'b1);
   assign align = Banked && (size_q >= size_t'(2));
@@ -215,6 +219,9 @@ module pnj_alloc_class
   assign bump_lead = align && bottom_q[0];
   assign bump_ok = (size_q == size_t'(1)) ? (gap_q >= count_t'(1) + reserve_need)
                                                : (gap_q >= need + count_t'(bump_lead));
+  // a privileged request takes the reserve in the gap only when no list can serve it
+  assign bump_open = (size_q == size_t'(1)) ? (gap_q >= count_t'(1) + ReserveWords)
+      : (gap_q >= count_t'(size_q) + ReserveWords + count_t'(bump_lead));
 
   always_comb begin
     larger_mask = '0;
@@ -246,11 +253,13 @@ module pnj_alloc_class
       if (nonempty[own_list] && own_parity) begin
         take_own = own_ready;
         choose_wait = !own_ready;
-      end else if (bump_ok) begin
+      end else if (bump_open) begin
         take_bump = 1'b1;
       end else if (larger_found) begin
         take_larger = larger_ready;
         choose_wait = !larger_ready;
+      end else if (bump_ok) begin
+        take_bump = 1'b1;
       end
     end
   end
@@ -276,12 +285,18 @@ module pnj_alloc_class
     end
   end
 
-  // a larger block is split from its low end; a wrong bank parity costs its first word
+  // a larger block is split from its low end, where a wrong bank parity costs its first word
   assign choice_own_list = list_t'(choice_size_q - 1'b1);
   assign choice_align = Banked && (choice_size_q >= size_t'(2));
+  // the request takes the high end instead when that needs no lead word, or when it leaves
+  // the remainder starting on the even bank
+  count_t split_rest;
+  assign split_rest = count_t'(choice_list_q) + 1'b1 - count_t'(choice_size_q);
+  assign high = choice_larger_q && choice_align && (choice_list_q != list_t'(LargeList)) &&
+      (head_q[choice_list_q][0] ? split_rest[0] : (!split_rest[0] && choice_size_q[0]));
   assign lead = choice_bump_q ? (choice_size_q != size_t'(1)) && choice_align && bottom_q[0]
-                              : choice_larger_q && choice_align && head_q[choice_list_q][0];
-  assign split_base = count_t'(head_q[choice_list_q]) + count_t'(lead);
+                              : choice_larger_q && choice_align && head_q[choice_list_q][0] && !high;
+  assign split_base = count_t'(head_q[choice_list_q]) + (high ? split_rest : count_t'(lead));
 
   always_comb begin
     plan_ok   = choice_own_q || choice_bump_q || choice_larger_q;
@@ -298,6 +313,7 @@ module pnj_alloc_class
 
   assign plan_wait = choice_wait_q;
   assign plan_lead = lead;
+  assign plan_high = high;
   assign plan_lead_addr = choice_bump_q ? widen(bottom_q) : widen(count_t'(head_q[choice_list_q]));
   assign plan_bump = choice_bump_q;
   assign plan_larger = choice_larger_q;
@@ -579,6 +595,7 @@ module pnj_alloc_class
       plan_ok_o <= 1'b0;
       plan_addr_o <= '0;
       plan_lead_o <= 1'b0;
+      plan_high_o <= 1'b0;
       plan_lead_addr_o <= '0;
       plan_bump_o <= 1'b0;
       plan_larger_o <= 1'b0;
@@ -593,6 +610,7 @@ module pnj_alloc_class
       plan_ok_o <= plan_ok;
       plan_addr_o <= plan_addr;
       plan_lead_o <= plan_lead;
+      plan_high_o <= plan_high;
       plan_lead_addr_o <= plan_lead_addr;
       plan_bump_o <= plan_bump;
       plan_larger_o <= plan_larger;

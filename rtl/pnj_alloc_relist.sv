@@ -8,7 +8,7 @@ module pnj_alloc_relist
     localparam int unsigned ListWidth = $clog2(NumLists),
     localparam int unsigned SlotWidth = 1 + 2 * PtrWidth + SizeWidth,
     localparam int unsigned BurstSlots = 6,
-    localparam int unsigned RecordWidth = AllocIdWidth + 2 + 2 * PtrWidth + SizeWidth + 3
+    localparam int unsigned RecordWidth = AllocIdWidth + 2 + 2 * PtrWidth + SizeWidth + 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -82,7 +82,9 @@ module pnj_alloc_relist
   // undo the newest allocation first, so each start finds the lists as it left them
   // the record and then the list state it names are registered, so a step waits two cycles
   assign record = record_q;
-  assign start = (record.source == SourceLarger) ? record.addr - ptr_t'(record.lead) : record.addr;
+  assign start = (record.source != SourceLarger) ? record.addr :
+      record.high ? record.addr - (record.whole - ptr_t'(record.size)) :
+      record.addr - ptr_t'(record.lead);
   assign rest_size = record.whole - ptr_t'(record.lead) - ptr_t'(record.size);
   assign rest_list = list_of(rest_size);
   assign home_list = (record.source == SourceLarger) ? list_of(
@@ -214,6 +216,6 @@ module pnj_alloc_relist
       step |-> unlink_valid_o || push_valid_o || replace_valid_o || bottom_valid_o || top_raise_o)
   `PNJ_ASSERT(
       rest_at_head_a,
-      step && unlink_valid_o |-> (query_count_i != '0) && (query_head_i == record.addr + ptr_t'(record.size)))
+      step && unlink_valid_o |-> (query_count_i != '0) && (query_head_i == (record.high ? start : record.addr + ptr_t'(record.size))))
 
 endmodule

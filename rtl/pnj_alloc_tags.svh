@@ -90,6 +90,7 @@ typedef struct packed {
   ptr_t       addr;
   size_t      size;
   logic       lead;
+  logic       high;
   ptr_t       whole;
   logic [1:0] rest;
 } alloc_record_t;
