@@ -135,7 +135,7 @@ $(BUILD)/test/%/$(SIM_NAME).status: FORCE
 	done > $@
 
 # measured figures: the measurement cases of the top-level testbench, one seed, FIGURE lines collected
-FIGURE_CASES := latency rate_share rate_burst memstats alloc_fill
+FIGURE_CASES := latency rate_share rate_burst memstats alloc_fill slots_worst_shape
 figures: SEEDS = 1
 figures: $(foreach case,$(FIGURE_CASES),$(BUILD)/test/tb/$(case)/$(SIM_NAME).status)
 	@cat $^

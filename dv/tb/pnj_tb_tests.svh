@@ -1009,13 +1009,82 @@ class pnj_tests;
 
     // deletes of every shape must complete in the full memory
     routes.shuffle();
-    for (int i = 0; i < 40 && i < routes.size(); i++) begin
+    for (int i = 0; i < plusarg_int("deletes", 40) && i < routes.size(); i++) begin
       c = route_delete(id(), 1'b1, 0, 127, routes[i].prefix);
       c.expect_completion(StOk);
       env.send(c);
       look_around(0, 1'b1, 127, routes[i].prefix);
     end
     walk_check("after the deletes");
+  endtask
+
+  // the costliest route update: an IPv6 /127 below a depth-1 chain whose root chunk is full
+  task test_slots_worst_shape();
+    route_t routes[$];
+    logic [127:0] first;
+    logic [127:0] second;
+    logic [31:0] last;
+    logic [31:0] most;
+    logic [7:0] chain_position = 8'h41;
+    route_t spares[$];
+    pnj_command c;
+    start();
+    env.rsp_ready_percent = 90;
+
+    // a wide child at every even position of root chunk 1, a tail at every odd one
+    for (int p = 64; p < 128; p++) begin
+      if (p[0] == 1'b0) begin
+        routes.push_back(route(7, 1'b1, 16, {8'(p), 8'h00, 112'b0}));
+        routes.push_back(route(7, 1'b1, 16, {8'(p), 8'hC4, 112'b0}));
+      end else if (8'(p) != chain_position) begin
+        routes.push_back(route(7, 1'b1, 16, {8'(p), 8'h5C, 112'b0}));
+      end
+    end
+    routes.push_back(route(7, 1'b1, 8, {chain_position, 120'b0}));
+    first = {chain_position, 6'b000000, 114'(env.random128())};
+    routes.push_back(route(7, 1'b1, 127, first));
+    add_routes(routes);
+
+    // lone /127s of another vrf, added and deleted, leave single words on the free lists of
+    // every compact RAM, so the update below pops them and needs refill reads
+    for (int i = 0; i < plusarg_int("spares", 8); i++) spares.push_back(route(8, 1'b1, 127, env.random128()));
+    add_routes(spares);
+    foreach (spares[i]) begin
+      c = route_delete(id(), 1'b1, 8, 127, spares[i].prefix);
+      c.expect_completion(StOk);
+      load(c);
+    end
+    walk_check("with the chain below a full root chunk");
+
+    // the second /127 parts from the first at the depth-1 chunk and needs 15 single words
+    second = prefix_mask({chain_position, 6'b111111, 114'(env.random128())}, 127, 1'b1);
+    settle();
+    env.write(RegMaxUpdateSlots, 0);
+    c = route_add(id(), 1'b1, 7, 127, second, random_result());
+    c.expect_completion(StOk);
+    env.run(c);
+    routes.push_back(route(7, 1'b1, 127, second));
+    env.wait_cycles(200);
+    env.read(RegLastUpdateSlots, last);
+    env.read(RegMaxUpdateSlots, most);
+    figure("max_update_slots_worst_shape", $sformatf("%0d", most), "128");
+    env.note($sformatf("worst shape add: %0d slots", last));
+    if (most > 128) env.fail($sformatf("MAX_UPDATE_SLOTS %0d over 128 after the worst shape add", most));
+    foreach (routes[i]) look_around(7, 1'b1, routes[i].len, routes[i].prefix);
+    walk_check("after the worst shape add");
+
+    // and back
+    env.write(RegMaxUpdateSlots, 0);
+    c = route_delete(id(), 1'b1, 7, 127, second);
+    c.expect_completion(StOk);
+    env.run(c);
+    routes.pop_back();
+    env.wait_cycles(200);
+    env.read(RegMaxUpdateSlots, most);
+    env.note($sformatf("worst shape delete: %0d slots", most));
+    if (most > 128) env.fail($sformatf("MAX_UPDATE_SLOTS %0d over 128 after the worst shape delete", most));
+    foreach (routes[i]) look_around(7, 1'b1, routes[i].len, routes[i].prefix);
+    walk_check("after the delete");
   endtask
 
   task test_recirc_subtree_update();
@@ -1662,6 +1731,8 @@ class pnj_tests;
       "last_prefix_shrink": test_last_prefix_shrink();
       "root_chunk_full": test_root_chunk_full();
       "exhaustion_mid_insert": test_exhaustion_mid_insert();
+      "exhaustion_delete_all": test_exhaustion_mid_insert();
+      "slots_worst_shape": test_slots_worst_shape();
       "recirc_subtree_update": test_recirc_subtree_update();
       "lookup_parity_inject": test_lookup_parity_inject();
       "update_parity_copy": test_update_parity_copy();
