@@ -267,11 +267,10 @@ otherwise                                    wide
 
 A VRF and family with any prefix of length 1 or more has a root word. Every
 update leaves the nodes it rebuilds in canonical shape, with one exception: a
-route delete that would turn a wide node into a compact one, when the compact
-RAM of that stage has no room outside its reserve, leaves the node wide and
-rewrites only its bitmaps and arrays. A later update that rebuilds the node
-converts it. The walker in the testbench accepts a wide node in place of a
-compact one and counts such nodes.
+route delete that fails NO_MEMORY in canonical shape is run again with every
+wide node on its path left wide, rewriting only their bitmaps and arrays. A
+later update that rebuilds such a node converts it. The walker in the
+testbench accepts a wide node in place of a compact one and counts such nodes.
 
 Result, VRF, group and member words
 -----------------------------------
@@ -641,7 +640,8 @@ walk                               1 per pass
 copy into an ``n``-word array      ``n + 2``
 new word or array from the FIFO    1 per word
 commit                             1
-allocation from a list             1 (refill read of the next block)
+allocation from a list             1 (refill read of the next block), 0
+                                   when the read rides in a carrier slot
 allocation from a bump pointer     0
 allocation by split                3 (refill read, remainder head and tail
                                    tags, push of the remainder)
@@ -670,18 +670,35 @@ wide node collapses to a tail           2     68     1      6      42
 chain collapses to a tail               2     0      1      0      24
 ======================================= ===== ====== ====== ====== ======
 
+Refill reads of the allocator can ride in slots of the trie updater. From the
+first allocation of a route update until its commit is issued (``ride_o`` of
+``pnj_update_trie``), the allocator holds back every refill that is a single
+read and offers two of them, always in different memories, to
+``pnj_update_slots``. The slot issuer places one of them in a granted
+trie-updater slot that carries only a write, when the write is to another
+memory and not to the VRF table. The slot then takes the allocator's tag, so
+the return reaches the allocator. The write of a carrier slot is never a
+commit, because a commit either writes the VRF entry or carries its own fence
+read. A held refill goes out in a slot of its own when an allocation in its
+memory is waiting for it, when it is a refill of the large list (two reads),
+or once the window has closed.
+
 The worst route update is an add of an IPv6 /127 below a depth-1 chain node
 whose parent root chunk holds 64 children: 1 walk slot, 68 slots copying the
 parent's two arrays, 1 result word, 4 slots for the node's two-word child
 array, 15 new single words and the commit (90 for the trie updater), 25 for
-allocations and 19 for the releases. That is 134 slots, which is over the
-128-slot target. The target holds for every IPv4 update (at most 104, the
-same shape with no singles) and for every IPv6 update that adds no more than
-12 single words below the changed node. The remedy, which keeps the count at
-119, is for ``pnj_update_slots`` to place an allocator read into a
-trie-updater slot that carries only a write to another memory or bank. This
-changes the slot issuer and is not yet adopted. ``MAX_UPDATE_SLOTS`` in the target
-run reports the measured figure.
+allocations and 19 for the releases. Without carrier slots that is 134. The 25
+allocation slots hold 19 refill reads. A refill is sent alone only when a
+later allocation of the same command is in its memory, which happens in
+compact S1 (the root chunk's compact array and the depth-11 single), compact
+S2 (the node's child array and the depth-12 single) and compact S3 to S7 (the
+singles of depths 3 to 7 and 13 to 17). The other 12 reads are still held when
+the build starts, and the 16 write-only slots of the build (the 15 singles and
+the result word) carry them, because one of the two offered reads is always
+in a memory other than the write's. The worst route update therefore costs 122
+slots. Every IPv4 update costs at most 104, the same shape with no singles.
+``MAX_UPDATE_SLOTS`` in the target run reports the measured figure, and the
+case ``slots_worst_shape`` of the top-level testbench builds this shape.
 
 Host updates use at most 18 slots (see `Host table`_). An ECMP write of ``m`` members uses ``ceil(m/2)`` member words, one
 group read, the commit, one allocation and one release, at most 46 slots.
@@ -703,13 +720,21 @@ words have a singly linked list. Each list keeps its head and the block after
 it in registers, so a pop completes at once and its read only refills the
 second register. A non-empty flag per list feeds a priority encoder.
 
-A multi-word request takes its own list, then the bump pointer, then the
-smallest larger list, splitting that block. A single-word request takes the
-single list, then the bump pointer, and is never served from the multi-word
-region. A split leaves the remainder at the low end. A remainder of two words
-or more goes on its list. A one-word remainder stays in the multi-word region
-off every list, marked free with size 1, so that the next release beside it
-absorbs it.
+A request takes its own list, then the bump pointer of its region, then the
+smallest larger list, splitting that block. For a single word the larger
+lists are those of the multi-word region. A privileged request (see
+`Reserve, failure and lost words`_) that would take the bump pointer into the
+reserve tries the larger lists first.
+
+A split gives the request the low end of the block. In a two-bank memory a
+block of two words or more must start on the even bank, and an odd head then
+costs a lead word. The request takes the high end of a listed block instead
+when that end starts on the even bank and either the head is odd, so no lead
+word is lost, or the request is odd in size, so the remainder keeps the even
+start. Blocks of the large list are split from the low end only. A remainder
+of two words or more goes on its list. A lead word or a one-word remainder
+stays in the multi-word region off every list, marked free with size 1, so
+that the next release beside it absorbs it.
 
 Free block tags
 ~~~~~~~~~~~~~~~
@@ -745,11 +770,20 @@ Reserve, failure and lost words
 
 Each memory holds back a reserve of one command's largest allocation in it:
 65 words in a wide or compact RAM (a 64-word array and one word of the other
-pass), 32 in the result and member RAMs and 1 in the root pool. Only a command
-whose deferred frees in that memory are at least as large as what it takes
-there may use the reserve, and the reserve is refilled from those frees first.
-Together with the wide fallback of the canonical shape, this lets every
-route delete complete in a full memory.
+pass), 32 in the result and member RAMs and 1 in the root pool. A request is
+privileged when the command's deferred frees in that memory are at least as
+large as what it takes there, this request included. Any other request must
+leave the reserve free, and takes the bump pointer only while the gap between
+the two bump pointers stays at least the reserve, so the reserve is kept in
+one piece in the gap. A privileged request ignores the reserve, but takes
+words of it only when no list can serve the request.
+
+Every allocation of a route delete that keeps wide nodes wide (see
+`Canonical shape`_) is privileged, because each array it builds replaces a
+larger or equal one in the same memory. A delete that fails NO_MEMORY in its
+canonical shape is run again in that form, and then finds its blocks in the
+lists or in the reserve. The blocks it frees are at least as large as those
+it took, and they return to the lists for the next delete.
 
 A list link that reads back with bad parity ends its list. The blocks after
 it are added to ``LOST_WORDS``, the list is marked broken until reset, and no

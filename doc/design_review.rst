@@ -52,9 +52,11 @@ as stated, except where the table says otherwise.
      - In a full compact RAM a /24 withdrawal needed a new smaller array and
        failed NO_MEMORY, so the route kept forwarding.
      - high
-     - Each memory keeps a reserve of one command's largest allocation, open
-       only to a command whose deferred frees there cover what it takes.
-     - ``unit/alloc`` (reserve in a full memory); a top-level case is planned
+     - Each memory keeps a reserve of one command's largest allocation in the
+       bump gap, open only to a command whose deferred frees there cover what
+       it takes, and such a command takes a listed block before the reserve.
+     - ``unit/alloc`` (reserve in a full memory), ``tb/exhaustion_mid_insert``
+       and ``tb/exhaustion_delete_all``
    * - DR-6
      - A release pushed a block on a list while a pop of that list was
        waiting for its link read, losing a block or handing one out twice.
@@ -126,9 +128,9 @@ as stated, except where the table says otherwise.
      - A delete that turned a wide child into a compact one grew the parent's
        compact array in a full memory, and the reserve rule refused it.
      - high
-     - Without room outside the reserve the delete leaves the node wide. The
-       walker accepts a wide node in place of a compact one.
-     - planned (top level)
+     - A delete that fails NO_MEMORY runs again with the wide nodes on its path
+       left wide. The walker accepts a wide node in place of a compact one.
+     - ``tb/exhaustion_mid_insert`` and ``tb/exhaustion_delete_all``
    * - DR-16
      - One-word remainders of splits went to the single-word list, which
        never merges, so churn used up the space for multi-word arrays.
@@ -140,11 +142,11 @@ as stated, except where the table says otherwise.
      - The worst route update needed about 130 slots, and 22 dependent walk
        reads made 500,000 updates a second miss the recirculation limit.
      - high
-     - One walk slot per pass replaces the separate reads. The exact count is
-       still 134 for an IPv6 /127 below a depth-1 node with a full parent, 104
-       for any IPv4 update. Open: pairing allocator reads with updater writes
-       would give 119.
-     - derivation in the architecture; the maximum is measured by ``tb/rate_share`` and ``tb/root_chunk_full``
+     - One walk slot per pass replaces the separate reads, and allocator
+       refill reads ride in write-only slots of the trie updater. The derived
+       count is 122 for an IPv6 /127 below a depth-1 node with a full parent,
+       104 for any IPv4 update.
+     - derivation in the architecture; the maximum is measured by ``tb/rate_share``, ``tb/root_chunk_full`` and ``tb/slots_worst_shape``
    * - DR-18
      - Lookups behind a recirculated one exceeded 64 cycles, because the
        plan's recirculated path left out five cycles of re-entry and any

@@ -722,7 +722,7 @@ figure. The worst cases derived in the architecture document are:
 ===================== ===================================================
 Command               Maintenance slots, worst case (derived)
 ===================== ===================================================
-route add or delete   134 (an IPv6 /127 added below a depth-1 node whose
+route add or delete   122 (an IPv6 /127 added below a depth-1 node whose
                       parent holds 64 children); 104 for any IPv4 update
 host add or delete    20
 ECMP write            46 for 64 members
@@ -730,8 +730,7 @@ ACL write             about 10,900
 ACL delete            about 6,100
 ===================== ===================================================
 
-The 134-slot case is over the 128-slot target. ACL writes are not meant to
-run at the route update rate.
+ACL writes are not meant to run at the route update rate.
 
 Capacity
 ~~~~~~~~

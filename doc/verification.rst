@@ -221,8 +221,11 @@ sweep_random_init          random RAM contents, reset, first lookups and rule
 update_parity_copy         bad word in an array an update copies, and in an ACL
                            vector a column write reads
 alloc_link_parity          bad free-list link, then allocations of that size
-delete_full_memory         fill to the first NO_MEMORY, then deletes of every
-                           shape all complete OK
+exhaustion_delete_all      fill to the first NO_MEMORY, then delete every
+                           route; each delete completes OK
+slots_worst_shape          an IPv6 /127 added below a depth-1 chain whose root
+                           chunk holds 64 children, and deleted again, each
+                           within 128 slots
 alloc_release_pop_race     frees and allocations of one size class while a
                            recirculated lookup delays the commit
 copy_every_rank            insert and delete at every rank of 1 to 64-word
