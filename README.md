@@ -62,11 +62,11 @@ Tests listed in `dv/known_failures.txt` are run and reported but do not fail `ma
 ## Measured results
 
 All simulation figures come from the reduced test configuration, seed 1, in the team simulator, and are
-printed as `FIGURE` lines by `make figures` (the cases `latency`, `rate_share`, `rate_burst`, `memstats`
-and `alloc_fill` of `dv/tb/tests.txt`). Synthesis figures are the layout-estimate slack at the ASAP7
-slow corner; the same runs report the netlist before buffer repair at -1.7 ns (stage) and -2.9 ns
-(root), mostly on nets that fan out to many macro rows, which placement buffers. The whole block has
-not been synthesized or laid out yet.
+printed as `FIGURE` lines by `make figures` (the cases `latency`, `rate_share`, `rate_burst`, `memstats`,
+`alloc_fill` and `slots_worst_shape` of `dv/tb/tests.txt`). Synthesis figures are the layout-estimate
+slack at the ASAP7 slow corner; the same runs report the netlist before buffer repair at -1.7 ns (stage)
+and -2.9 ns (root), mostly on nets that fan out to many macro rows, which placement buffers. The whole
+block has not been synthesized or laid out yet.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -75,7 +75,8 @@ not been synthesized or laid out yet.
 | Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 61 | `make figures` (rate_share) |
 | Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 65 (missed) | `make figures` (latency, rate_burst) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 34 | `make figures` (rate_share) |
-| Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 87.4% (seed 2 of `make test`: 83.6%, missed) | `make figures` (alloc_fill) |
+| Maintenance slots of the worst route update shape (122 derived) | at most 128 | 94 | `make figures` (slots_worst_shape) |
+| Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 84.9% (missed; seed 2 of `make test`: 85.7%) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +32.5 ps | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +52.9 ps | `make synth-stage` |
@@ -88,13 +89,9 @@ same run, at 200 prefixes each.
 - A lookup that is not recirculated can take 65 cycles under the longest recirculating burst of the
   no-stall envelope (target 64). Sending recirculations straight into S1 and owing an idle slot only for
   a displaced slot did not close it; 61 cycles is the figure at the largest recirculated share.
-- After the first NO_MEMORY in a compact RAM, some IPv6 route deletes complete NO_MEMORY
-  (`tb/exhaustion_mid_insert`), where a delete must always complete. The keep-wide fallback of the
-  specification does not yet cover this case.
-- Under insert and delete churn the first NO_MEMORY came at 83.6% occupancy with seed 2 of
-  `tb/alloc_fill`, under the 85% target (87.4% with seed 1).
-- The worst route update derived in `doc/architecture.rst` costs 134 maintenance slots, over the
-  128-slot target; the most measured so far is 34.
+- Under insert and delete churn the first NO_MEMORY came at 84.9% occupancy with seed 1 of
+  `tb/alloc_fill`, under the 85% target. Seed 2 gives 85.7%, and seeds 3 to 6, run by hand, give
+  89.9%, 84.7%, 84.4% and 86.3%.
 - ACL and ECMP commands complete UNSUPPORTED (updaters not built), so `tb/acl_rules`, `tb/ecmp_groups`, `tb/hash_worked_example` and `tb/mixed_churn`
   fail. They are listed in `dv/known_failures.txt`.
 - The 200,000-cycle rate run and the 256k-prefix memory run have not been made; the figures above are
