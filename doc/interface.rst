@@ -724,7 +724,7 @@ figure. The worst cases derived in the architecture document are:
 ===================== ===================================================
 Command               Maintenance slots, worst case (derived)
 ===================== ===================================================
-route add or delete   134 (an IPv6 /127 added below a depth-1 node whose
+route add or delete   122 (an IPv6 /127 added below a depth-1 node whose
                       parent holds 64 children); 104 for any IPv4 update
 host add or delete    71 (an add that moves four keys), in at most
                       ``86 + 5R`` cycles when each read returns ``R``
@@ -734,8 +734,7 @@ ACL write             17,631 (17,311 except for the first write after reset)
 ACL delete            12,254
 ===================== ===================================================
 
-The 134-slot case is over the 128-slot target. ACL writes are not meant to
-run at the route update rate.
+ACL writes are not meant to run at the route update rate.
 
 Capacity
 ~~~~~~~~

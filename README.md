@@ -74,7 +74,7 @@ Tests listed in `dv/known_failures.txt` are run and reported but do not fail `ma
 
 All simulation figures come from the reduced test configuration, seed 1, in the team simulator, and are
 printed as `FIGURE` lines by `make figures` (the cases `latency`, `rate_share`, `rate_burst`, `memstats`,
-`alloc_fill` and `ecmp_groups` of `dv/tb/tests.txt`). Synthesis figures are the layout-estimate slack at the ASAP7
+`alloc_fill`, `ecmp_groups` and `slots_worst_shape` of `dv/tb/tests.txt`). Synthesis figures are the layout-estimate slack at the ASAP7
 slow corner; the same runs report the netlist before buffer repair at -1.5 ns (stage), -3.0 ns
 (root) and -0.8 ns (next-hop resolver), mostly on nets that fan out to many macro rows, which placement buffers. The whole block has
 been synthesized (see Synthesis below) but not laid out.
@@ -91,7 +91,8 @@ are random, IPv4 and IPv6 mixed, in one VRF or spread over 4,096 VRFs.
 | Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 62 | `make figures` (latency, rate_burst) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 34 | `make figures` (rate_share) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 36 | `make figures` (ecmp_groups) |
-| Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 87.4% (seed 2 of `make test`: 83.6%, missed) | `make figures` (alloc_fill) |
+| Maintenance slots of the worst route update shape (122 derived) | at most 128 | 94 | `make figures` (slots_worst_shape) |
+| Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 84.9% (missed; seed 2 of `make test`: 85.7%) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
@@ -166,13 +167,9 @@ the map states.
 
 ## Known issues
 
-- After the first NO_MEMORY in a compact RAM, some IPv6 route deletes complete NO_MEMORY
-  (`tb/exhaustion_mid_insert`), where a delete must always complete. The keep-wide fallback of the
-  specification does not yet cover this case.
-- Under insert and delete churn the first NO_MEMORY came at 83.6% occupancy with seed 2 of
-  `tb/alloc_fill`, under the 85% target (87.4% with seed 1).
-- The worst route update derived in `doc/architecture.rst` costs 134 maintenance slots, over the
-  128-slot target; the most measured so far is 34.
+- Under insert and delete churn the first NO_MEMORY came at 84.9% occupancy with seed 1 of
+  `tb/alloc_fill`, under the 85% target. Seed 2 gives 85.7%, and seeds 3 to 6, run by hand, give
+  89.9%, 84.7%, 84.4% and 86.3%.
 - The 200,000-cycle rate run and the 256k-prefix memory run have not been made; the figures above are
   from shorter runs.
 - The whole block meets 575 MHz by only 1.9 ps by the layout estimate, on the wide RAM read path of S1
