@@ -27,7 +27,7 @@ has_top = $(filter rtl/pnj_lpm.sv,$(call list_files,$(1)))
 list_tops = $(if $(call has_top,$(1)),pnj_lpm,$(call list_modules,$(call list_files,$(1))))
 macro_tops = $(if $(call has_top,rtl/lpm.f),pnj_lpm,pnj_ram_sp pnj_rf_1r1w)
 
-.PHONY: all check-tools lint test elab model mutants figures synth-stage synth FORCE
+.PHONY: all check-tools lint test elab model mutants figures figures-full synth-stage synth FORCE
 all: lint test elab
 
 check-tools:
@@ -141,6 +141,54 @@ figures: $(foreach case,$(FIGURE_CASES),$(BUILD)/test/tb/$(case)/$(SIM_NAME).sta
 	@cat $^
 	@grep -h '^FIGURE' $(foreach case,$(FIGURE_CASES),$(BUILD)/test/tb/$(case)/$(SIM_NAME)-1.log) \
 	  | tee $(BUILD)/figures.txt
+
+# long runs outside CI: both rate runs over 200,000 cycles in the test configuration, and memory per
+# prefix of the nine IPv4 cases loaded through the command port in the default configuration
+FULL_SIMULATOR ?= $(SIM_NAME)
+FULL_TIMEOUT ?= 43200
+FULL_CYCLES ?= 200000
+FULL_COUNT ?= 262144
+FULL_CASES ?= constant_one_sided constant_constant_step constant_random_step concentrated_one_sided \
+  concentrated_constant_step concentrated_random_step random_one_sided random_constant_step random_random_step
+FULL_RUNS := rate_share rate_burst $(addprefix memstats_,$(FULL_CASES))
+full_args = $(if $(filter rate_%,$(1)),+test=$(1) +pattern=$(patsubst rate_%,%,$(1)) +cycles=$(FULL_CYCLES) \
+  +max_cycles=0,+test=memstats +case=$(patsubst memstats_%,%,$(1)) +count=$(FULL_COUNT) +max_cycles=0)
+full_default = $(filter memstats_%,$(1))
+
+figures-full: SEEDS = 1
+figures-full: TEST_TIMEOUT = $(FULL_TIMEOUT)
+figures-full: $(foreach run,$(FULL_RUNS),$(BUILD)/test/full/$(run)/$(FULL_SIMULATOR).status)
+	@cat $^
+	@grep -h '^FIGURE' $(foreach run,$(FULL_RUNS),$(BUILD)/test/full/$(run)/$(FULL_SIMULATOR)-1.log) \
+	  | tee $(BUILD)/figures-full.txt
+
+$(BUILD)/test/full/%/$(SIM_NAME).status: FORCE
+	@mkdir -p $(@D)
+	@for seed in $(SEEDS); do \
+	  $(call run_one,full/$*,$(SIM_NAME),$$seed,$(call SIM_RUN,dv/tb/tb.f,$(call c_sources,tb),$$seed,$(call \
+	    random_start,tb)) $(if $(call full_default,$*),$(call SIM_PARAM,Reduced,0)) $(call full_args,$*)); \
+	done > $@
+
+# two verilator builds, the test configuration and the default one
+$(BUILD)/test/full/verilator-%/build.status: FORCE
+	@mkdir -p $(@D)
+	@if $(VERILATOR_TEST) -GReduced=$(if $(filter default,$*),0,1) -f dv/tb/tb.f $(call c_sources,tb) -Mdir $(@D) \
+	    > $(@D)/build.log 2>&1; then \
+	  echo "BUILT full verilator $*"; \
+	else \
+	  echo "FAILED full verilator $* build, see $(@D)/build.log"; \
+	fi > $@
+
+$(BUILD)/test/full/%/verilator.status: $(BUILD)/test/full/verilator-$$(if $$(call full_default,$$*),default,reduced)/build.status FORCE
+	@mkdir -p $(@D)
+	@for seed in $(SEEDS); do \
+	  if grep -q '^BUILT' $<; then \
+	    $(call run_one,full/$*,verilator,$$seed,$(<D)/Vtb +seed=$$seed +verilator+seed+$$seed \
+	      +verilator+rand+reset+2 +verilator+quiet $(call full_args,$*)); \
+	  else \
+	    echo "FAIL full/$* verilator seed $$seed: build failed, see $(<D)/build.log"; \
+	  fi; \
+	done > $@
 
 # elaboration: no latch, loop, undriven or multiply driven net
 ELAB_RUNS := $(foreach top,$(call list_tops,rtl/lpm.f),lpm/$(top)) $(foreach top,$(call macro_tops),macros/$(top))
