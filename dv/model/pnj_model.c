@@ -1471,6 +1471,94 @@ int pnj_model_recirculates(int vrf, int64_t dst_hi, int64_t dst_lo) {
   return 1;
 }
 
+/* host table buckets: crc-16 msb first, 0x1021 for way 0 and 0x8BB7 for way 1, from 0xFFFF */
+
+static uint16_t crc_byte_poly(uint16_t crc, uint8_t byte, uint16_t poly) {
+  int bit;
+  for (bit = 7; bit >= 0; bit--) {
+    int feedback = ((crc >> 15) & 1) ^ ((byte >> bit) & 1);
+    crc = (uint16_t)(crc << 1);
+    if (feedback) {
+      crc ^= poly;
+    }
+  }
+  return crc;
+}
+
+static int host_bucket(int way, int buckets, int vrf, int family, u128_t addr) {
+  uint16_t poly = way ? 0x8BB7 : 0x1021;
+  uint16_t crc = 0xFFFF;
+  int i;
+  addr = addr_norm(addr, family);
+  crc = crc_byte_poly(crc, (uint8_t)((vrf >> 8) & 0xF), poly);
+  crc = crc_byte_poly(crc, (uint8_t)vrf, poly);
+  crc = crc_byte_poly(crc, (uint8_t)(family & 1), poly);
+  for (i = 15; i >= 0; i--) {
+    uint64_t half = i >= 8 ? addr.hi : addr.lo;
+    crc = crc_byte_poly(crc, (uint8_t)(half >> (8 * (i & 7))), poly);
+  }
+  return (int)(((uint32_t)crc * (uint32_t)buckets) >> 16);
+}
+
+int pnj_model_host_bucket(int way, int buckets, int vrf, int family, int64_t hi, int64_t lo) {
+  u128_t addr = {(uint64_t)hi, (uint64_t)lo};
+  return host_bucket(way, buckets, vrf, family, addr);
+}
+
+/*
+ * Searches keys from position start on for one whose bucket in way 0 is
+ * bucket0 and in way 1 is bucket1 (-1 for any), under the IPv6 prefix
+ * 2001:db8::/32 or the IPv4 prefix 10.0.0.0/8. Returns the next position, or
+ * -1 when none was found within the limit.
+ */
+int64_t pnj_model_host_find(int buckets, int vrf, int family, int bucket0, int bucket1, int64_t start, int64_t *hi,
+                            int64_t *lo) {
+  uint64_t position;
+  for (position = (uint64_t)start; position < (uint64_t)start + (1ull << 26); position++) {
+    uint64_t mixed = map_mix(position);
+    u128_t addr;
+    if (family) {
+      addr.hi = 0x20010DB800000000ull | (mixed >> 32);
+      addr.lo = map_mix(mixed);
+    } else {
+      addr.hi = 0;
+      addr.lo = 0x0A000000ull | (mixed & 0xFFFFFFull);
+    }
+    if ((bucket0 < 0 || host_bucket(0, buckets, vrf, family, addr) == bucket0) &&
+        (bucket1 < 0 || host_bucket(1, buckets, vrf, family, addr) == bucket1)) {
+      *hi = (int64_t)addr.hi;
+      *lo = (int64_t)addr.lo;
+      return (int64_t)(position + 1);
+    }
+  }
+  return -1;
+}
+
+/* routes of at least length offset under the prefix of that length */
+int pnj_model_routes_under(int vrf, int family, int offset, int64_t hi, int64_t lo) {
+  u128_t prefix = {(uint64_t)hi, (uint64_t)lo};
+  rtable_t *t;
+  int width = addr_width(family);
+  int count = 0;
+  int len;
+  ensure();
+  t = table_of(vrf, family, 0);
+  if (!t || offset > max_route_len(family)) {
+    return 0;
+  }
+  prefix = pfx_mask(addr_norm(prefix, family), offset, width);
+  for (len = offset; len <= max_route_len(family); len++) {
+    map_t *m = &t->real[len];
+    uint32_t i;
+    for (i = 0; i < m->cap && m->count > 0; i++) {
+      if (m->slots[i].used == SLOT_FULL && u128_eq(pfx_mask(m->slots[i].key, offset, width), prefix)) {
+        count++;
+      }
+    }
+  }
+  return count;
+}
+
 /* table queries for the walker */
 
 int pnj_model_route_find(int vrf, int family, int len, int64_t hi, int64_t lo) {
