@@ -24,6 +24,10 @@ package pnj_tb_pkg;
   import "DPI-C" function int pnj_model_recirculates(int vrf, longint dst_hi, longint dst_lo);
   import "DPI-C" function int pnj_model_route_find(int vrf, int family, int len, longint hi, longint lo);
   import "DPI-C" function int pnj_model_route_count(int vrf, int family);
+  import "DPI-C" function int pnj_model_routes_under(int vrf, int family, int offset, longint hi, longint lo);
+  import "DPI-C" function int pnj_model_host_bucket(int way, int buckets, int vrf, int family, longint hi, longint lo);
+  import "DPI-C" function longint pnj_model_host_find(int buckets, int vrf, int family, int bucket0, int bucket1,
+                                                      longint start, output longint hi, output longint lo);
   import "DPI-C" function int pnj_model_host_count();
   import "DPI-C" function int pnj_model_selftest();
 
@@ -301,6 +305,8 @@ package pnj_tb_pkg;
     logic last;
   } completion_t;
 
+  `include "pnj_tb_cover.svh"
+
   class pnj_env;
     virtual pnj_tb_if vif;
     longint cycle;
@@ -380,6 +386,13 @@ package pnj_tb_pkg;
     longint first_beat_cycle = -1;
     int no_memory_count;
     int no_memory_detail = -1;
+
+    // scenario counts, observers and the commands still visible to some lookup
+    pnj_cover scenarios = new();
+    pnj_observer observers[$];
+    history_t history[$];
+    int history_base;
+    int presented_count;
 
     function new(virtual pnj_tb_if vif, int seed);
       this.vif = vif;
@@ -493,6 +506,85 @@ package pnj_tb_pkg;
       first_beat_cycle = -1;
       no_memory_count = 0;
       no_memory_detail = -1;
+      history.delete();
+      history_base = 0;
+      presented_count = 0;
+      scenarios.last_answer.delete();
+      scenarios.last_hash.delete();
+    endfunction
+
+    // commands in flight for a lookup: first beat before its response, completion not presented at its acceptance
+    function void commands_in_flight(lookup_record_t record, output int list[$]);
+      for (int i = history.size() - 1; i >= 0; i--) begin
+        if (history[i].presented_cycle >= 0 && history[i].presented_cycle <= record.accept_cycle) break;
+        if (history[i].first_cycle < cycle) list.push_front(history_base + i);
+      end
+    endfunction
+
+    function pnj_command command_at(int index);
+      return history[index-history_base].command;
+    endfunction
+
+    function void cover_response(lookup_record_t record, response_t r);
+      string key;
+      int hash;
+      if (record.item.recirc) scenarios.hit("recirculated_lookup");
+      if (record.item.recirc && scenarios.claimed("recirc_in_update")) begin
+        int list[$];
+        commands_in_flight(record, list);
+        foreach (list[i]) begin
+          pnj_command c = command_at(list[i]);
+          logic [63:0] head = c.beats[0];
+          if ((head[63:56] == OpRouteAdd || head[63:56] == OpRouteDelete) && head[39] && head[38:27] == record.item.req.vrf &&
+              c.beats.size() == 3 && int'(head[26:19]) > 67 &&
+              c.beats[1] == record.item.req.dst[127:64] && c.beats[2][63:60] == record.item.req.dst[63:60]) begin
+            scenarios.hit("recirc_in_update");
+            break;
+          end
+        end
+      end
+      // a changed answer for one address and one hash means a commit came between the two lookups
+      if (scenarios.claimed("commit_between_lookups") && !r.parity_error) begin
+        key = $sformatf("%0d/%0d/%0h", record.item.req.vrf, record.item.req.family,
+                        record.item.req.family ? record.item.req.dst : {96'b0, record.item.req.dst[31:0]});
+        hash = pnj_model_hash(record.seed, int'(record.item.req.family), longint'(record.item.req.src[127:64]),
+                              longint'(record.item.req.src[63:0]), longint'(record.item.req.dst[127:64]),
+                              longint'(record.item.req.dst[63:0]), int'(record.item.req.protocol),
+                              int'(record.item.req.src_port), int'(record.item.req.dst_port));
+        if (scenarios.last_answer.exists(key)) begin
+          response_t earlier = scenarios.last_answer[key];
+          if (earlier.route_hit != r.route_hit || earlier.match_len != r.match_len ||
+              (earlier.next_hop != r.next_hop && scenarios.last_hash[key] == hash))
+            scenarios.hit("commit_between_lookups");
+        end
+        scenarios.last_answer[key] = r;
+        scenarios.last_hash[key] = hash;
+      end
+      foreach (observers[i]) observers[i].response(record, r, cycle);
+    endfunction
+
+    // a route delete that leaves no route at or below some node offset on its path removes that node
+    function void cover_delete(pnj_command c, int index);
+      logic [63:0] head = c.beats[0];
+      int len = int'(head[26:19]);
+      logic [127:0] prefix;
+      int opcode;
+      int id;
+      int status;
+      int detail;
+      int alt;
+      if (!scenarios.claimed("delete_removes_node") || head[63:56] != OpRouteDelete || c.beats.size() < 2) return;
+      pnj_model_cmd_expect(index, opcode, id, status, detail, alt);
+      if (status != StOk) return;
+      prefix = head[39] ? (c.beats.size() > 2 ? {c.beats[1], c.beats[2]} : '0) : {96'b0, c.beats[1][31:0]};
+      if (pnj_model_route_find(int'(head[38:27]), int'(head[39]), len, longint'(prefix[127:64]), longint'(prefix[63:0])) >= 0)
+        return;
+      for (int offset = 8; offset <= len; offset += 6)
+        if (pnj_model_routes_under(int'(head[38:27]), int'(head[39]), offset, longint'(prefix[127:64]),
+                                   longint'(prefix[63:0])) == 0) begin
+          scenarios.hit("delete_removes_node");
+          return;
+        end
     endfunction
 
     // completions
@@ -521,6 +613,12 @@ package pnj_tb_pkg;
           if (no_memory_detail < 0) no_memory_detail = detail;
         end
         status_count[status]++;
+        scenarios.hit({"status_", status_name(status)});
+        if (status == StMalformed) scenarios.hit($sformatf("malformed_reason_%0d", detail));
+        if (cpl_checked - history_base >= 0 && cpl_checked - history_base < history.size()) begin
+          history[cpl_checked-history_base].status = status;
+          foreach (observers[i]) observers[i].completion(history[cpl_checked-history_base], cpl_checked);
+        end
         cpl_checked++;
         if (trace_commands)
           note($sformatf("command %0d completed %0d: %s (first beat at cycle %0d)", s.index, status, s.command.name,
@@ -576,6 +674,7 @@ package pnj_tb_pkg;
                        rec.item.req.vrf, rec.item.req.family ? "ipv6" : "ipv4",
                        rec.item.req.family ? rec.item.req.dst : {96'b0, rec.item.req.dst[31:0]}, rec.accept_cycle,
                        rec.first_optional, pnj_model_message()));
+      else cover_response(rec, r);
     endfunction
 
     // one clock edge: monitors on the values before the edge, then the drivers
@@ -609,7 +708,12 @@ package pnj_tb_pkg;
         sweep_seen = 1'b1;
         sweep_cycle = cycle;
       end
-      if (sweep_seen && vif.req_valid === 1'b1 && vif.req_ready !== 1'b1) stall_cycles++;
+      if (sweep_seen && vif.req_valid === 1'b1 && vif.req_ready !== 1'b1) begin
+        stall_cycles++;
+        scenarios.hit("req_stall");
+      end
+      if (vif.rsp_valid === 1'b1 && vif.rsp_ready !== 1'b1) scenarios.hit("rsp_backpressure");
+      if (vif.cpl_tvalid === 1'b1 && vif.cpl_tready !== 1'b1) scenarios.hit("cpl_backpressure");
 
       // responses
       if (vif.rsp_valid === 1'b1 && rsp_first_valid < 0) rsp_first_valid = cycle;
@@ -620,6 +724,11 @@ package pnj_tb_pkg;
 
       // completions; a completion is presented from its first valid cycle
       presented = cpl_transferred + (vif.cpl_tvalid === 1'b1 ? 1 : 0);
+      if (presented > presented_count) begin
+        if (presented_count - history_base >= 0 && presented_count - history_base < history.size())
+          history[presented_count-history_base].presented_cycle = cycle;
+        presented_count = presented;
+      end
       if (cpl_fire) begin
         completion_t c;
         c.data = vif.cpl_tdata;
@@ -644,6 +753,7 @@ package pnj_tb_pkg;
         if (req_item.recirc) recirc_accepted++;
         req_active = 1'b0;
         if (outstanding.size() == 1) last_progress = cycle;
+        if (outstanding.size() == 153) scenarios.hit("lookups_outstanding_153");
         if (outstanding.size() > max_outstanding) begin
           max_outstanding = outstanding.size();
           if (max_outstanding == 154) fail("more than 153 lookups accepted and not yet answered");
@@ -661,10 +771,17 @@ package pnj_tb_pkg;
         cmd_beat++;
         if (vif.cmd_tlast === 1'b1) begin
           sent_t s;
+          history_t h;
           s.index = index;
           s.first_cycle = cmd_first_cycle;
           s.command = cmd_current;
           sent.push_back(s);
+          h.command = cmd_current;
+          h.first_cycle = cmd_first_cycle;
+          h.presented_cycle = -1;
+          h.status = -1;
+          history.push_back(h);
+          cover_delete(cmd_current, index);
           cmd_active = 1'b0;
           if (sent.size() == 1) last_completion_cycle = cycle;
         end
@@ -694,6 +811,11 @@ package pnj_tb_pkg;
 
     function void retire();
       int first_kept = cpl_checked;
+      longint oldest = outstanding.size() > 0 ? outstanding[0].accept_cycle : cycle;
+      while (history.size() > 64 && history[0].presented_cycle >= 0 && history[0].presented_cycle < oldest) begin
+        void'(history.pop_front());
+        history_base++;
+      end
       foreach (outstanding[i])
         if (outstanding[i].first_optional < first_kept) first_kept = outstanding[i].first_optional;
       pnj_model_retire(first_kept);
@@ -802,6 +924,11 @@ package pnj_tb_pkg;
     task reset_dut(int hold);
       bit asynchronous = vif.rst_n === 1'b1;
       @(negedge vif.clk);
+      if (asynchronous) begin
+        if (outstanding.size() > 0 || req_active) scenarios.hit("reset_in_traffic");
+        if (cmd_active) scenarios.hit({"reset_during_", opcode_name(cmd_current.beats[0][63:56])});
+        foreach (sent[i]) scenarios.hit({"reset_during_", opcode_name(sent[i].command.beats[0][63:56])});
+      end
       vif.rst_n = 1'b0;
       in_reset = 1'b1;
       flush();

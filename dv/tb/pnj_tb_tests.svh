@@ -810,11 +810,17 @@ class pnj_tests;
       int len = family ? env.range(1, 127) : env.range(1, 32);
       logic [127:0] prefix = random_prefix(family, len);
       pnj_command c;
+      while (env.cmd_queue.size() > 0 && !env.abort) env.wait_cycles(1);
       if (env.range(0, 1)) env.send(route_add(id(), family, 1, len > 1 ? len - 1 : len, prefix, random_result()));
       c = route_add(id(), family, 1, len, prefix, random_result());
       c.expect_completion(StOk);
       env.send(c);
+      // lookups spread over the add, so that its commit falls between two of them
       for (int i = 0; i < env.range(0, 3); i++) look(1, family, prefix);
+      for (int i = 0; i < 12; i++) begin
+        look(1, family, prefix);
+        env.wait_cycles(env.range(0, 30));
+      end
       c = route_delete(id(), family, 1, len, prefix);
       c.expect_completion(StOk);
       env.send(c);
@@ -1084,7 +1090,10 @@ class pnj_tests;
   endfunction
 
   task expect_parity_capture(int mem, int addr, int count);
-    env.expect_reg(RegParityCount + 12'(4 * mem), 32'(count), $sformatf("PARITY_COUNT[%0d]", mem));
+    logic [31:0] counted;
+    env.read(RegParityCount + 12'(4 * mem), counted);
+    if (counted != 32'(count)) env.fail($sformatf("PARITY_COUNT[%0d] reads %0d, expected %0d", mem, counted, count));
+    else if (count > 0) env.scenarios.hit({"lookup_parity_", memory_class(mem)});
     env.expect_reg(RegErrMem, 32'h8000_0000 | 32'(mem), "ERR_MEM");
     env.expect_reg(RegErrAddr, 32'(addr), "ERR_ADDR");
     env.expect_reg(RegIrqStatus, 32'h1, "IRQ_STATUS");
@@ -1645,7 +1654,11 @@ class pnj_tests;
     walk_check("at the first NO_MEMORY");
   endtask
 
+  `include "pnj_tb_ecmp_host_tests.svh"
+
   task run_test(string name);
+    bit known;
+    env.scenarios.claim_case(name);
     case (name)
       "reset_sweep": test_reset_sweep();
       "register_access": test_register_access();
@@ -1681,7 +1694,10 @@ class pnj_tests;
         if (name.substr(0, 10) == "route_churn") test_route_churn();
         else if (name.substr(0, 3) == "rate" || name.substr(0, 6) == "latency")
           envelope_run(plusarg_string("pattern", "share"), plusarg_int("cycles", 200000), 1'b1);
-        else env.fail($sformatf("unknown test %s", name));
+        else begin
+          run_ecmp_host(name, known);
+          if (!known) env.fail($sformatf("unknown test %s", name));
+        end
     endcase
   endtask
 endclass

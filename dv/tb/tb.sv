@@ -90,6 +90,9 @@ module tb;
   else env.fail("apb_pready_o unknown during a transfer");
 
   task automatic finish_test();
+    string missing[$];
+    env.scenarios.report(missing);
+    foreach (missing[i]) env.fail($sformatf("the case claims %s and never reached it", missing[i]));
     $display("lookups %0d accepted, %0d responded, %0d at most outstanding, latency max %0d (recirculated %0d), commands %0d completed",
              env.accepted, env.responded, env.max_outstanding, env.latency_max, env.latency_max_recirc, env.cpl_checked);
     if (env.errors == 0) $display("TEST PASSED");

@@ -1,0 +1,298 @@
+  // scenarios a case sets out to reach, counted by the testbench
+  typedef class pnj_env;
+
+  typedef struct {
+    pnj_command command;
+    longint first_cycle;
+    longint presented_cycle;
+    int status;
+  } history_t;
+
+  virtual class pnj_observer;
+    pure virtual function void response(lookup_record_t record, response_t rsp, longint cycle);
+    pure virtual function void completion(history_t entry, int index);
+  endclass
+
+  function automatic string status_name(int status);
+    string names[8] = '{"OK", "MALFORMED", "NOT_FOUND", "NO_MEMORY", "TABLE_FULL", "IN_USE", "PARITY", "UNSUPPORTED"};
+    return status >= 0 && status < 8 ? names[status] : "UNKNOWN";
+  endfunction
+
+  function automatic string opcode_name(logic [7:0] opcode);
+    case (opcode)
+      8'h01: return "route_add";
+      8'h02: return "route_delete";
+      8'h03: return "host_add";
+      8'h04: return "host_delete";
+      8'h05: return "acl_write";
+      8'h06: return "acl_delete";
+      8'h07: return "ecmp_write";
+      default: return "bad_opcode";
+    endcase
+  endfunction
+
+  function automatic string memory_class(int mem);
+    if (mem == 0) return "vrf";
+    if (mem == 1) return "root";
+    if (mem >= 2 && mem <= 11) return "wide_node";
+    if (mem >= 12 && mem <= 21) return "compact_node";
+    if (mem == 22) return "result";
+    if (mem == 23 || mem == 24) return "ecmp";
+    if (mem == 25 || mem == 26) return "host";
+    return "acl";
+  endfunction
+
+  class pnj_cover;
+    int unsigned counts[string];
+    string claims[$];
+    response_t last_answer[string];
+    int last_hash[string];
+
+    function void hit(string name);
+      if (counts.exists(name)) counts[name]++;
+      else counts[name] = 1;
+    endfunction
+
+    function int unsigned count(string name);
+      return counts.exists(name) ? counts[name] : 0;
+    endfunction
+
+    function bit claimed(string name);
+      foreach (claims[i]) if (claims[i] == name) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void claim(string name);
+      if (!claimed(name)) claims.push_back(name);
+    endfunction
+
+    // what the cases of the top-level testbench set out to reach
+    function void claim_case(string name);
+      string list[$];
+      case (name)
+        "malformed_commands":
+          for (int reason = 1; reason <= 8; reason++) list.push_back($sformatf("malformed_reason_%0d", reason));
+        "default_delete_traffic", "add_delete_back_to_back", "host_and_trie_32": list = '{"commit_between_lookups"};
+        "last_prefix_shrink", "root_chunk_full": list = '{"delete_removes_node"};
+        "recirc_subtree_update": list = '{"recirculated_lookup", "recirc_in_update"};
+        "exhaustion_mid_insert", "alloc_fill": list = '{"status_NO_MEMORY"};
+        "response_stall", "response_backpressure":
+          list = '{"rsp_backpressure", "req_stall", "lookups_outstanding_153"};
+        "register_counters": list = '{"req_stall", "rsp_backpressure", "cpl_backpressure"};
+        "lookup_parity_inject": list = '{"lookup_parity_vrf", "lookup_parity_root", "lookup_parity_result"};
+        "update_parity_copy": list = '{"status_PARITY"};
+        "acl_rules": list = '{"status_IN_USE"};
+        "latency", "rate_share", "rate_burst", "rate_share_full", "rate_burst_full": list = '{"recirculated_lookup"};
+        "reset_mid_traffic": list = '{"reset_in_traffic"};
+        "ecmp_rewrite_inflight": list = '{"ecmp_inflight_old", "ecmp_inflight_new", "ecmp_mix_visible"};
+        "ecmp_route_before_group": list = '{"ecmp_unwritten_miss", "ecmp_hit_after_write"};
+        "ecmp_member_exhaustion": list = '{"status_NO_MEMORY", "ecmp_write_after_no_memory"};
+        "ecmp_group_sizes":
+          list = '{"ecmp_count_1", "ecmp_count_64", "ecmp_member_first", "ecmp_member_last", "ecmp_every_member_of_64"};
+        "ecmp_empty_traffic": list = '{"ecmp_inflight_old", "ecmp_inflight_empty", "ecmp_empty_miss"};
+        "ecmp_write_slots": list = '{"ecmp_count_64"};
+        "host_chain_move": list = '{"host_two_move_chain", "host_lookup_during_move", "host_hit_way0", "host_hit_way1"};
+        "host_stash_delete": list = '{"host_hit_stash", "host_stash_delete"};
+        "host_table_full": list = '{"host_hit_stash", "status_TABLE_FULL"};
+        "host_reset_mid_move": list = '{"host_two_move_chain", "reset_during_host_add"};
+        "reset_random_point":
+          list = '{"reset_in_traffic", "reset_during_route_add", "reset_during_route_delete", "reset_during_host_add",
+                   "reset_during_host_delete"};
+        "reset_random_point_tables":
+          list = '{"reset_in_traffic", "reset_during_ecmp_write", "reset_during_acl_write", "reset_during_acl_delete"};
+        default: ;
+      endcase
+      foreach (list[i]) claim(list[i]);
+    endfunction
+
+    // prints every count and returns the claims never reached
+    function void report(output string missing[$]);
+      string names[$];
+      foreach (counts[name]) names.push_back(name);
+      foreach (claims[i]) if (!counts.exists(claims[i])) names.push_back(claims[i]);
+      names.sort();
+      foreach (names[i])
+        $display("COVER %s %0d%s", names[i], count(names[i]), claimed(names[i]) ? " claimed" : "");
+      foreach (claims[i]) if (count(claims[i]) == 0) missing.push_back(claims[i]);
+    endfunction
+  endclass
+
+  // the ecmp hash written again from the interface specification, to check the model's
+  function automatic int ecmp_crc(int seed, request_t req);
+    logic [15:0] crc = seed[15:0];
+    logic [295:0] stream = {req.family ? req.dst : {96'b0, req.dst[31:0]}, req.family ? req.src : {96'b0, req.src[31:0]},
+                            req.protocol, req.src_port, req.dst_port};
+    for (int i = 295; i >= 0; i--) begin
+      bit feedback = crc[15] ^ stream[i];
+      crc = crc << 1;
+      if (feedback) crc ^= 16'h1021;
+    end
+    return int'(crc);
+  endfunction
+
+  class pnj_ecmp_version;
+    int index;
+    int count;
+    int members[$];
+  endclass
+
+  // ecmp answers of the groups behind the test routes 8.0.0.0/6 (ipv4) and 2001:db8:g::/48 (ipv6)
+  class pnj_ecmp_observer extends pnj_observer;
+    pnj_env env;
+    int vrf;
+    pnj_ecmp_version written[int][$];
+    bit [63:0] seen_of_64[int];
+
+    function new(pnj_env env, int vrf);
+      this.env = env;
+      this.vrf = vrf;
+    endfunction
+
+    static function int group_of_request(request_t req);
+      if (!req.family && req.dst[31:26] == 6'b000010) return int'(req.dst[25:16]);
+      if (req.family && req.dst[127:96] == 32'h2001_0DB8 && req.dst[95:90] == 6'b0) return int'(req.dst[89:80]);
+      return -1;
+    endfunction
+
+    static function void decode(pnj_command c, output int group, output int count, output int members[$]);
+      group = int'(c.beats[0][39:30]);
+      count = int'(c.beats[0][29:23]);
+      members.delete();
+      for (int i = 0; i < count && 1 + i / 4 < c.beats.size(); i++) members.push_back(int'(c.beats[1+i/4][16*(i%4)+:14]));
+    endfunction
+
+    virtual function void completion(history_t entry, int index);
+      int group;
+      pnj_ecmp_version version = new();
+      if (entry.command.beats[0][63:56] != OpEcmpWrite || entry.status != StOk) return;
+      decode(entry.command, group, version.count, version.members);
+      version.index = index;
+      written[group].push_back(version);
+    endfunction
+
+    // members written last before command index, count -1 when never written
+    function void version_before(int group, int index, output int count, output int members[$]);
+      count = -1;
+      members.delete();
+      if (!written.exists(group)) return;
+      for (int i = written[group].size() - 1; i >= 0; i--)
+        if (written[group][i].index < index) begin
+          count = written[group][i].count;
+          members = written[group][i].members;
+          return;
+        end
+    endfunction
+
+    static function int choose(int hash, int count);
+      return int'((longint'(hash) * longint'(count)) >> 16);
+    endfunction
+
+    virtual function void response(lookup_record_t record, response_t rsp, longint cycle);
+      request_t req = record.item.req;
+      int group = group_of_request(req);
+      int list[$];
+      int writes[$];
+      int hash;
+      int count;
+      int members[$];
+      if (group < 0 || int'(req.vrf) != vrf || rsp.parity_error) return;
+      hash = pnj_model_hash(record.seed, int'(req.family), longint'(req.src[127:64]), longint'(req.src[63:0]),
+                            longint'(req.dst[127:64]), longint'(req.dst[63:0]), int'(req.protocol),
+                            int'(req.src_port), int'(req.dst_port));
+      if (ecmp_crc(record.seed, req) != hash)
+        env.fail($sformatf("tag %h: model hash 0x%04h, the testbench computes 0x%04h", rsp.tag, hash, ecmp_crc(record.seed, req)));
+      env.commands_in_flight(record, list);
+      foreach (list[i]) begin
+        pnj_command c = env.command_at(list[i]);
+        if (c.beats[0][63:56] == OpEcmpWrite && int'(c.beats[0][39:30]) == group) writes.push_back(list[i]);
+      end
+      if (writes.size() > 1) return;
+
+      // settled group
+      if (writes.size() == 0) begin
+        version_before(group, 1 << 30, count, members);
+        if (count <= 0) begin
+          if (!rsp.route_hit) env.scenarios.hit(count < 0 ? "ecmp_unwritten_miss" : "ecmp_empty_miss");
+          return;
+        end
+        if (!rsp.route_hit || int'(rsp.next_hop) != members[choose(hash, count)]) return;
+        env.scenarios.hit("ecmp_hit_after_write");
+        if (count == 1) env.scenarios.hit("ecmp_count_1");
+        if (count == 64) env.scenarios.hit("ecmp_count_64");
+        if (count > 1 && choose(hash, count) == 0) env.scenarios.hit("ecmp_member_first");
+        if (count > 1 && choose(hash, count) == count - 1) env.scenarios.hit("ecmp_member_last");
+        if (count == 64) begin
+          bit [63:0] seen = seen_of_64.exists(group) ? seen_of_64[group] : '0;
+          bit full = &seen;
+          seen[choose(hash, count)] = 1'b1;
+          seen_of_64[group] = seen;
+          if (!full && &seen) env.scenarios.hit("ecmp_every_member_of_64");
+        end
+        return;
+      end
+
+      // one rewrite in flight: old or new members, and whether a mix of the two would have shown
+      begin
+        pnj_command c = env.command_at(writes[0]);
+        int old_count;
+        int old_members[$];
+        int new_count;
+        int new_members[$];
+        int old_answer;
+        int new_answer;
+        int seen_answer = rsp.route_hit ? int'(rsp.next_hop) : -1;
+        int dummy;
+        version_before(group, writes[0], old_count, old_members);
+        decode(c, dummy, new_count, new_members);
+        old_answer = old_count > 0 ? old_members[choose(hash, old_count)] : -1;
+        new_answer = new_count > 0 ? new_members[choose(hash, new_count)] : -1;
+        if (old_answer == new_answer) return;
+        if (seen_answer == old_answer) env.scenarios.hit("ecmp_inflight_old");
+        if (seen_answer == new_answer) env.scenarios.hit(new_count == 0 ? "ecmp_inflight_empty" : "ecmp_inflight_new");
+        if (old_count > 0 && new_count > 0) begin
+          int old_base_new_count = choose(hash, new_count) < old_count ? old_members[choose(hash, new_count)] : -2;
+          int new_base_old_count = choose(hash, old_count) < new_count ? new_members[choose(hash, old_count)] : -2;
+          if (old_base_new_count != old_answer && old_base_new_count != new_answer &&
+              new_base_old_count != old_answer && new_base_old_count != new_answer)
+            env.scenarios.hit("ecmp_mix_visible");
+        end
+      end
+    endfunction
+  endclass
+
+  // where each host key of a test sits, by the placement rules of the host table
+  class pnj_host_observer extends pnj_observer;
+    pnj_env env;
+    string place[string];
+    string chain_keys[string];
+    pnj_command moving;
+
+    function new(pnj_env env);
+      this.env = env;
+    endfunction
+
+    static function string key_of(int vrf, bit family, logic [127:0] addr);
+      return $sformatf("%0d/%0d/%0h", vrf, family, family ? addr : {96'b0, addr[31:0]});
+    endfunction
+
+    virtual function void completion(history_t entry, int index);
+    endfunction
+
+    virtual function void response(lookup_record_t record, response_t rsp, longint cycle);
+      request_t req = record.item.req;
+      string key = key_of(int'(req.vrf), req.family, req.dst);
+      int list[$];
+      bit host_in_flight = 1'b0;
+      bit move_in_flight = 1'b0;
+      if (rsp.parity_error) return;
+      env.commands_in_flight(record, list);
+      foreach (list[i]) begin
+        pnj_command c = env.command_at(list[i]);
+        if (c.beats[0][63:56] == OpHostAdd || c.beats[0][63:56] == OpHostDelete) host_in_flight = 1'b1;
+        if (moving != null && c == moving) move_in_flight = 1'b1;
+      end
+      if (move_in_flight && chain_keys.exists(key)) env.scenarios.hit("host_lookup_during_move");
+      if (!host_in_flight && place.exists(key) && rsp.route_hit && int'(rsp.match_len) == (req.family ? 128 : 32))
+        env.scenarios.hit({"host_hit_", place[key]});
+    endfunction
+  endclass
