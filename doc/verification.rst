@@ -210,6 +210,41 @@ random_churn             route, host, ACL and ECMP commands under traffic on
                          each of the nine IPv4 cases and the IPv6 cases
 ======================== ====================================================
 
+ECMP and host table:
+
+========================== ==================================================
+Test                       Case
+========================== ==================================================
+ecmp_rewrite_inflight      groups rewritten, some back to back, while lookups
+                           of their routes run; member values never repeat,
+                           so a lookup that mixes two versions is caught
+ecmp_route_before_group    a route and a host route to groups never written
+                           miss without falling back, then the groups are
+                           written, emptied and written again
+ecmp_member_exhaustion     group write churn in the member memory past the
+                           first NO_MEMORY, with OCCUPANCY unchanged by each
+                           failed write
+ecmp_group_sizes           groups of 1, 2, 63 and 64 members, the extreme
+                           member values and group 1,023
+ecmp_empty_traffic         a group emptied and written again under traffic
+ecmp_write_slots           slots of writes of 1 to 64 members, new and
+                           rewritten, against the 46 derived for 64
+host_chain_move            lookups of every key of a two-move displacement
+                           chain while the newcomer moves it
+host_stash_delete          a stash entry deleted under traffic, then every
+                           stash entry
+host_table_full            TABLE_FULL with both buckets and the stash full,
+                           with nothing changed
+host_reset_mid_move        reset in the middle of a displacement chain
+reset_random_point         reset at a random cycle of traffic and of route
+                           and host commands of each kind
+reset_random_point_tables  the same for ECMP and ACL commands
+========================== ==================================================
+
+The host cases choose keys by their buckets, which the model computes with
+the CRCs of the architecture document, so a chain or a full bucket pair is
+built from a dozen keys in the reduced configuration.
+
 Design review (see the design review table):
 
 ========================== ==================================================
@@ -287,6 +322,10 @@ capacity cases A and B         every prefix      ``make capacity``
 line and branch coverage       90%               ``make coverage``
 ============================== ================= ===========================
 
+``make figures-full`` runs the long versions outside CI: both rate runs over
+200,000 cycles, and memory per prefix of the nine IPv4 cases at 262,144
+prefixes each in the default configuration, loaded through the command port.
+
 ``make test`` runs the unit and top-level tests, ``make lint`` and ``make
 elab`` the static checks, ``make formal`` the bounded proofs, ``make
 mutants`` the mutation table, ``make synth`` and ``make pnr`` the
@@ -326,3 +365,45 @@ Cover points
 * host hit from each way and from the stash, cuckoo path of 8 moves
 * ACL match by the lowest and the highest rule index, port at lo and hi
 * reset during every command kind
+
+The top-level testbench counts the scenarios it can see at its ports and in
+the model, and prints one ``COVER`` line per count when a case ends. Each case
+names the scenarios it is written to reach, and a case fails when one of them
+was never reached. The counts are:
+
+============================ ================================================
+Count                        Scenario
+============================ ================================================
+rsp_backpressure             cycles with a response held by ``rsp_ready_i``
+cpl_backpressure             cycles with a completion held by
+                             ``cpl_tready_i``
+req_stall                    cycles with a request held by ``req_ready_o``
+                             after the sweep (input FIFO full)
+lookups_outstanding_153      153 lookups accepted and not answered
+recirculated_lookup          a response to a lookup that recirculates
+recirc_in_update             a recirculated lookup with a route update past
+                             bit 67 in flight on its first 68 bits
+commit_between_lookups       two lookups of one address and one hash answered
+                             differently
+delete_removes_node          a route delete that leaves no route at or below
+                             a node offset on its path
+status_S, malformed_reason_R every completion status and malformed reason
+lookup_parity_C              lookup parity errors counted in a memory class
+reset_in_traffic,            reset with lookups outstanding, or during a
+reset_during_K               command of kind K
+ecmp_inflight_old, _new,     a lookup in flight of a rewrite of its group
+_empty                       answered with the old or the new members
+ecmp_mix_visible             the same, where the old base with the new count
+                             (or the reverse) would give a third answer
+ecmp_count_1, _64,           a settled group of 1 or 64 members, member 0 or
+ecmp_member_first, _last     the last one chosen
+ecmp_every_member_of_64      every member of a 64-member group chosen
+ecmp_unwritten_miss,         a miss on a group never written or emptied,
+ecmp_empty_miss,             a hit once written, a write that succeeds after
+ecmp_hit_after_write,        a NO_MEMORY
+ecmp_write_after_no_memory
+host_hit_W                   a host hit from way 0, way 1 or the stash
+host_two_move_chain          an add that moved two keys (10 slots)
+host_lookup_during_move      a lookup of a chain key while its chain moves
+host_stash_delete            a stash entry deleted
+============================ ================================================

@@ -63,18 +63,20 @@ Tests listed in `dv/known_failures.txt` are run and reported but do not fail `ma
 
 All simulation figures come from the reduced test configuration, seed 1, in the team simulator, and are
 printed as `FIGURE` lines by `make figures` (the cases `latency`, `rate_share`, `rate_burst`, `memstats`
-and `alloc_fill` of `dv/tb/tests.txt`). Synthesis figures are the layout-estimate slack at the ASAP7
+and `alloc_fill` of `dv/tb/tests.txt`). `make figures-full` runs the long versions outside CI: both rate
+runs over 200,000 cycles, and the memory runs in the default configuration at 262,144 prefixes. Synthesis figures are the layout-estimate slack at the ASAP7
 slow corner; the same runs report the netlist before buffer repair at -1.7 ns (stage) and -2.9 ns
 (root), mostly on nets that fan out to many macro rows, which placement buffers. The whole block has
 not been synthesized or laid out yet.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Request stall cycles at 77.6% offered load with 500,000 route updates/s, largest recirculated share | 0 over 200,000 cycles | 0 over 50,000 cycles | `make figures` (rate_share) |
-| Request stall cycles, longest recirculating burst | 0 over 200,000 cycles | 0 over 50,000 cycles | `make figures` (rate_burst) |
-| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 61 | `make figures` (rate_share) |
-| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 65 (missed) | `make figures` (latency, rate_burst) |
-| Maintenance slots of one route update, most seen in the rate runs | at most 128 | 34 | `make figures` (rate_share) |
+| Request stall cycles at 77.6% offered load with 500,000 route updates/s, largest recirculated share | 0 over 200,000 cycles | 0 over 200,000 cycles | `make figures-full` (rate_share) |
+| Request stall cycles, longest recirculating burst | 0 over 200,000 cycles | 0 over 200,000 cycles | `make figures-full` (rate_burst) |
+| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 61 | `make figures-full` (rate_share) |
+| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 65 (missed) | `make figures-full` (rate_burst) |
+| Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 | `make figures-full` (rate_share) |
+| Maintenance slots of a 64-member ECMP write | at most 46 (derived) | not measured (ECMP updater not built) | `make test` (ecmp_write_slots) |
 | Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 87.4% (seed 2 of `make test`: 83.6%, missed) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +32.5 ps | `make synth-stage` |
@@ -95,10 +97,13 @@ same run, at 200 prefixes each.
   `tb/alloc_fill`, under the 85% target (87.4% with seed 1).
 - The worst route update derived in `doc/architecture.rst` costs 134 maintenance slots, over the
   128-slot target; the most measured so far is 34.
-- ACL and ECMP commands complete UNSUPPORTED (updaters not built), so `tb/acl_rules`, `tb/ecmp_groups`, `tb/hash_worked_example` and `tb/mixed_churn`
+- ACL and ECMP commands complete UNSUPPORTED (updaters not built), so `tb/acl_rules`, `tb/ecmp_groups`,
+  `tb/hash_worked_example`, `tb/mixed_churn`, the six `tb/ecmp_*` cases and `tb/reset_random_point_tables`
   fail. They are listed in `dv/known_failures.txt`.
-- The 200,000-cycle rate run and the 256k-prefix memory run have not been made; the figures above are
-  from shorter runs.
+- The 256k-prefix memory run has not been made. Loading through the command port takes about 320
+  cycles a prefix, so a 256k case takes about 84 million cycles, several hours in the team simulator.
+- `req_ready_o` falls with 152 lookups accepted and not answered, one short of the 153 that the
+  interface specification gives (`tb/response_stall`, `tb/response_backpressure`).
 - In a model of the host updater's two-move path search, random keys met the first TABLE_FULL at about
   72% of the 2 x 5,120 x 2 entries, short of the 16k host routes required.
 - Not run yet: line and branch coverage, formal proofs, place and route, equivalence checking and a
