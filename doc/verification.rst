@@ -403,7 +403,7 @@ ecmp_empty_miss,             a hit once written, a write that succeeds after
 ecmp_hit_after_write,        a NO_MEMORY
 ecmp_write_after_no_memory
 host_hit_W                   a host hit from way 0, way 1 or the stash
-host_two_move_chain          an add that moved two keys (10 slots)
+host_two_move_chain          an add that moved two keys (10 slots or more)
 host_lookup_during_move      a lookup of a chain key while its chain moves
 host_stash_delete            a stash entry deleted
 ============================ ================================================

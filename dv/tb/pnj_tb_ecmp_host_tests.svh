@@ -414,8 +414,10 @@
     observer.moving = null;
     env.read(RegLastUpdateSlots, slots);
     env.note($sformatf("%s: %0d slots, %0d cycles", c.name, slots, cycles));
-    if (slots == 10) env.scenarios.hit("host_two_move_chain");
-    else env.fail($sformatf("%s: %0d maintenance slots, the two-move path takes 7 reads and 3 writes", c.name, slots));
+    // the search may read past the free bucket while that read returns, so only the least is known
+    if (slots >= 10 && slots <= 68) env.scenarios.hit("host_two_move_chain");
+    else env.fail($sformatf("%s: %0d maintenance slots, the two-move path takes at least 7 reads and 3 writes, and a host add at most 68",
+                            c.name, slots));
     for (int i = 0; i < 4; i++) observer.place.delete(pnj_host_observer::key_of(HostVrf, chain.family, chain.addr[i]));
     observer.place[pnj_host_observer::key_of(HostVrf, chain.family, chain.newcomer)] = "way1";
   endtask
