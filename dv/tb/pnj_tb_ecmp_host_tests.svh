@@ -625,7 +625,7 @@
     check_counters();
   endtask
 
-  // reset while a newcomer moves its chain
+  // reset while a newcomer moves its chain, at a random cycle of the add
   task test_host_reset_mid_move();
     host_chain_t first;
     host_chain_t second;
@@ -645,28 +645,37 @@
     second = make_chain(1'b0);
     load_chain(first, observer, 0);
     chain_pool(first, observer);
+    chain_pool(second, observer);
+
+    // the add timed without command or completion backpressure, which the resets then also go without
+    env.cpl_ready_percent = 100;
+    env.cmd_gap_percent = 0;
     move_chain(first, observer, 2000, cycles);
 
-    load_chain(second, observer, 20);
-    chain_pool(second, observer);
-    env.auto_lookups = 1 << 30;
-    env.send(host_add(id(), 1'b0, HostVrf, second.newcomer, 2001));
-    while (!env.cmd_active && env.sent.size() == 0 && !env.abort) env.wait_cycles(1);
-    env.wait_cycles(env.range(1, cycles));
-    env.note("reset in the middle of the move");
-    env.reset_dut(env.range(1, 10));
-    env.apb_transfer(1'b0, RegId, '0, data, slverr, waits);
-    if (data !== 32'h504E_4A01 || slverr || waits != 0)
-      env.fail($sformatf("ID in the first cycle after reset: 0x%08h, pslverr %0d, %0d wait states", data, slverr, waits));
-    observer.place.delete();
-    env.wait_sweep(SweepWords + 4096);
-    env.expect_reg(RegStatus, 32'h1, "STATUS after the sweep");
+    for (int round = 0; round < plusarg_int("rounds", 3) && !env.abort; round++) begin
+      load_chain(second, observer, 20);
+      env.auto_lookups = 1 << 30;
+      env.wait_cycles(env.range(0, 50));
+      env.send(host_add(id(), 1'b0, HostVrf, second.newcomer, 2001));
+      while (!env.cmd_active && env.sent.size() == 0 && !env.abort) env.wait_cycles(1);
+      env.wait_cycles(env.range(1, cycles > 10 ? cycles - 5 : 5));
+      env.note("reset in the middle of the move");
+      env.reset_dut(env.range(1, 10));
+      env.apb_transfer(1'b0, RegId, '0, data, slverr, waits);
+      if (data !== 32'h504E_4A01 || slverr || waits != 0)
+        env.fail($sformatf("ID in the first cycle after reset: 0x%08h, pslverr %0d, %0d wait states", data, slverr, waits));
+      observer.place.delete();
+      env.wait_sweep(SweepWords + 4096);
+      env.expect_reg(RegStatus, 32'h1, "STATUS after the sweep");
 
-    // every host route gone, then the same chain again
-    look_chain(first, 2);
-    look_chain(second, 2);
-    settle();
-    check_counters();
+      // every host route gone
+      look_chain(first, 2);
+      look_chain(second, 2);
+      settle();
+      check_counters();
+    end
+
+    // the same chain again
     load_chain(second, observer, 40);
     move_chain(second, observer, 2002, cycles);
     look_chain(second, 3);
@@ -725,6 +734,7 @@
       end
       for (int i = 0; i < 64; i++) env.add_pool(HostVrf, 1'b0, {96'b0, 8'd10, 8'd1, 16'(i)});
       env.auto_lookups = 1 << 30;
+      while ((env.cmd_queue.size() > 0 || env.cmd_active || env.sent.size() > 0) && !env.abort) env.wait_cycles(1);
       env.wait_cycles(env.range(0, 200));
 
       // the stream, then reset at a random cycle of it
