@@ -36,14 +36,17 @@ Built and tested at the top level:
   allocator per memory with a reserve for deletes.
 - Host routes (/32 and /128) in a two-way cuckoo table with an eight-entry stash, added and deleted
   through the command port. A host hit wins over any trie match.
+- ECMP group writes through the command port. The members are written in pairs into a newly
+  allocated block of the member RAM, and one write of the group word swaps in the new base and count.
+  The old block is released once that write has left the next-hop resolver. A count of 0 empties the
+  group.
 - Per-word parity on every RAM, a parity flag per response, per-memory error counters, first-error
   capture and an interrupt. A sweep after reset clears every RAM word that can be read before it is
   written.
 
 The ACL classifier and matcher (lookup side) are in the top level, so every response carries the
-ACL answer of the rules in its tables. Not built yet: the ACL rule updater and the ECMP group
-updater. ACL and ECMP commands complete with status UNSUPPORTED, so the ACL tables stay empty (no
-response has an ACL hit), and ECMP groups stay empty (an ECMP route misses).
+ACL answer of the rules in its tables. The ACL rule updater is not built yet. ACL commands complete
+with status UNSUPPORTED, so the ACL tables stay empty and no response has an ACL hit.
 
 ## Build and test
 
@@ -62,12 +65,12 @@ Tests listed in `dv/known_failures.txt` are run and reported but do not fail `ma
 ## Measured results
 
 All simulation figures come from the reduced test configuration, seed 1, in the team simulator, and are
-printed as `FIGURE` lines by `make figures` (the cases `latency`, `rate_share`, `rate_burst`, `memstats`
-and `alloc_fill` of `dv/tb/tests.txt`). `make figures-full` runs the long versions outside CI: both rate
-runs over 200,000 cycles, and the memory runs in the default configuration at 262,144 prefixes. Synthesis figures are the layout-estimate slack at the ASAP7
-slow corner; the same runs report the netlist before buffer repair at -1.7 ns (stage) and -2.9 ns
-(root), mostly on nets that fan out to many macro rows, which placement buffers. The whole block has
-not been synthesized or laid out yet.
+printed as `FIGURE` lines by `make figures` (the cases `latency`, `rate_share`, `rate_burst`, `memstats`,
+`alloc_fill` and `ecmp_groups` of `dv/tb/tests.txt`). `make figures-full` runs the long versions outside
+CI: both rate runs over 200,000 cycles, and the memory runs in the default configuration at 262,144
+prefixes. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner; the same runs report
+the netlist before buffer repair at -1.7 ns (stage) and -2.9 ns (root), mostly on nets that fan out to
+many macro rows, which placement buffers. The whole block has not been synthesized or laid out yet.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -76,7 +79,7 @@ not been synthesized or laid out yet.
 | Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 61 | `make figures-full` (rate_share) |
 | Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 65 (missed) | `make figures-full` (rate_burst) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 | `make figures-full` (rate_share) |
-| Maintenance slots of a 64-member ECMP write | at most 46 (derived) | not measured (ECMP updater not built) | `make test` (ecmp_write_slots) |
+| Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 36 | `make figures` (ecmp_groups) |
 | Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 87.4% (seed 2 of `make test`: 83.6%, missed) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +32.5 ps | `make synth-stage` |
@@ -97,9 +100,8 @@ same run, at 200 prefixes each.
   `tb/alloc_fill`, under the 85% target (87.4% with seed 1).
 - The worst route update derived in `doc/architecture.rst` costs 134 maintenance slots, over the
   128-slot target; the most measured so far is 34.
-- ACL and ECMP commands complete UNSUPPORTED (updaters not built), so `tb/acl_rules`, `tb/ecmp_groups`,
-  `tb/hash_worked_example`, `tb/mixed_churn`, the six `tb/ecmp_*` cases and `tb/reset_random_point_tables`
-  fail. They are listed in `dv/known_failures.txt`.
+- ACL commands complete UNSUPPORTED (updater not built), so `tb/acl_rules`, `tb/mixed_churn` and
+  `tb/reset_random_point_tables` fail. They are listed in `dv/known_failures.txt`.
 - The 256k-prefix memory run has not been made. Loading through the command port takes about 320
   cycles a prefix, so a 256k case takes about 84 million cycles, several hours in the team simulator.
 - `req_ready_o` falls with 152 lookups accepted and not answered, one short of the 153 that the
