@@ -206,7 +206,6 @@
         pnj_command c = env.command_at(list[i]);
         if (c.beats[0][63:56] == OpEcmpWrite && int'(c.beats[0][39:30]) == group) writes.push_back(list[i]);
       end
-      if (writes.size() > 1) return;
 
       // settled group
       if (writes.size() == 0) begin
@@ -231,29 +230,45 @@
         return;
       end
 
-      // one rewrite in flight: old or new members, and whether a mix of the two would have shown
+      // rewrites in flight: the members before the first or those of one of them, and for a single one whether a
+      // mix of the old and new group words would have shown
       begin
-        pnj_command c = env.command_at(writes[0]);
         int old_count;
         int old_members[$];
-        int new_count;
-        int new_members[$];
         int old_answer;
-        int new_answer;
+        int answers[$];
+        int counts[$];
         int seen_answer = rsp.route_hit ? int'(rsp.next_hop) : -1;
-        int dummy;
+        int found = 0;
+        int matched = -1;
         version_before(group, writes[0], old_count, old_members);
-        decode(c, dummy, new_count, new_members);
         old_answer = old_count > 0 ? old_members[choose(hash, old_count)] : -1;
-        new_answer = new_count > 0 ? new_members[choose(hash, new_count)] : -1;
-        if (old_answer == new_answer) return;
-        if (seen_answer == old_answer) env.scenarios.hit("ecmp_inflight_old");
-        if (seen_answer == new_answer) env.scenarios.hit(new_count == 0 ? "ecmp_inflight_empty" : "ecmp_inflight_new");
-        if (old_count > 0 && new_count > 0) begin
-          int old_base_new_count = choose(hash, new_count) < old_count ? old_members[choose(hash, new_count)] : -2;
-          int new_base_old_count = choose(hash, old_count) < new_count ? new_members[choose(hash, old_count)] : -2;
-          if (old_base_new_count != old_answer && old_base_new_count != new_answer &&
-              new_base_old_count != old_answer && new_base_old_count != new_answer)
+        foreach (writes[i]) begin
+          int dummy;
+          int new_count;
+          int new_members[$];
+          decode(env.command_at(writes[i]), dummy, new_count, new_members);
+          answers.push_back(new_count > 0 ? new_members[choose(hash, new_count)] : -1);
+          counts.push_back(new_count);
+          if (seen_answer == answers[i]) begin
+            found++;
+            matched = i;
+          end
+        end
+        if (seen_answer == old_answer && found == 0) env.scenarios.hit("ecmp_inflight_old");
+        if (seen_answer != old_answer && found == 1)
+          env.scenarios.hit(counts[matched] == 0 ? "ecmp_inflight_empty" : "ecmp_inflight_new");
+        if (writes.size() == 1 && old_count > 0 && counts[0] > 0 && old_answer != answers[0]) begin
+          int new_members[$];
+          int new_count;
+          int dummy;
+          int old_base_new_count;
+          int new_base_old_count;
+          decode(env.command_at(writes[0]), dummy, new_count, new_members);
+          old_base_new_count = choose(hash, new_count) < old_count ? old_members[choose(hash, new_count)] : -2;
+          new_base_old_count = choose(hash, old_count) < new_count ? new_members[choose(hash, old_count)] : -2;
+          if (old_base_new_count != old_answer && old_base_new_count != answers[0] &&
+              new_base_old_count != old_answer && new_base_old_count != answers[0])
             env.scenarios.hit("ecmp_mix_visible");
         end
       end

@@ -235,7 +235,7 @@
     ecmp_pool(5, 64);
     settle();
     env.auto_lookups = 1 << 30;
-    for (int round = 0; round < plusarg_int("rounds", 20) && !env.abort; round++) begin
+    for (int round = 0; round < plusarg_int("rounds", 60) && !env.abort; round++) begin
       c = fresh_write(5, 0);
       c.expect_completion(StOk);
       env.send(c);
