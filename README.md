@@ -86,7 +86,7 @@ are random, IPv4 and IPv6 mixed, in one VRF or spread over 4,096 VRFs.
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 | `make figures-full` (rate_share) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 36 | `make figures` (ecmp_groups) |
 | Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 87.4% (seed 2 of `make test`: 83.6%, missed) | `make figures` (alloc_fill) |
-| Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
+| Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes, 127.4 at 32,768 in the default configuration (the 256k run was not made) | `make figures` (memstats), `make figures-full FULL_COUNT=32768` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,046 to 17,550 (83.2% to 85.7%) | `make host-fill` |
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 886 to 945 | `make test` (unit/host_fill) |
 | Maintenance slots of one host update, most seen at full size | none set (derived: 68) | 68 | `make host-fill` |
@@ -95,7 +95,20 @@ are random, IPv4 and IPv6 mixed, in one VRF or spread over 4,096 VRFs.
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +52.9 ps | `make synth-stage` |
 
 The memory-per-prefix line of every one of the nine IPv4 cases and of the IPv6 cases is printed by the
-same run, at 200 prefixes each.
+same run, at 200 prefixes each. `make figures-full FULL_COUNT=4096` gives the nine IPv4 cases at 4,096
+prefixes in the default configuration:
+
+| IPv4 case | Trie and result bits per prefix at 4,096 prefixes |
+|---|---|
+| constant, one-sided | 32.2 |
+| constant, constant step | 66.9 |
+| constant, random step | 80.9 |
+| /24-concentrated, one-sided | 44.7 |
+| /24-concentrated, constant step | 66.8 |
+| /24-concentrated, random step | 79.1 |
+| random, one-sided | 63.6 |
+| random, constant step | 59.2 |
+| random, random step | 63.7 |
 
 ## Known issues
 
@@ -108,11 +121,14 @@ same run, at 200 prefixes each.
 - Under insert and delete churn the first NO_MEMORY came at 83.6% occupancy with seed 2 of
   `tb/alloc_fill`, under the 85% target (87.4% with seed 1).
 - The worst route update derived in `doc/architecture.rst` costs 134 maintenance slots, over the
-  128-slot target; the most measured so far is 34.
+  128-slot target; the most measured so far is 42.
 - ACL commands complete UNSUPPORTED (updater not built), so `tb/acl_rules`, `tb/mixed_churn` and
   `tb/reset_random_point_tables` fail. They are listed in `dv/known_failures.txt`.
-- The 256k-prefix memory run has not been made. Loading through the command port takes about 320
-  cycles a prefix, so a 256k case takes about 84 million cycles, several hours in the team simulator.
+- The 256k-prefix memory run has not been made. Loading through the command port takes about 340
+  cycles a prefix, so a 256k case takes about 88 million cycles, about four hours in the team simulator.
+  The largest run made, 32,768 prefixes of the /24-concentrated random-step case, took 127.4 bits per
+  prefix. The step of the random value distribution scales with the count, so a smaller table is not a
+  scaled copy of the 256k one, and this figure does not predict the 256k one.
 - `req_ready_o` falls with 152 lookups accepted and not answered, one short of the 153 that the
   interface specification gives (`tb/response_stall`, `tb/response_backpressure`).
 - Not run yet: line and branch coverage, formal proofs, place and route, equivalence checking and a
