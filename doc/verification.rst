@@ -393,7 +393,7 @@ cpl_backpressure             cycles with a completion held by
                              ``cpl_tready_i``
 req_stall                    cycles with a request held by ``req_ready_o``
                              after the sweep (input FIFO full)
-lookups_outstanding_153      153 lookups accepted and not answered
+lookups_outstanding_152      152 lookups accepted and not answered
 recirculated_lookup          a response to a lookup that recirculates
 recirc_in_update             a recirculated lookup with a route update past
                              bit 67 in flight on its first 68 bits

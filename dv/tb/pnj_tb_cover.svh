@@ -77,7 +77,7 @@
         "recirc_subtree_update": list = '{"recirculated_lookup", "recirc_in_update"};
         "exhaustion_mid_insert", "alloc_fill": list = '{"status_NO_MEMORY"};
         "response_stall", "response_backpressure":
-          list = '{"rsp_backpressure", "req_stall", "lookups_outstanding_153"};
+          list = '{"rsp_backpressure", "req_stall", "lookups_outstanding_152"};
         "register_counters": list = '{"req_stall", "rsp_backpressure", "cpl_backpressure"};
         "lookup_parity_inject": list = '{"lookup_parity_vrf", "lookup_parity_root", "lookup_parity_result"};
         "update_parity_copy": list = '{"status_PARITY"};

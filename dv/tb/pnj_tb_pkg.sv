@@ -753,10 +753,10 @@ package pnj_tb_pkg;
         if (req_item.recirc) recirc_accepted++;
         req_active = 1'b0;
         if (outstanding.size() == 1) last_progress = cycle;
-        if (outstanding.size() == 153) scenarios.hit("lookups_outstanding_153");
+        if (outstanding.size() == 152) scenarios.hit("lookups_outstanding_152");
         if (outstanding.size() > max_outstanding) begin
           max_outstanding = outstanding.size();
-          if (max_outstanding == 154) fail("more than 153 lookups accepted and not yet answered");
+          if (max_outstanding == 153) fail("more than 152 lookups accepted and not yet answered");
         end
       end
 

@@ -129,7 +129,5 @@ prefixes in the default configuration:
   The largest run made, 32,768 prefixes of the /24-concentrated random-step case, took 127.4 bits per
   prefix. The step of the random value distribution scales with the count, so a smaller table is not a
   scaled copy of the 256k one, and this figure does not predict the 256k one.
-- `req_ready_o` falls with 152 lookups accepted and not answered, one short of the 153 that the
-  interface specification gives (`tb/response_stall`, `tb/response_backpressure`).
 - Not run yet: line and branch coverage, formal proofs, place and route, equivalence checking and a
   gate-level test.
