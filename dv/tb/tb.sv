@@ -102,7 +102,9 @@ module tb;
   endtask
 
   initial begin
-    u_if.rst_n = 1'b0;
+    // fall at time 0 rather than start low, so that every flop sees the reset edge whatever its random start
+    u_if.rst_n = 1'b1;
+    #0 u_if.rst_n = 1'b0;
     u_if.req_valid = 1'b0;
     u_if.rsp_ready = 1'b0;
     u_if.cmd_tvalid = 1'b0;
