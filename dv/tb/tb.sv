@@ -90,6 +90,9 @@ module tb;
   else env.fail("apb_pready_o unknown during a transfer");
 
   task automatic finish_test();
+    string missing[$];
+    env.scenarios.report(missing);
+    foreach (missing[i]) env.fail($sformatf("the case claims %s and never reached it", missing[i]));
     $display("lookups %0d accepted, %0d responded, %0d at most outstanding, latency max %0d (recirculated %0d), commands %0d completed",
              env.accepted, env.responded, env.max_outstanding, env.latency_max, env.latency_max_recirc, env.cpl_checked);
     if (env.errors == 0) $display("TEST PASSED");
@@ -99,7 +102,9 @@ module tb;
   endtask
 
   initial begin
-    u_if.rst_n = 1'b0;
+    // fall at time 0 rather than start low, so that every flop sees the reset edge whatever its random start
+    u_if.rst_n = 1'b1;
+    #0 u_if.rst_n = 1'b0;
     u_if.req_valid = 1'b0;
     u_if.rsp_ready = 1'b0;
     u_if.cmd_tvalid = 1'b0;

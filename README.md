@@ -74,7 +74,9 @@ Tests listed in `dv/known_failures.txt` are run and reported but do not fail `ma
 
 All simulation figures come from the reduced test configuration, seed 1, in the team simulator, and are
 printed as `FIGURE` lines by `make figures` (the cases `latency`, `rate_share`, `rate_burst`, `memstats`,
-`alloc_fill`, `ecmp_groups` and `slots_worst_shape` of `dv/tb/tests.txt`). Synthesis figures are the layout-estimate slack at the ASAP7
+`alloc_fill`, `ecmp_groups` and `slots_worst_shape` of `dv/tb/tests.txt`). `make figures-full` runs the long versions outside
+CI: both rate runs over 200,000 cycles, and the memory runs in the default configuration at 262,144
+prefixes. Synthesis figures are the layout-estimate slack at the ASAP7
 slow corner; the same runs report the netlist before buffer repair at -1.5 ns (stage), -3.0 ns
 (root) and -0.8 ns (next-hop resolver), mostly on nets that fan out to many macro rows, which placement buffers. The whole block has
 been synthesized (see Synthesis below) but not laid out.
@@ -106,7 +108,20 @@ are random, IPv4 and IPv6 mixed, in one VRF or spread over 4,096 VRFs.
 | Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +6.9 ps | `make synth-units` |
 
 The memory-per-prefix line of every one of the nine IPv4 cases and of the IPv6 cases is printed by the
-same run, at 200 prefixes each.
+same run, at 200 prefixes each. `make figures-full FULL_COUNT=4096` gives the nine IPv4 cases at 4,096
+prefixes in the default configuration:
+
+| IPv4 case | Trie and result bits per prefix at 4,096 prefixes |
+|---|---|
+| constant, one-sided | 32.2 |
+| constant, constant step | 66.9 |
+| constant, random step | 80.9 |
+| /24-concentrated, one-sided | 44.7 |
+| /24-concentrated, constant step | 66.8 |
+| /24-concentrated, random step | 79.1 |
+| random, one-sided | 63.6 |
+| random, constant step | 59.2 |
+| random, random step | 63.7 |
 
 ## Synthesis
 
@@ -170,12 +185,15 @@ the map states.
 - Under insert and delete churn the first NO_MEMORY came at 84.9% occupancy with seed 1 of
   `tb/alloc_fill`, under the 85% target. Seed 2 gives 85.7%, and seeds 3 to 6, run by hand, give
   89.9%, 84.7%, 84.4% and 86.3%.
-- The 200,000-cycle rate run and the 256k-prefix memory run have not been made; the figures above are
-  from shorter runs.
 - The whole block meets 575 MHz by only 1.9 ps by the layout estimate, on the wide RAM read path of S1
   and S2. Placement has not been run to confirm it.
 - The ECMP member RAM is built as two banks of 5,120 words, three 2048x39 macros each, where the macro
   map has one bank of five macros. The reorder buffer's side RAM has a word wider than 64 bits and takes
   two 128x64 register files, where the map has one.
+- The 256k-prefix memory run has not been made. Loading through the command port takes about 340
+  cycles a prefix, so a 256k case takes about 88 million cycles, about four hours in the team simulator.
+  The largest run made, 32,768 prefixes of the /24-concentrated random-step case, took 127.4 bits per
+  prefix. The step of the random value distribution scales with the count, so a smaller table is not a
+  scaled copy of the 256k one, and this figure does not predict the 256k one.
 - Not run yet: line and branch coverage, formal proofs, place and route, equivalence checking of the
   netlist and a gate-level test.
