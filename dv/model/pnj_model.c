@@ -50,6 +50,8 @@ enum { CH_NONE, CH_ROUTE, CH_HOST, CH_ACL, CH_ECMP };
 #define MAX_MEMBERS 64
 #define KEPT_BEATS 17
 #define ACL_CLASS_BOUNDARIES 511
+#define ACL_FIRST_MEM 32
+#define ACL_LAST_MEM 77
 
 typedef struct {
   int route_hit;
@@ -136,6 +138,8 @@ typedef struct {
   map_t hosts;
   map_t subtree;
   acl_rule_t rules[NUM_RULES];
+  u128_t acl_kept[4][2 * NUM_RULES];
+  int acl_kept_count[4];
   group_t groups[NUM_GROUPS];
   cmd_t *log;
   int log_base;
@@ -602,30 +606,39 @@ static int cmp_u128_qsort(const void *a, const void *b) { return u128_cmp(*(cons
 /*
  * A boundary is where a class interval starts: the low end of a range unless it
  * is the bottom of the field, and the value after the high end unless that is
- * past the top of the field.
+ * past the top of the field. With kept set, the boundaries that a delete may
+ * have left behind after a parity error are counted too.
  */
-static int acl_boundaries(const acl_rule_t *extra, int field) {
-  static u128_t values[2 * (NUM_RULES + 1)];
+static int acl_edges(const acl_rule_t *rule, int field, u128_t *values) {
   u128_t top;
+  range_t range;
+  int n = 0;
+  top.hi = field < 2 ? ~0ull : 0;
+  top.lo = field < 2 ? ~0ull : 0xFFFFull;
+  range = acl_field_range(rule, field);
+  if (!u128_eq(range.lo, zero128)) {
+    values[n++] = range.lo;
+  }
+  if (!u128_eq(range.hi, top)) {
+    values[n++] = u128_add1(range.hi);
+  }
+  return n;
+}
+
+static int acl_boundaries(const acl_rule_t *extra, int field, int kept) {
+  static u128_t values[4 * (NUM_RULES + 1)];
   int n = 0;
   int distinct = 0;
   int i;
 
-  top.hi = field < 2 ? ~0ull : 0;
-  top.lo = field < 2 ? ~0ull : 0xFFFFull;
   for (i = 0; i <= NUM_RULES; i++) {
     const acl_rule_t *rule = i < NUM_RULES ? &cur->rules[i] : extra;
-    range_t range;
-    if (!rule || !rule->valid) {
-      continue;
+    if (rule && rule->valid) {
+      n += acl_edges(rule, field, values + n);
     }
-    range = acl_field_range(rule, field);
-    if (!u128_eq(range.lo, zero128)) {
-      values[n++] = range.lo;
-    }
-    if (!u128_eq(range.hi, top)) {
-      values[n++] = u128_add1(range.hi);
-    }
+  }
+  for (i = 0; kept && i < cur->acl_kept_count[field]; i++) {
+    values[n++] = cur->acl_kept[field][i];
   }
   qsort(values, (size_t)n, sizeof(u128_t), cmp_u128_qsort);
   for (i = 0; i < n; i++) {
@@ -634,6 +647,18 @@ static int acl_boundaries(const acl_rule_t *extra, int field) {
     }
   }
   return distinct;
+}
+
+static void acl_keep_edges(const acl_rule_t *rule) {
+  u128_t values[2];
+  int field;
+  int i;
+  for (field = 0; field < 4; field++) {
+    int n = acl_edges(rule, field, values);
+    for (i = 0; i < n && cur->acl_kept_count[field] < 2 * NUM_RULES; i++) {
+      cur->acl_kept[field][cur->acl_kept_count[field]++] = values[i];
+    }
+  }
 }
 
 /* lookup */
@@ -961,7 +986,7 @@ static void predict(cmd_t *c) {
         return;
       }
       for (field = 0; field < 4; field++) {
-        if (acl_boundaries(&d.rule, field) > ACL_CLASS_BOUNDARIES) {
+        if (acl_boundaries(&d.rule, field, 0) > ACL_CLASS_BOUNDARIES) {
           c->status = ST_TABLE_FULL;
           return;
         }
@@ -971,6 +996,11 @@ static void predict(cmd_t *c) {
       ch->old_rule = cur->rules[d.index];
       ch->new_rule = d.rule;
       c->alt = parity;
+      for (field = 0; field < 4; field++) {
+        if (acl_boundaries(&d.rule, field, 1) > ACL_CLASS_BOUNDARIES) {
+          c->alt |= 1 << ST_TABLE_FULL;
+        }
+      }
       break;
     }
     case OP_ACL_DELETE:
@@ -1137,6 +1167,10 @@ int pnj_model_cmd_complete(int index, int opcode, int cmd_id, int status, int de
       snprintf(message, sizeof(message), "command %d opcode 0x%02x: %s detail expected %d, seen %d", index, c->opcode,
                status_name(status), c->detail, detail);
       return 0;
+    }
+    if (status == ST_OK && c->opcode == OP_ACL_DELETE && cur->parity_mem >= ACL_FIRST_MEM &&
+        cur->parity_mem <= ACL_LAST_MEM) {
+      acl_keep_edges(&c->change.old_rule);
     }
     return 1;
   }
@@ -1540,6 +1574,168 @@ int pnj_model_selftest(void) {
       errors++;
     }
   }
+  return errors;
+}
+
+/* self test of the ACL rules of the interface specification, on a scratch model */
+
+static void acl_beats(uint64_t *beats, int index, int action, int family, const acl_rule_t *r) {
+  beats[0] = ((uint64_t)OP_ACL_WRITE << 56) | ((uint64_t)(index & 0x3FF) << 30) | ((uint64_t)(action & 0xFF) << 22) |
+             ((uint64_t)family << 21) | ((uint64_t)r->proto_any << 20) | ((uint64_t)(r->protocol & 0xFF) << 12) |
+             ((uint64_t)r->dscp_any << 11) | ((uint64_t)(r->dscp & 0x3F) << 5);
+  beats[1] = ((uint64_t)r->src_port_lo << 48) | ((uint64_t)r->src_port_hi << 32) | ((uint64_t)r->dst_port_lo << 16) |
+             (uint64_t)r->dst_port_hi;
+  beats[2] = ((uint64_t)r->src_len << 8) | (uint64_t)r->dst_len;
+  beats[3] = r->src.hi;
+  beats[4] = r->src.lo;
+  beats[5] = r->dst.hi;
+  beats[6] = r->dst.lo;
+}
+
+static int acl_last;
+
+static int acl_send(const uint64_t *beats, int n) {
+  int i;
+  for (i = 0; i < n; i++) {
+    acl_last = pnj_model_cmd_beat((int64_t)beats[i], i == n - 1);
+  }
+  return cmd_at(acl_last)->status;
+}
+
+static int acl_write_status(int index, int action, int family, const acl_rule_t *r) {
+  uint64_t beats[7];
+  acl_beats(beats, index, action, family, r);
+  return acl_send(beats, 7);
+}
+
+static int acl_delete_status(int index) {
+  uint64_t beat = ((uint64_t)OP_ACL_DELETE << 56) | ((uint64_t)(index & 0x3FF) << 30);
+  return acl_send(&beat, 1);
+}
+
+static acl_rule_t acl_rule_any(void) {
+  acl_rule_t r;
+  memset(&r, 0, sizeof(r));
+  r.proto_any = 1;
+  r.dscp_any = 1;
+  r.src_port_hi = 0xFFFF;
+  r.dst_port_hi = 0xFFFF;
+  return r;
+}
+
+/* the destination is 0.0.0.1, or ::ffff:0.0.0.1 for an ipv6 request */
+static int acl_answer(int family, uint64_t src_hi, uint64_t src_lo, int dst_port) {
+  int64_t dst_lo = family ? 0x0000FFFF00000001ll : 1;
+  request_t r = make_request(0, family, (int64_t)src_hi, (int64_t)src_lo, 0, dst_lo, 6, 1, dst_port, 0, 0xFFFF);
+  answer_t a;
+  evaluate(&r, -1, &a);
+  return a.acl_hit ? a.acl_rule : -1;
+}
+
+#define ACL_EXPECT(cond, ...)                                  \
+  do {                                                         \
+    if (!(cond) && errors++ == 0) {                            \
+      snprintf(message, sizeof(message), __VA_ARGS__);         \
+    }                                                          \
+  } while (0)
+
+int pnj_model_acl_selftest(void) {
+  model_t *saved;
+  model_t scratch;
+  acl_rule_t r;
+  int errors = 0;
+  int status;
+  int k;
+
+  ensure();
+  saved = cur;
+  memset(&scratch, 0, sizeof(scratch));
+  scratch.host_full_threshold = 16384;
+  scratch.parity_mem = -1;
+  cur = &scratch;
+  message[0] = 0;
+
+  /* ipv4 rule 10.0.0.0/8 against ipv4, mapped ipv6 and plain ipv6 sources */
+  r = acl_rule_any();
+  r.src_len = 8;
+  r.src.lo = 0x0A000000ull;
+  ACL_EXPECT(acl_write_status(20, 1, 0, &r) == ST_OK, "ipv4 rule write refused");
+  ACL_EXPECT(acl_answer(0, 0, 0x0A010203ull, 80) == 20, "ipv4 rule missed 10.1.2.3");
+  ACL_EXPECT(acl_answer(0, 0x1234ull, 0xABCD00000A010203ull, 80) == 20, "upper bits of an ipv4 request were used");
+  ACL_EXPECT(acl_answer(1, 0, 0x0000FFFF0A010203ull, 80) == 20, "ipv4 rule missed ::ffff:10.1.2.3");
+  ACL_EXPECT(acl_answer(1, 0, 0x0A010203ull, 80) == -1, "ipv4 rule matched ::10.1.2.3");
+  ACL_EXPECT(acl_answer(0, 0, 0x0B010203ull, 80) == -1, "ipv4 rule matched 11.1.2.3");
+
+  /* ipv6 rule ::ffff:0:0/96 matches every ipv4 request, and only mapped ipv6 ones */
+  r = acl_rule_any();
+  r.src_len = 96;
+  r.src.lo = 0x0000FFFF00000000ull;
+  ACL_EXPECT(acl_write_status(30, 2, 1, &r) == ST_OK, "ipv6 rule write refused");
+  ACL_EXPECT(acl_answer(0, 0, 0xC0000201ull, 80) == 30, "::ffff:0:0/96 missed an ipv4 request");
+  ACL_EXPECT(acl_answer(1, 0x20010DB800000000ull, 1, 80) == -1, "::ffff:0:0/96 matched 2001:db8::1");
+
+  /* first match by index, whatever the order of the writes */
+  r = acl_rule_any();
+  r.dst_port_lo = 1000;
+  r.dst_port_hi = 2000;
+  ACL_EXPECT(acl_write_status(10, 3, 1, &r) == ST_OK, "port rule write refused");
+  ACL_EXPECT(acl_answer(0, 0, 0x0A010203ull, 1500) == 10, "rule 10 did not win over rule 20");
+  ACL_EXPECT(acl_answer(0, 0, 0x0A010203ull, 2001) == 20, "rule 20 lost past the port range of rule 10");
+  ACL_EXPECT(acl_answer(0, 0, 0x0B010203ull, 999) == 30, "rule 30 lost below the port range of rule 10");
+
+  /* statuses */
+  ACL_EXPECT(acl_write_status(10, 4, 1, &r) == ST_IN_USE, "write to a valid index not IN_USE");
+  ACL_EXPECT(acl_delete_status(11) == ST_NOT_FOUND, "delete of an invalid index not NOT_FOUND");
+  ACL_EXPECT(acl_delete_status(10) == ST_OK, "delete refused");
+  ACL_EXPECT(acl_answer(0, 0, 0x0A010203ull, 1500) == 20, "deleted rule still matches");
+  ACL_EXPECT(acl_delete_status(10) == ST_NOT_FOUND, "second delete not NOT_FOUND");
+
+  /* class count: 1,000 and 2,001 from 1000..2000, 0 and 65,536 are no boundaries */
+  r.valid = 1;
+  ACL_EXPECT(acl_boundaries(&r, 3, 0) == 2, "ports 1000..2000 give %d boundaries", acl_boundaries(&r, 3, 0));
+  r.dst_port_lo = 0;
+  r.dst_port_hi = 0xFFFF;
+  ACL_EXPECT(acl_boundaries(&r, 3, 0) == 0, "ports 0..65535 give %d boundaries", acl_boundaries(&r, 3, 0));
+  ACL_EXPECT(acl_boundaries(NULL, 0, 0) == 4, "ipv4 /8 and ::ffff:0:0/96 give %d source boundaries",
+             acl_boundaries(NULL, 0, 0));
+
+  /* 511 boundaries in the destination port field are allowed, the 512th is not */
+  for (k = 0; k < 255; k++) {
+    r = acl_rule_any();
+    r.dst_port_lo = 2 * k + 1;
+    r.dst_port_hi = 2 * k + 1;
+    status = acl_write_status(100 + k, 5, 1, &r);
+    ACL_EXPECT(status == ST_OK, "port rule %d completed %s", k, status_name(status));
+  }
+  r.dst_port_lo = 600;
+  r.dst_port_hi = 600;
+  ACL_EXPECT(acl_write_status(400, 6, 1, &r) == ST_TABLE_FULL, "512 port boundaries not TABLE_FULL");
+  ACL_EXPECT(!cur->rules[400].valid, "TABLE_FULL write took effect");
+  r.dst_port_lo = 510;
+  r.dst_port_hi = 510;
+  ACL_EXPECT(acl_write_status(400, 6, 1, &r) == ST_OK, "511th port boundary refused");
+  ACL_EXPECT(acl_write_status(401, 6, 1, &r) == ST_OK, "shared boundaries refused");
+  r.dst_port_lo = 0;
+  r.dst_port_hi = 0xFFFF;
+  ACL_EXPECT(acl_write_status(402, 6, 1, &r) == ST_OK, "full port range refused at 511 boundaries");
+  r.dst_port_lo = 700;
+  r.dst_port_hi = 0xFFFF;
+  ACL_EXPECT(acl_write_status(403, 6, 1, &r) == ST_TABLE_FULL, "one more boundary not TABLE_FULL");
+  ACL_EXPECT(acl_delete_status(100) == ST_OK, "delete at the limit refused");
+  ACL_EXPECT(acl_write_status(403, 6, 1, &r) == ST_OK, "write refused with room for its boundary");
+
+  /* a delete that met a parity error after its commit may leave its boundaries, so TABLE_FULL becomes possible */
+  cur->parity_mem = ACL_FIRST_MEM;
+  ACL_EXPECT(acl_delete_status(101) == ST_OK, "delete of rule 101 refused");
+  ACL_EXPECT(pnj_model_cmd_complete(acl_last, OP_ACL_DELETE, 0, ST_OK, 0), "delete completion of rule 101 refused");
+  cur->parity_mem = -1;
+  r.dst_port_lo = 800;
+  r.dst_port_hi = 800;
+  ACL_EXPECT(acl_write_status(404, 6, 1, &r) == ST_OK, "write refused after a delete with a parity error");
+  ACL_EXPECT((cmd_at(acl_last)->alt >> ST_TABLE_FULL) & 1, "TABLE_FULL not allowed with kept boundaries");
+
+  model_free(&scratch);
+  cur = saved;
   return errors;
 }
 
