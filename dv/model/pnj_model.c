@@ -1632,6 +1632,11 @@ static int acl_answer(int family, uint64_t src_hi, uint64_t src_lo, int dst_port
   return a.acl_hit ? a.acl_rule : -1;
 }
 
+/* the ipv4 request from 10.1.2.3 to 0.0.0.1, destination port 7, judged with commands from first on in flight */
+static int acl_seen(int first, int hit, int rule, int action) {
+  return pnj_model_lookup_check(0, 0, 0, 0x0A010203ll, 0, 1, 6, 1, 7, 0, 0xFFFF, first, -1, 0, 0, 0, hit, rule, action);
+}
+
 #define ACL_EXPECT(cond, ...)                                  \
   do {                                                         \
     if (!(cond) && errors++ == 0) {                            \
@@ -1734,6 +1739,21 @@ int pnj_model_acl_selftest(void) {
   ACL_EXPECT(acl_write_status(404, 6, 1, &r) == ST_OK, "write refused after a delete with a parity error");
   ACL_EXPECT((cmd_at(acl_last)->alt >> ST_TABLE_FULL) & 1, "TABLE_FULL not allowed with kept boundaries");
 
+  /* a write in flight: the rule is seen or not, and no other answer is taken */
+  r = acl_rule_any();
+  r.dst_port_lo = 7;
+  r.dst_port_hi = 7;
+  ACL_EXPECT(acl_write_status(2, 9, 1, &r) == ST_OK, "rule 2 write refused");
+  ACL_EXPECT(acl_seen(acl_last, 1, 2, 9), "rule 2 in flight not accepted");
+  ACL_EXPECT(acl_seen(acl_last, 1, 20, 1), "rule 20 with rule 2 in flight not accepted");
+  ACL_EXPECT(!acl_seen(acl_last, 1, 30, 2), "rule 30 accepted where rule 20 matches");
+  ACL_EXPECT(!acl_seen(acl_last, 0, 0, 0), "a miss accepted where rule 20 matches");
+  ACL_EXPECT(!acl_seen(acl_last + 1, 1, 20, 1), "rule 20 accepted after the write of rule 2 completed");
+  ACL_EXPECT(!acl_seen(acl_last, 1, 2, 8), "rule 2 accepted with a wrong action");
+
+  if (errors == 0) {
+    message[0] = 0;
+  }
   model_free(&scratch);
   cur = saved;
   return errors;
