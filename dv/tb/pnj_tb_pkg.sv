@@ -26,6 +26,7 @@ package pnj_tb_pkg;
   import "DPI-C" function int pnj_model_route_count(int vrf, int family);
   import "DPI-C" function int pnj_model_host_count();
   import "DPI-C" function int pnj_model_selftest();
+  import "DPI-C" function int pnj_model_acl_selftest();
 
   // table generator
   import "DPI-C" function int pnj_gen_case(int kind, int target, int seed, int option);

@@ -1645,6 +1645,8 @@ class pnj_tests;
     walk_check("at the first NO_MEMORY");
   endtask
 
+  `include "pnj_tb_acl_tests.svh"
+
   task run_test(string name);
     case (name)
       "reset_sweep": test_reset_sweep();
@@ -1679,6 +1681,7 @@ class pnj_tests;
       // variants of one test differ in their plusargs only
       default:
         if (name.substr(0, 10) == "route_churn") test_route_churn();
+        else if (name.substr(0, 3) == "acl_") run_acl_test(name);
         else if (name.substr(0, 3) == "rate" || name.substr(0, 6) == "latency")
           envelope_run(plusarg_string("pattern", "share"), plusarg_int("cycles", 200000), 1'b1);
         else env.fail($sformatf("unknown test %s", name));
