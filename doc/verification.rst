@@ -198,6 +198,23 @@ completion_order         mixed commands, one completion each, in order
 add_delete_back_to_back  add and delete of one prefix with lookups between
 route_replace            add of an existing prefix under traffic
 acl_in_use               write to a valid rule index
+acl_delete_rewrite       delete, repeated delete and rewrite of one index, and
+                         a delete and a write of it back to back under traffic
+acl_table_full           an address and a port field at 511 boundaries, then
+                         writes that need one more
+acl_mapped               IPv4 rules against mapped IPv6 requests, and IPv6
+                         rules in ``::ffff:0:0/96`` against IPv4 requests
+acl_overlap              rules that all match one packet, written and deleted
+                         in random index order
+acl_random_scan          1,024 random rules against the linear scan of the
+                         model, then deletes and rewrites under traffic
+acl_rate                 ACL writes and deletes under lookups at 77.6% of
+                         cycles, with no request stall
+acl_reset                reset in the middle of an ACL write, and a write
+                         presented in the first cycle after reset
+acl_update_slots         a write and a delete that shift every rank of the
+                         four range fields, slots against the derived worst
+                         case
 ecmp_rewrite_traffic     group rewrites and empties while lookups use it
 hash_worked_example      the worked example of the interface specification
 response_backpressure    long ``rsp_ready_i`` low periods, no loss
