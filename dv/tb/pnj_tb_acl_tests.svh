@@ -604,13 +604,13 @@
     acl_start();
     backpressure();
 
-    // shared prefixes and port edges keep every field under its boundary limit
-    for (int i = 0; i < 48; i++) begin
+    // few shared prefixes and port edges keep the classes, and so the slots of every write, few
+    for (int i = 0; i < 16; i++) begin
       sources.push_back(env.random128());
       destinations.push_back(env.random128());
       lengths.push_back(env.range(0, 128));
     end
-    for (int i = 0; i < 100; i++) edges.push_back(env.range(0, 65535));
+    for (int i = 0; i < 32; i++) edges.push_back(env.range(0, 65535));
     edges.sort();
 
     for (int i = 0; i < 1024; i++) order.push_back(i);
