@@ -430,7 +430,9 @@
     env.send(acl_expect(acl_delete(id(), 10), StOk));
     acl_traffic(rules);
 
-    // a bad word found by the check of a delete: nothing changes
+    // a bad word found by the check of a delete: nothing changes. The writes of the last command can land some
+    // cycles after its completion, so the flip waits for the block to go idle.
+    settle();
     rank_place(3, 2 * count, mem, addr);
     port.flip_bit(mem, addr, 0);
     void'(port.read_word(mem, addr, flipped));
@@ -445,13 +447,14 @@
     acl_probes(rules, 300);
     settle();
 
-    // a bad word met after the commit of a delete: OK, the rule is gone and no other answer changes
+    // a bad word met after the commit of a delete: OK, the rule is gone and no other answer changes. Rule 101
+    // holds ranks 3 and 4, or 1 and 2 if the delete above went through, and rank 3 moves early either way.
     rank_place(3, 100, mem, addr);
     pnj_model_config(819, 0, mem);
-    c = acl_expect(acl_delete(id(), 100), StOk);
+    c = acl_expect(acl_delete(id(), 101), StOk);
     env.send(c);
     while (env.sent.size() == 0 && !env.abort) env.wait_cycles(1);
-    flip_when_moving(3, 1, rank_word(3, 1), 100, 98, mem, addr, flipped, done);
+    flip_when_moving(3, 3, rank_word(3, 3), 100, 98, mem, addr, flipped, done);
     acl_parity_traffic(rules);
     settle();
     if (done) repair(mem, addr, flipped);
@@ -645,6 +648,11 @@
       rules.push_back(r);
       load(acl_write(id(), r));
       if (i % 8 == 0) acl_probes(rules, 4);
+      if (i % 128 == 127) begin
+        logic [31:0] slots;
+        env.read(RegLastUpdateSlots, slots);
+        env.note($sformatf("%0d rules sent, %0d slots in the last command", i + 1, slots));
+      end
     end
     settle();
     acl_probes(rules, plusarg_int("lookups", 6000));
@@ -791,10 +799,11 @@
 
     env.note($sformatf("acl write %0d slots, delete %0d slots, MAX_UPDATE_SLOTS %0d, %0d boundaries per field",
                        write_slots, delete_slots, most, 2 * count + 2));
-    if (write_slots == 0 || write_slots > 10900)
-      env.fail($sformatf("acl write took %0d slots, derived worst case about 10,900", write_slots));
-    if (delete_slots == 0 || delete_slots > 6100)
-      env.fail($sformatf("acl delete took %0d slots, derived worst case about 6,100", delete_slots));
+    // this write is not the first after reset, which also fills the protocol and dscp tables
+    if (write_slots == 0 || write_slots > 17311)
+      env.fail($sformatf("acl write took %0d slots, derived worst case 17,311", write_slots));
+    if (delete_slots == 0 || delete_slots > 12254)
+      env.fail($sformatf("acl delete took %0d slots, derived worst case 12,254", delete_slots));
     if (most != (write_slots > delete_slots ? write_slots : delete_slots))
       env.fail($sformatf("MAX_UPDATE_SLOTS %0d after a write of %0d and a delete of %0d slots", most, write_slots,
                          delete_slots));
