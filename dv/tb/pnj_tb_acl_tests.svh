@@ -448,13 +448,13 @@
     settle();
 
     // a bad word met after the commit of a delete: OK, the rule is gone and no other answer changes. Rule 101
-    // holds ranks 3 and 4, or 1 and 2 if the delete above went through, and rank 3 moves early either way.
+    // holds ranks 3 and 4, and rank 4 is the first to move whichever edge is released first.
     rank_place(3, 100, mem, addr);
     pnj_model_config(819, 0, mem);
     c = acl_expect(acl_delete(id(), 101), StOk);
     env.send(c);
     while (env.sent.size() == 0 && !env.abort) env.wait_cycles(1);
-    flip_when_moving(3, 3, rank_word(3, 3), 100, 98, mem, addr, flipped, done);
+    flip_when_moving(3, 4, rank_word(3, 4), 100, 98, mem, addr, flipped, done);
     acl_parity_traffic(rules);
     settle();
     if (done) repair(mem, addr, flipped);
