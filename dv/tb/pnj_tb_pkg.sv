@@ -30,6 +30,7 @@ package pnj_tb_pkg;
                                                       longint start, output longint hi, output longint lo);
   import "DPI-C" function int pnj_model_host_count();
   import "DPI-C" function int pnj_model_selftest();
+  import "DPI-C" function int pnj_model_acl_selftest();
 
   // table generator
   import "DPI-C" function int pnj_gen_case(int kind, int target, int seed, int option);
