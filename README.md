@@ -89,10 +89,10 @@ are random, IPv4 and IPv6 mixed, in one VRF or spread over 4,096 VRFs.
 |---|---|---|---|
 | Request stall cycles at 77.6% offered load with 500,000 route updates/s, largest recirculated share | 0 over 200,000 cycles | 0 over 50,000 cycles | `make figures` (rate_share) |
 | Request stall cycles, longest recirculating burst | 0 over 200,000 cycles | 0 over 50,000 cycles | `make figures` (rate_burst) |
-| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 58 | `make figures` (rate_share) |
-| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 62 | `make figures` (latency, rate_burst) |
+| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 60 | `make figures` (rate_share) |
+| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 64 | `make figures` (latency, rate_burst) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 34 | `make figures` (rate_share) |
-| Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 36 | `make figures` (ecmp_groups) |
+| Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
 | Maintenance slots of the worst route update shape (122 derived) | at most 128 | 94 | `make figures` (slots_worst_shape) |
 | Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 84.9% (missed; seed 2 of `make test`: 85.7%) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
