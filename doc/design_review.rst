@@ -125,7 +125,7 @@ as stated, except where the table says otherwise.
      - Every ACL word a command uses is read and checked before its first
        write. A later error moves the shifted boundaries back. After a
        delete's commit it leaves an unused boundary and completes OK.
-     - planned with the ACL rule updater, which is not built
+     - ``unit/update_acl``, ``tb/acl_parity_shift``
    * - DR-15
      - A delete that turned a wide child into a compact one grew the parent's
        compact array in a full memory, and the reserve rule refused it.
