@@ -3,6 +3,7 @@ rtl/pnj_pkg.sv
 rtl/pnj_update_trie_pkg.sv
 rtl/pnj_host_pkg.sv
 rtl/pnj_acl_pkg.sv
+rtl/pnj_update_acl_pkg.sv
 rtl/pnj_rst_sync.sv
 rtl/pnj_fifo.sv
 rtl/pnj_ram_sp.sv
@@ -29,6 +30,8 @@ rtl/pnj_acl_classifier.sv
 rtl/pnj_acl_matcher.sv
 rtl/pnj_acl.sv
 rtl/pnj_update_acl_classes.sv
+rtl/pnj_update_acl_scan.sv
+rtl/pnj_update_acl_stream.sv
 rtl/pnj_update_acl.sv
 rtl/pnj_update_host.sv
 rtl/pnj_update_ecmp.sv

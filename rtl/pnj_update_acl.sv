@@ -3,6 +3,7 @@
 module pnj_update_acl
   import pnj_pkg::*;
   import pnj_acl_pkg::*;
+  import pnj_update_acl_pkg::*;
 #(
     parameter int unsigned Requester = ReqAcl
 ) (
@@ -24,144 +25,6 @@ module pnj_update_acl
     input  mret_t     [    NumRet-1:0] ret_i
 );
 
-  localparam int unsigned MaxBounds = ClassDepth - 1;
-  localparam int unsigned RankWidth = ClassWidth + 1;
-  localparam int unsigned MaxInflight = 8;
-  localparam int unsigned WideDepth = 4;
-  localparam int unsigned InflightWidth = $clog2(MaxInflight + 1);
-  localparam int unsigned NumEdges = 2 * NumRangeFields;
-  localparam int unsigned StackWidth = $clog2(NumEdges + 1);
-  localparam int unsigned Ipv4Width = 32;
-  localparam int unsigned MappedBits = AddrWidth - Ipv4Width;
-  localparam int unsigned TableItems = ProtoDepth + DscpDepth;
-  localparam int unsigned PortBoundWidth = PortWidth + BoundExtraWidth;
-
-  typedef logic [RankWidth-1:0] rank_t;
-  typedef logic [1:0] field_t;
-  typedef logic [InflightWidth-1:0] inflight_t;
-  typedef logic [StackWidth-1:0] stack_ptr_t;
-  typedef logic [$clog2(NumEdges)-1:0] stack_index_t;
-
-  typedef enum logic [3:0] {
-    StIdle    = 4'd0,
-    StSetup   = 4'd1,
-    StValid   = 4'd2,
-    StScan    = 4'd3,
-    StTables  = 4'd4,
-    StDecide  = 4'd5,
-    StMap     = 4'd6,
-    StEdge    = 4'd7,
-    StColumn  = 4'd8,
-    StAction  = 4'd9,
-    StCommit  = 4'd10,
-    StRelease = 4'd11,
-    StFinish  = 4'd12
-  } state_e;
-
-  // steps of one boundary edge: acquire for a write, release for a delete or a rollback
-  typedef enum logic [3:0] {
-    EdBegin   = 4'd0,
-    EdAlloc   = 4'd1,
-    EdCopy    = 4'd2,
-    EdMove    = 4'd3,
-    EdPlace   = 4'd4,
-    EdRefRead = 4'd5,
-    EdDrop    = 4'd6,
-    EdUndo    = 4'd7,
-    EdUndoEnd = 4'd8,
-    EdNext    = 4'd9
-  } edge_e;
-
-  typedef struct packed {
-    logic                     unused;
-    logic [RefcountWidth-1:0] refcount;
-    class_t                   class_id;
-    addr_t                    value;
-  } bound_t;
-
-  // a vector word is kept whole only where it is written back
-  typedef struct packed {
-    logic                      perr;
-    mem_id_t                   mem;
-    ptr_t                      addr;
-    logic                      rule_bit;
-    logic [AddrBoundWidth-1:0] word;
-  } ret_entry_t;
-
-  typedef struct packed {
-    field_t field;
-    rank_t  rank;
-  } edge_ref_t;
-
-  localparam bound_t UnusedBound = '{unused: 1'b1, class_id: BaseClass, default: '0};
-
-  function automatic logic is_address(input field_t field);
-    return (field == field_t'(FieldSrcAddr)) || (field == field_t'(FieldDstAddr));
-  endfunction
-
-  function automatic level_t rank_level(input rank_t rank);
-    level_t level = '0;
-    for (int bit_index = IndexWidth - 1; bit_index >= 0; bit_index--) begin
-      if (rank[bit_index]) begin
-        level = level_t'(IndexWidth - bit_index);
-      end
-    end
-    return level;
-  endfunction
-
-  function automatic mem_id_t rank_mem(input field_t field, input rank_t rank);
-    return bound_mem(32'(field), 0) + mem_id_t'(rank_level(rank));
-  endfunction
-
-  function automatic ptr_t rank_addr(input rank_t rank);
-    return ptr_t'(32'(rank) >> (int'(IndexWidth) - int'(rank_level(rank)) + 1));
-  endfunction
-
-  function automatic rank_t addr_rank(input mem_id_t mem, input ptr_t addr);
-    level_t level = level_t'(32'(mem - MemAclBoundBase) % NumLevels);
-    return rank_t'({addr, 1'b1} << (IndexWidth - 32'(level)));
-  endfunction
-
-  // a port boundary takes the low bits of a return
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bound_t unpack_bound(input field_t field,
-                                          input logic [AddrBoundWidth-1:0] word);
-    bound_t bound;
-    if (is_address(field)) begin
-      bound = bound_t'(word[AddrBoundWidth-1:0]);
-    end else begin
-      bound = '0;
-      {bound.unused, bound.refcount, bound.class_id} = word[PortBoundWidth-1:PortWidth];
-      bound.value = addr_t'(word[PortWidth-1:0]);
-    end
-    return bound;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [WdataWidth-1:0] pack_bound(input field_t field, input bound_t bound);
-    if (is_address(field)) begin
-      return WdataWidth'(bound);
-    end
-    return WdataWidth'({bound.unused, bound.refcount, bound.class_id, bound.value[PortWidth-1:0]});
-  endfunction
-
-  function automatic maint_op_t read_op(input mem_id_t mem, input ptr_t addr);
-    maint_op_t op = '0;
-    op.rd_en   = 1'b1;
-    op.rd_mem  = mem;
-    op.rd_addr = addr;
-    return op;
-  endfunction
-
-  function automatic maint_op_t write_op(input mem_id_t mem, input ptr_t addr);
-    maint_op_t op = '0;
-    op.wr_en   = 1'b1;
-    op.wr_mem  = mem;
-    op.wr_addr = addr;
-    op.wr_src  = WsrcFifo;
-    return op;
-  endfunction
-
   // command
   state_e                            state_q;
   acl_cmd_t                          cmd_q;
@@ -174,25 +37,7 @@ module pnj_update_acl
   logic                              rollback_q;
   logic                              late_perr_q;
   logic                              setup_q;
-
-  // rule ranges per field
-  addr_t      [  NumRangeFields-1:0] lo_q;
-  addr_t      [  NumRangeFields-1:0] hi_q;
-  addr_t      [  NumRangeFields-1:0] next_q;
-  logic       [  NumRangeFields-1:0] has_lo_q;
-  logic       [  NumRangeFields-1:0] has_next_q;
-
-  // boundaries per field and what the scan found
   rank_t      [  NumRangeFields-1:0] count_q;
-  rank_t      [  NumRangeFields-1:0] pos_lo_q;
-  rank_t      [  NumRangeFields-1:0] pos_next_q;
-  logic       [  NumRangeFields-1:0] eq_lo_q;
-  logic       [  NumRangeFields-1:0] eq_next_q;
-  class_t     [  NumRangeFields-1:0] split_lo_q;
-  class_t     [  NumRangeFields-1:0] split_next_q;
-  logic       [  NumRangeFields-1:0] new_lo;
-  logic       [  NumRangeFields-1:0] new_next;
-  logic       [  NumRangeFields-1:0] too_many;
 
   // stream counters
   field_t                            field_q;
@@ -200,31 +45,10 @@ module pnj_update_acl
   rank_t                             item_q;
   rank_t                             item_last_q;
   logic                              items_left_q;
-  inflight_t                         inflight_q;
   logic                              stream_fail_q;
   logic                              perr_q;
   mem_id_t                           perr_mem_q;
-
-  // delete scan: the rule's bit in each class, base class first
-  logic                              prev_bit_q;
-  rank_t                             vector_pop_q;
-
-  // scan compare, one cycle behind the pop
-  logic                              cmp_valid_q;
-  rank_t                             cmp_rank_q;
-  class_t                            cmp_class_q;
-  logic                              cmp_below_lo_q;
-  logic                              cmp_eq_lo_q;
-  logic                              cmp_below_next_q;
-  logic                              cmp_eq_next_q;
-  logic                              bit_valid_q;
-  logic                              bit_q;
-  rank_t                             bit_rank_q;
-
-  // edges done, for the delete's releases and a write's rollback
-  edge_ref_t  [        NumEdges-1:0] stack_q;
-  stack_ptr_t                        stack_ptr_q;
-  edge_ref_t                         stack_top;
+  logic                              columns_done_q;
 
   // current edge
   edge_e                             edge_q;
@@ -242,357 +66,150 @@ module pnj_update_acl
   logic                              move_fail_q;
   rank_t                             move_fail_rank_q;
 
-  // returns
-  mret_t                             ret;
+  // scan results
+  logic                              edge_equal;
+  rank_t                             edge_pos;
+  class_t                            edge_split;
+  addr_t                             edge_value;
+  logic       [  NumRangeFields-1:0] too_many;
+  logic                              cmp_valid;
+
+  logic                              bit_valid;
+  edge_ref_t                         stack_top;
+  stack_ptr_t                        stack_ptr;
+  logic                              field_start;
+  logic                              stack_pop;
+
+  // stream
   logic                              ret_mine;
-  ret_entry_t                        ret_entry;
   logic                              head_valid;
   ret_entry_t                        head;
-  logic                              wide_stream;
-  logic                              wide_valid;
-  logic       [      WdataWidth-1:0] wide_data;
-  logic                              pop;
   logic                              head_bound;
   bound_t                            head_word;
   rank_t                             head_rank;
-
-  // slot output register
-  logic                              out_valid_q;
-  maint_op_t                         out_op_q;
-  logic       [      WdataWidth-1:0] out_wdata_q;
-  logic                              out_free;
-  logic                              load;
-  logic                              load_read;
-  maint_op_t                         load_op;
-  logic       [      WdataWidth-1:0] load_wdata;
+  logic                              pop;
   logic                              issue;
-  logic                              pop_load;
   logic                              skip;
-  rank_t                             move_target;
   logic                              idle;
-  logic                              columns_done_q;
-  logic                              stack_push;
-  edge_ref_t                         stack_entry;
+  logic                              final_load;
+  inflight_t                         inflight;
+  logic                              unused_ret;
 
   // classes
   logic                              alloc;
   logic                              alloc_valid;
   class_t                            alloc_class;
   logic                              free_class;
-  field_t                            free_field;
+
   class_t                            free_class_id;
-  logic                              inside_write;
-  field_t                            inside_field;
-  class_t                            inside_class;
-  logic                              inside_bit;
+
   logic                              used;
   logic                              query_inside;
-  class_t                            column_class;
-  logic                              column_bit;
-  logic                              unused_ret;
 
   assign acl_ready_o = (state_q == StIdle) && !done_q;
+  assign unused_ret  = ^{issued_mtag_i, ret_i};
 
-  // returns are kept in order; reads are issued only while their return has room
-  assign ret = ret_i[RetAcl];
-  assign ret_mine = ret.valid && (mtag_requester(ret.mtag) == RequesterWidth'(Requester));
-  assign ret_entry = '{
-          perr: ret.perr,
-          mem: ret.mem,
-          addr: ret.addr,
-          rule_bit: ret.data[cmd_q.rule],
-          word: ret.data[AddrBoundWidth-1:0]
-      };
-  assign wide_stream = (state_q == StColumn) || (state_q == StEdge && edge_q == EdCopy);
-  assign unused_ret = ^{ret.walk, ret.pass2, ret.fmt, ret.mtag, issued_mtag_i, ret_i};
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  pnj_fifo #(
-      .Depth        (MaxInflight),
-      .T            (ret_entry_t),
-      .CreditChecked(1'b1)
-  ) u_returns (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(ret_mine),
-      .push_ready_o(),
-      .push_data_i (ret_entry),
-      .pop_valid_o (head_valid),
-      .pop_ready_i (pop),
-      .pop_data_o  (head),
-      .count_o     ()
-  );
-
-  pnj_fifo #(
-      .Depth        (WideDepth),
-      .T            (logic [WdataWidth-1:0]),
-      .CreditChecked(1'b1)
-  ) u_wide_returns (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(ret_mine && wide_stream),
-      .push_ready_o(),
-      .push_data_i (ret.data),
-      .pop_valid_o (wide_valid),
-      .pop_ready_i (pop && wide_stream),
-      .pop_data_o  (wide_data),
-      .count_o     ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign head_bound  = (head.mem >= MemAclBoundBase) && (head.mem < MemAclProto);
-  assign head_word   = unpack_bound(field_q, head.word);
-  assign head_rank   = addr_rank(head.mem, head.addr);
-  assign move_target = move_up_q ? head_rank + 1'b1 : head_rank - 1'b1;
-
-  pnj_update_acl_classes u_classes (
+  pnj_update_acl_stream #(
+      .Requester(Requester)
+  ) u_stream (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .alloc_i       (alloc),
-      .alloc_field_i (field_q),
-      .alloc_valid_o (alloc_valid),
-      .alloc_class_o (alloc_class),
-      .free_i        (free_class),
-      .free_field_i  (free_field),
-      .free_class_i  (free_class_id),
-      .inside_write_i(inside_write),
-      .inside_field_i(inside_field),
-      .inside_class_i(inside_class),
-      .inside_i      (inside_bit),
-      .used_field_i  (field_q),
-      .used_class_i  (class_t'(item_q)),
-      .used_o        (used),
-      .query_field_i (field_q),
-      .query_class_i (column_class),
-      .query_inside_o(query_inside)
+      .ret_i         (ret_i[RetAcl]),
+      .state_i       (state_q),
+      .edge_i        (edge_q),
+      .cmd_i         (cmd_q),
+      .field_i       (field_q),
+      .column_i      (column_q),
+      .item_i        (item_q),
+      .items_left_i  (items_left_q),
+      .stream_fail_i (stream_fail_q),
+      .move_up_i     (move_up_q),
+      .edge_class_i  (edge_class_q),
+      .edge_word_i   (edge_word_q),
+      .edge_rank_i   (edge_rank_q),
+      .used_i        (used),
+      .query_inside_i(query_inside),
+      .cmp_valid_i   (cmp_valid),
+      .bit_valid_i   (bit_valid),
+      .ret_mine_o    (ret_mine),
+      .head_valid_o  (head_valid),
+      .head_o        (head),
+      .head_bound_o  (head_bound),
+      .head_word_o   (head_word),
+      .head_rank_o   (head_rank),
+      .pop_o         (pop),
+      .issue_o       (issue),
+      .skip_o        (skip),
+      .idle_o        (idle),
+      .final_load_o  (final_load),
+      .inflight_o    (inflight),
+      .req_valid_o   (req_valid_o),
+      .req_ready_i   (req_ready_i),
+      .req_op_o      (req_op_o),
+      .req_wdata_o   (req_wdata_o)
   );
 
-  // table full: a new boundary is an edge with no equal boundary
-  always_comb begin
-    for (int unsigned field = 0; field < NumRangeFields; field++) begin
-      new_lo[field] = has_lo_q[field] && !eq_lo_q[field];
-      new_next[field] = has_next_q[field] && !eq_next_q[field];
-      too_many[field] = (count_q[field] + rank_t'(new_lo[field]) + rank_t'(new_next[field]))
-          > rank_t'(MaxBounds);
-    end
-  end
+  assign req_key_o = '0;
+
+  // the next field of a scan starts after the valid bit or after the last rank of a field
+  assign field_start = (state_q == StValid && pop && cmd_q.remove == head.word[0])
+      || (state_q == StScan && idle && !stream_fail_q
+          && field_q != field_t'(NumRangeFields - 1));
+  assign stack_pop = (state_q == StRelease) && (edge_q == EdBegin) && (stack_ptr != '0)
+      && !late_perr_q;
+
+  pnj_update_acl_scan u_scan (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cmd_i         (cmd_q),
+      .range_load_i  (state_q == StSetup && !setup_q),
+      .range_edges_i (state_q == StSetup && setup_q),
+      .scan_clear_i  (state_q == StValid && pop),
+      .scanning_i    (state_q == StScan),
+      .field_start_i (field_start),
+      .field_i       (field_q),
+      .count_i       (count_q),
+      .stream_fail_i (stream_fail_q),
+      .pop_i         (pop),
+      .head_i        (head),
+      .head_bound_i  (head_bound),
+      .head_word_i   (head_word),
+      .head_rank_i   (head_rank),
+      .edge_place_i  (state_q == StEdge && edge_q == EdPlace && final_load),
+      .edge_ref_i    ('{field: edge_field, rank: edge_rank_q}),
+      .stack_clear_i (state_q == StIdle && acl_valid_i && acl_ready_o),
+      .stack_pop_i   (stack_pop),
+      .edge_is_lo_i  (edge_is_lo),
+      .item_i        (item_q),
+      .items_left_i  (items_left_q),
+      .alloc_i       (alloc),
+      .free_i        (free_class),
+      .free_class_i  (free_class_id),
+      .edge_present_o(edge_present),
+      .edge_equal_o  (edge_equal),
+      .edge_pos_o    (edge_pos),
+      .edge_split_o  (edge_split),
+      .edge_value_o  (edge_value),
+      .too_many_o    (too_many),
+      .cmp_valid_o   (cmp_valid),
+      .alloc_valid_o (alloc_valid),
+      .alloc_class_o (alloc_class),
+      .used_o        (used),
+      .query_inside_o(query_inside),
+      .bit_valid_o   (bit_valid),
+      .stack_top_o   (stack_top),
+      .stack_ptr_o   (stack_ptr)
+  );
 
   // edge list: per field the edge past the range, then its low end
-  assign edge_field   = field_t'(edge_index_q >> 1);
-  assign edge_is_lo   = edge_index_q[0];
-  assign edge_present = edge_is_lo ? has_lo_q[edge_field] : has_next_q[edge_field];
-
-  // column bit of the class just returned
-  assign column_class = class_t'(head.addr);
-
-  always_comb begin
-    case (column_q)
-      3'(FieldProto): column_bit = cmd_q.proto_any || (column_class == class_t'(cmd_q.protocol));
-      3'(FieldDscp): column_bit = cmd_q.dscp_any || (column_class == class_t'(cmd_q.dscp));
-      default: column_bit = query_inside;
-    endcase
-  end
-
-  // slot generation: a pop that produces a slot comes first, then the next read of the stream
-  assign out_free = !out_valid_q || req_ready_i;
-  assign idle = !out_valid_q && (inflight_q == '0) && (!items_left_q || stream_fail_q)
-      && !cmp_valid_q && !bit_valid_q;
-
-  always_comb begin
-    pop = 1'b0;
-    pop_load = 1'b0;
-    load_read = 1'b0;
-    load_op = '0;
-    load_wdata = '0;
-    issue = 1'b0;
-
-    // returns
-    if (head_valid) begin
-      if (stream_fail_q || head.perr) begin
-        pop = 1'b1;
-      end else begin
-        case (state_q)
-          StValid, StTables: pop = 1'b1;
-          StScan: begin
-            if (head_bound) begin
-              pop = out_free;
-              pop_load = out_free;
-              load_read = 1'b1;
-              load_op = read_op(vector_mem(32'(field_q)), ptr_t'(head_word.class_id));
-            end else begin
-              pop = 1'b1;
-            end
-          end
-          StEdge, StRelease: begin
-            case (edge_q)
-              EdCopy: begin
-                pop = out_free;
-                pop_load = out_free;
-                load_op = write_op(vector_mem(32'(field_q)), ptr_t'(edge_class_q));
-                load_wdata = wide_data;
-              end
-              EdMove, EdUndo: begin
-                pop = out_free;
-                pop_load = out_free;
-                load_op = write_op(rank_mem(field_q, move_target), rank_addr(move_target));
-                load_wdata = WdataWidth'(head.word);
-              end
-              default: pop = 1'b1;
-            endcase
-          end
-          StColumn: begin
-            pop = out_free;
-            pop_load = out_free;
-            load_op = write_op(head.mem, head.addr);
-            load_wdata = wide_data;
-            load_wdata[cmd_q.rule] = column_bit;
-          end
-          default: pop = 1'b1;
-        endcase
-      end
-    end
-
-    // next read or write of the stream
-    if (!pop_load && out_free && items_left_q && !stream_fail_q) begin
-      case (state_q)
-        StValid: begin
-          issue = (inflight_q < inflight_t'(MaxInflight));
-          load_read = 1'b1;
-          load_op = read_op(MemAclValid, ptr_t'(cmd_q.rule));
-        end
-        StScan: begin
-          // base class vector, then the ranks in order
-          issue = (inflight_q < inflight_t'(MaxInflight - 1));
-          load_read = 1'b1;
-          if (item_q == '0) begin
-            load_op = read_op(vector_mem(32'(field_q)), ptr_t'(BaseClass));
-          end else begin
-            load_op = read_op(rank_mem(field_q, item_q), rank_addr(item_q));
-          end
-        end
-        StTables: begin
-          issue = (inflight_q < inflight_t'(MaxInflight));
-          load_read = 1'b1;
-          if (item_q < rank_t'(ProtoDepth)) begin
-            load_op = read_op(vector_mem(FieldProto), ptr_t'(item_q));
-          end else begin
-            load_op = read_op(vector_mem(FieldDscp), ptr_t'(rank_t'(item_q - rank_t'(ProtoDepth))));
-          end
-        end
-        StMap: begin
-          issue = 1'b1;
-          if (item_q < rank_t'(ProtoDepth)) begin
-            load_op = write_op(MemAclProto, ptr_t'(item_q));
-            load_wdata = WdataWidth'(item_q);
-          end else begin
-            load_op = write_op(MemAclDscp, ptr_t'(rank_t'(item_q - rank_t'(ProtoDepth))));
-            load_wdata = WdataWidth'(item_q - rank_t'(ProtoDepth));
-          end
-        end
-        StEdge, StRelease: begin
-          issue = (inflight_q < inflight_t'(MaxInflight));
-          load_read = 1'b1;
-          if (edge_q == EdCopy) begin
-            load_op = read_op(vector_mem(32'(field_q)), ptr_t'(edge_word_q.class_id));
-          end else begin
-            load_op = read_op(rank_mem(field_q, item_q), rank_addr(item_q));
-          end
-        end
-        StColumn: begin
-          // range fields skip the classes not in use
-          issue = (inflight_q < inflight_t'(WideDepth)) && (column_q >= 3'(NumRangeFields) || used);
-          load_read = 1'b1;
-          load_op = read_op(vector_mem(32'(column_q)), ptr_t'(item_q));
-        end
-        default: ;
-      endcase
-    end
-    load = pop_load || issue;
-  end
-
-  assign skip = (state_q == StColumn) && items_left_q && !stream_fail_q
-      && (column_q < 3'(NumRangeFields)) && !used;
-
-  // one edge word written outside the streams: the placed boundary, a count change or the clear
-  // at the top after a release
-  logic                       edge_write;
-  maint_op_t                  edge_write_op;
-  logic      [WdataWidth-1:0] edge_write_data;
-  logic                       step_write;
-
-  always_comb begin
-    edge_write = 1'b0;
-    edge_write_op = '0;
-    edge_write_data = '0;
-    step_write = 1'b0;
-    case (state_q)
-      StAction: begin
-        step_write = 1'b1;
-        edge_write_op = write_op(MemAclAction, ptr_t'(cmd_q.rule));
-        edge_write_data = WdataWidth'(cmd_q.action);
-      end
-      StCommit: begin
-        step_write = 1'b1;
-        edge_write_op = write_op(MemAclValid, ptr_t'(cmd_q.rule));
-        edge_write_data = WdataWidth'(!cmd_q.remove);
-      end
-      StEdge, StRelease: begin
-        edge_write = (edge_q == EdPlace) || (edge_q == EdUndoEnd);
-        edge_write_op = write_op(rank_mem(field_q, edge_rank_q), rank_addr(edge_rank_q));
-        edge_write_data = pack_bound(field_q, edge_word_q);
-      end
-      default: ;
-    endcase
-  end
-
-  logic final_load;
-
-  assign final_load = out_free && !load && idle && (edge_write || step_write);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q <= load || final_load;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (load) begin
-      out_op_q <= load_op;
-      out_wdata_q <= load_wdata;
-    end else if (final_load) begin
-      out_op_q <= edge_write_op;
-      out_wdata_q <= edge_write_data;
-    end
-  end
-
-  assign req_valid_o = out_valid_q;
-  assign req_op_o = out_op_q;
-  assign req_key_o = '0;
-  assign req_wdata_o = out_wdata_q;
+  assign edge_field = field_t'(edge_index_q >> 1);
+  assign edge_is_lo = edge_index_q[0];
 
   // class updates
   always_comb begin
     alloc = (state_q == StEdge) && (edge_q == EdAlloc);
     free_class = 1'b0;
-    free_field = field_q;
     free_class_id = edge_word_q.class_id;
-    inside_write = 1'b0;
-    inside_field = field_q;
-    inside_class = cmp_class_q;
-    inside_bit = !cmp_below_lo_q && (cmp_below_next_q || !has_next_q[field_q]);
-    if (state_q == StScan && cmp_valid_q && !cmd_q.remove) begin
-      inside_write = 1'b1;
-    end else if (state_q == StScan && !cmd_q.remove) begin
-      inside_write = (item_q == '0) && items_left_q;
-      inside_class = BaseClass;
-      inside_bit   = !has_lo_q[field_q];
-    end else if (alloc_valid) begin
-      inside_write = 1'b1;
-      inside_class = alloc_class;
-      inside_bit   = edge_is_lo;
-    end
     if (state_q == StEdge && edge_q == EdDrop && edge_alloc_q && idle) begin
       free_class = 1'b1;
       free_class_id = edge_class_q;
@@ -623,13 +240,9 @@ module pnj_update_acl
       item_q <= '0;
       item_last_q <= '0;
       items_left_q <= 1'b0;
-      inflight_q <= '0;
       stream_fail_q <= 1'b0;
       perr_q <= 1'b0;
       perr_mem_q <= '0;
-      cmp_valid_q <= 1'b0;
-      bit_valid_q <= 1'b0;
-      stack_ptr_q <= '0;
       edge_q <= EdBegin;
       edge_index_q <= '0;
       edge_alloc_q <= 1'b0;
@@ -638,7 +251,6 @@ module pnj_update_acl
     end else begin
       done_q <= 1'b0;
       update_parity_q <= 1'b0;
-      inflight_q <= inflight_q + inflight_t'(load && load_read) - inflight_t'(pop);
 
       // stream issue
       if (issue || skip) begin
@@ -658,21 +270,6 @@ module pnj_update_acl
         end
       end
 
-      cmp_valid_q <= (state_q == StScan) && pop && head_bound && !head.perr && !stream_fail_q;
-      bit_valid_q <= (state_q == StScan) && pop && !head_bound && !head.perr && !stream_fail_q
-          && cmd_q.remove;
-      if (state_q == StScan && pop && !head_bound) begin
-        vector_pop_q <= vector_pop_q + 1'b1;
-      end
-
-      // delete: the rule's edges are where its bit turns on and off along the ranks
-      if (bit_valid_q) begin
-        prev_bit_q <= bit_q;
-      end
-      if (stack_push) begin
-        stack_ptr_q <= stack_ptr_q + 1'b1;
-      end
-
       case (state_q)
         StIdle: begin
           if (acl_valid_i && acl_ready_o) begin
@@ -688,7 +285,6 @@ module pnj_update_acl
             columns_done_q <= 1'b0;
             rollback_q <= 1'b0;
             late_perr_q <= 1'b0;
-            stack_ptr_q <= '0;
           end
         end
 
@@ -711,8 +307,6 @@ module pnj_update_acl
               item_q <= '0;
               item_last_q <= count_q[0];
               items_left_q <= 1'b1;
-              prev_bit_q <= 1'b0;
-              vector_pop_q <= '0;
             end
           end
         end
@@ -729,8 +323,6 @@ module pnj_update_acl
               item_q <= '0;
               item_last_q <= count_q[field_q+1'b1];
               items_left_q <= 1'b1;
-              prev_bit_q <= 1'b0;
-              vector_pop_q <= '0;
             end
           end
         end
@@ -782,19 +374,19 @@ module pnj_update_acl
               stream_fail_q <= 1'b0;
               if (!edge_present) begin
                 edge_q <= EdNext;
-              end else if (edge_is_lo ? eq_lo_q[edge_field] : eq_next_q[edge_field]) begin
-                edge_rank_q <= (edge_is_lo ? pos_lo_q[edge_field] : pos_next_q[edge_field]) + 1'b1;
-                item_q <= (edge_is_lo ? pos_lo_q[edge_field] : pos_next_q[edge_field]) + 1'b1;
-                item_last_q <= (edge_is_lo ? pos_lo_q[edge_field] : pos_next_q[edge_field]) + 1'b1;
+              end else if (edge_equal) begin
+                edge_rank_q <= edge_pos + 1'b1;
+                item_q <= edge_pos + 1'b1;
+                item_last_q <= edge_pos + 1'b1;
                 items_left_q <= 1'b1;
                 edge_q <= EdRefRead;
               end else begin
-                edge_rank_q <= (edge_is_lo ? pos_lo_q[edge_field] : pos_next_q[edge_field]) + 1'b1;
+                edge_rank_q <= edge_pos + 1'b1;
                 edge_word_q <= '{
                     unused: 1'b0,
                     refcount: RefcountWidth'(1),
-                    class_id: edge_is_lo ? split_lo_q[edge_field] : split_next_q[edge_field],
-                    value: edge_is_lo ? lo_q[edge_field] : next_q[edge_field]
+                    class_id: edge_split,
+                    value: edge_value
                 };
                 edge_q <= EdAlloc;
               end
@@ -937,7 +529,7 @@ module pnj_update_acl
               move_up_q <= 1'b0;
               move_fail_q <= 1'b0;
               stream_fail_q <= 1'b0;
-              if (stack_ptr_q == '0 || late_perr_q) begin
+              if (stack_ptr == '0 || late_perr_q) begin
                 state_q <= StFinish;
                 if (rollback_q) begin
                   status_q <= StatusParity;
@@ -951,7 +543,6 @@ module pnj_update_acl
                 item_q <= stack_top.rank;
                 item_last_q <= stack_top.rank;
                 items_left_q <= 1'b1;
-                stack_ptr_q <= stack_ptr_q - 1'b1;
                 edge_q <= EdRefRead;
               end
             end
@@ -1029,131 +620,20 @@ module pnj_update_acl
     end
   end
 
-  // command and ranges
   always_ff @(posedge clk_i) begin
     if (acl_valid_i && acl_ready_o) begin
       cmd_q <= acl_i;
     end
-
-    if (state_q == StSetup && !setup_q) begin
-      for (int unsigned field = 0; field < NumRangeFields; field++) begin
-        addr_t value;
-        len_t  length;
-        addr_t host_mask;
-        if (field == FieldSrcAddr || field == FieldDstAddr) begin
-          value  = (field == FieldSrcAddr) ? cmd_q.src_prefix : cmd_q.dst_prefix;
-          length = (field == FieldSrcAddr) ? cmd_q.src_len : cmd_q.dst_len;
-          if (cmd_q.family == FamIpv4) begin
-            value  = {MappedBits'(16'hffff), value[Ipv4Width-1:0]};
-            length = length + len_t'(MappedBits);
-          end
-          host_mask = (length >= len_t'(AddrWidth)) ? '0 : ('1 >> length);
-          lo_q[field] <= value & ~host_mask;
-          hi_q[field] <= value | host_mask;
-        end else begin
-          lo_q[field] <= (field == FieldSrcPort) ? addr_t'(cmd_q.src_port_lo)
-              : addr_t'(cmd_q.dst_port_lo);
-          hi_q[field] <= (field == FieldSrcPort) ? addr_t'(cmd_q.src_port_hi)
-              : addr_t'(cmd_q.dst_port_hi);
-        end
-      end
-    end
-
-    if (state_q == StSetup && setup_q) begin
-      for (int unsigned field = 0; field < NumRangeFields; field++) begin
-        next_q[field]   <= hi_q[field] + 1'b1;
-        has_lo_q[field] <= (lo_q[field] != '0);
-        if (field == FieldSrcAddr || field == FieldDstAddr) begin
-          has_next_q[field] <= (hi_q[field] != '1);
-        end else begin
-          has_next_q[field] <= (hi_q[field][PortWidth-1:0] != '1);
-        end
-      end
-    end
-
-    // scan: the compare is registered, then applied
-    if (state_q == StValid && pop) begin
-      for (int unsigned field = 0; field < NumRangeFields; field++) begin
-        pos_lo_q[field] <= '0;
-        pos_next_q[field] <= '0;
-        eq_lo_q[field] <= 1'b0;
-        eq_next_q[field] <= 1'b0;
-        split_lo_q[field] <= BaseClass;
-        split_next_q[field] <= BaseClass;
-      end
-    end
-
-    if (state_q == StScan && pop && head_bound) begin
-      cmp_rank_q <= head_rank;
-      cmp_class_q <= head_word.class_id;
-      cmp_below_lo_q <= head_word.value < lo_q[field_q];
-      cmp_eq_lo_q <= head_word.value == lo_q[field_q];
-      cmp_below_next_q <= head_word.value < next_q[field_q];
-      cmp_eq_next_q <= head_word.value == next_q[field_q];
-    end
-
-    if (cmp_valid_q) begin
-      if (cmp_below_lo_q) begin
-        pos_lo_q[field_q]   <= cmp_rank_q;
-        split_lo_q[field_q] <= cmp_class_q;
-      end
-      if (cmp_eq_lo_q) begin
-        eq_lo_q[field_q] <= 1'b1;
-      end
-      if (cmp_below_next_q) begin
-        pos_next_q[field_q]   <= cmp_rank_q;
-        split_next_q[field_q] <= cmp_class_q;
-      end
-      if (cmp_eq_next_q) begin
-        eq_next_q[field_q] <= 1'b1;
-      end
-    end
-
-    if (state_q == StScan && pop && !head_bound) begin
-      bit_q <= head.rule_bit;
-      bit_rank_q <= vector_pop_q;
-    end
   end
-
-  // edges done: a write's placed boundaries, or a delete's edges as its scan finds them
-  always_comb begin
-    stack_push  = 1'b0;
-    stack_entry = '{field: edge_field, rank: edge_rank_q};
-    if (state_q == StEdge && edge_q == EdPlace && final_load) begin
-      stack_push = 1'b1;
-    end else if (bit_valid_q && ((bit_q && !prev_bit_q && bit_rank_q != '0)
-                                 || (!bit_q && prev_bit_q))) begin
-      stack_push  = 1'b1;
-      stack_entry = '{field: field_q, rank: bit_rank_q};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (stack_push) begin
-      stack_q[stack_index_t'(stack_ptr_q)] <= stack_entry;
-    end
-  end
-
-  assign stack_top = stack_q[stack_index_t'(stack_ptr_q-1'b1)];
 
   assign acl_done_o = done_q;
   assign acl_status_o = status_q;
   assign acl_detail_o = detail_q;
   assign update_parity_o = update_parity_q;
 
-  // requester handshake
-  `PNJ_ASSERT(req_hold_a, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_op_o)
-                          && $stable(req_wdata_o))
-  `PNJ_ASSERT(one_access_a, req_valid_o |-> req_op_o.rd_en != req_op_o.wr_en)
-  `PNJ_ASSERT(fifo_source_a, req_valid_o && req_op_o.wr_en |-> req_op_o.wr_src == WsrcFifo)
-  `PNJ_ASSERT(
-      acl_memory_a,
-      req_valid_o |-> (req_op_o.rd_en ? req_op_o.rd_mem : req_op_o.wr_mem) >= MemAclBoundBase)
-  `PNJ_ASSERT(done_idle_a, acl_done_o |-> !req_valid_o && inflight_q == '0)
+  `PNJ_ASSERT(done_idle_a, acl_done_o |-> !req_valid_o && inflight == '0)
   `PNJ_ASSERT(command_held_a, acl_valid_i && !acl_ready_o |=> acl_valid_i && $stable(acl_i))
-  `PNJ_ASSUME_NEVER(ret_unexpected_a, ret_mine && inflight_q == '0)
-  `PNJ_ASSERT(inflight_bound_a, inflight_q <= inflight_t'(MaxInflight))
-  `PNJ_ASSERT(wide_in_step_a, pop && wide_stream |-> wide_valid)
+  `PNJ_ASSUME_NEVER(ret_unexpected_a, ret_mine && inflight == '0)
 
   // ordering: nothing is written before the check passes, and the valid bit goes last
   `PNJ_ASSERT(write_after_check_a, req_valid_o && req_op_o.wr_en |-> checked_q)
@@ -1161,8 +641,7 @@ module pnj_update_acl
       valid_last_a,
       req_valid_o && req_op_o.wr_en && req_op_o.wr_mem == MemAclValid && !cmd_q.remove |-> columns_done_q)
   `PNJ_ASSERT(valid_alone_a,
-              req_valid_o && req_op_o.wr_en && req_op_o.wr_mem == MemAclValid |-> inflight_q == '0)
-  `PNJ_ASSERT(one_push_a, stack_push |-> stack_ptr_q < stack_ptr_t'(NumEdges))
+              req_valid_o && req_op_o.wr_en && req_op_o.wr_mem == MemAclValid |-> inflight == '0)
   `PNJ_ASSERT(table_room_a, state_q == StEdge |-> count_q[edge_field] <= rank_t'(MaxBounds))
 
 endmodule
