@@ -2,6 +2,7 @@
 rtl/pnj_pkg.sv
 rtl/pnj_update_trie_pkg.sv
 rtl/pnj_host_pkg.sv
+rtl/pnj_update_host_pkg.sv
 rtl/pnj_acl_pkg.sv
 rtl/pnj_update_acl_pkg.sv
 rtl/pnj_rst_sync.sv
@@ -33,6 +34,8 @@ rtl/pnj_update_acl_classes.sv
 rtl/pnj_update_acl_scan.sv
 rtl/pnj_update_acl_stream.sv
 rtl/pnj_update_acl.sv
+rtl/pnj_update_host_search.sv
+rtl/pnj_update_host_slot.sv
 rtl/pnj_update_host.sv
 rtl/pnj_update_ecmp.sv
 rtl/pnj_update_decode.sv

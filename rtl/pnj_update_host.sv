@@ -3,6 +3,7 @@
 module pnj_update_host
   import pnj_pkg::*;
   import pnj_host_pkg::*;
+  import pnj_update_host_pkg::*;
 #(
     parameter bit Reduced = 1'b0,
     parameter int unsigned Requester = ReqHost
@@ -28,91 +29,8 @@ module pnj_update_host
   localparam int unsigned IndexWidth = $clog2(Buckets);
   localparam ptr_t StashBase = ptr_t'(Buckets);
 
-  // reads: the two home buckets and the stash, then one per search candidate
-  localparam int unsigned NumProbes = 3;
-  localparam int unsigned ProbeStash = 2;
-  localparam int unsigned FirstLevel = 4;
-  localparam int unsigned Levels = 4;
-  localparam int unsigned NumCandidates = FirstLevel * (2 ** Levels - 1);
-  localparam int unsigned NumParents = NumCandidates / 2 - FirstLevel / 2;
-  localparam int unsigned NumReads = NumProbes + NumCandidates;
-  localparam int unsigned CandWidth = $clog2(NumCandidates + 1);
-  localparam int unsigned ReadWidth = $clog2(NumReads + 1);
-
-  // stored words: the two homes, the buckets between a home and the free one, read again once the
-  // path is known, and the target, which is the free bucket of a path or the stash entry
-  localparam int unsigned WordPath = NumWays;
-  localparam int unsigned WordTarget = NumWays + Levels - 1;
-  localparam int unsigned NumWords = WordTarget + 1;
-  localparam int unsigned WordWidth = $clog2(NumWords);
-
-  localparam int unsigned MaxWrites = Levels + 1;
-  localparam int unsigned StepWidth = $clog2(MaxWrites + 1);
-  localparam int unsigned LevelWidth = $clog2(Levels);
-
   typedef logic [IndexWidth-1:0] index_t;
-  typedef logic [CandWidth-1:0] cand_t;
-  typedef logic [ReadWidth-1:0] read_t;
-  typedef logic [WordWidth-1:0] word_t;
-  typedef logic [StepWidth-1:0] step_t;
-  typedef logic [LevelWidth-1:0] level_t;
   typedef logic [StashIndexWidth-1:0] stash_index_t;
-
-  localparam word_t Target = word_t'(WordTarget);
-
-  typedef enum logic [3:0] {
-    StIdle   = 4'd0,
-    StHash   = 4'd1,
-    StHome   = 4'd2,
-    StProbe  = 4'd3,
-    StDecide = 4'd4,
-    StSearch = 4'd5,
-    StPlan   = 4'd6,
-    StPath   = 4'd7,
-    StReread = 4'd8,
-    StTrace  = 4'd9,
-    StWrite  = 4'd10
-  } state_e;
-
-  typedef struct packed {
-    logic  way;
-    ptr_t  addr;
-    word_t word;
-  } write_t;
-
-  // Candidate c of the first level is the other bucket of entry c[0] of home c[1]. Past it the
-  // children of candidate p are 4 + 2p and 5 + 2p, one per entry of p's bucket, in the other way.
-  function automatic cand_t parent_of(input cand_t cand);
-    return (cand - cand_t'(FirstLevel)) >> 1;
-  endfunction
-
-  // level of a candidate, counted from 0
-  function automatic level_t level_of(input cand_t cand);
-    level_t level;
-    level = '0;
-    for (int unsigned l = 1; l < Levels; l++) begin
-      if (cand >= cand_t'(FirstLevel * (2 ** l - 1))) begin
-        level = level_t'(l);
-      end
-    end
-    return level;
-  endfunction
-
-  // numbers past the last candidate read as way 0, so that no select runs off the end
-  function automatic logic [2**CandWidth-1:0] cand_ways();
-    logic [2**CandWidth-1:0] ways;
-    ways = '0;
-    for (int unsigned c = 0; c < NumCandidates; c++) begin
-      if (c < FirstLevel) begin
-        ways[c] = !c[1];
-      end else begin
-        ways[c] = !ways[(c-FirstLevel)/2];
-      end
-    end
-    return ways;
-  endfunction
-
-  localparam logic [2**CandWidth-1:0] CandWays = cand_ways();
 
   state_e                                               state_q;
   logic                                                 done_q;
@@ -152,30 +70,13 @@ module pnj_update_host
   logic          [ StashEntries-1:0]                    stash_valid_q;
   logic          [ StashEntries-1:0]                    stash_match_q;
 
-  // search generator, then a hash stage and a bucket stage in front of the slot register
-  cand_t                                                gen_q;
-  cand_t                                                gen_parent;
+  // search and its results
   crc_t          [NumCandidates-1:0]                    cand_crc_q;
-  logic                                                 gen_parent_ready;
-  logic                                                 gen_skip;
-  logic                                                 gen_advance;
-  logic                                                 gen_feed;
-  logic                                                 hash_valid_q;
-  cand_t                                                hash_cand_q;
-  crc_t                                                 hash_crc_q;
-  logic                                                 hash_accept;
-  logic                                                 bucket_valid_q;
-  cand_t                                                bucket_cand_q;
-  index_t                                               bucket_q;
-  logic                                                 bucket_way;
-  logic                                                 bucket_seen;
-  logic                                                 bucket_take;
-  logic                                                 bucket_issue;
-  logic                                                 bucket_accept;
-  index_t        [NumCandidates-1:0]                    cand_bucket_q;
-  logic          [NumCandidates-1:0]                    cand_decided_q;
-  logic          [NumCandidates-1:0]                    cand_read_q;
-  logic          [NumCandidates-1:0]                    cand_returned_q;
+  index_t        [NumCandidates-1:0]                    cand_bucket;
+  logic                                                 search_issue;
+  cand_t                                                search_cand;
+  logic                                                 search_way;
+  index_t                                               search_bucket;
   logic                                                 found_q;
   cand_t                                                found_cand_q;
   logic                                                 found_slot_q;
@@ -215,21 +116,12 @@ module pnj_update_host
   write_t        [    MaxWrites-1:0]                    plan_q;
   step_t                                                plan_count_q;
   step_t                                                step_q;
-  write_t                                               step_write;
 
   // slot output register
-  logic                                                 out_valid_q;
-  logic                                                 out_read_q;
-  read_t                                                out_index_q;
-  maint_op_t                                            out_op_q;
-  host_bucket_t                                         out_wdata_q;
+  logic                                                 out_valid;
   logic                                                 out_free;
   logic                                                 out_fire;
   logic                                                 out_load;
-  logic                                                 load_read;
-  read_t                                                load_index;
-  logic                                                 load_way;
-  ptr_t                                                 load_addr;
   read_t                                                probe_q;
 
   mem_id_t                                              expected_mem;
@@ -242,21 +134,10 @@ module pnj_update_host
     bucket = '0;
     for (int unsigned c = 0; c < NumCandidates; c++) begin
       if (cand == cand_t'(c)) begin
-        bucket = cand_bucket_q[c];
+        bucket = cand_bucket[c];
       end
     end
     return bucket;
-  endfunction
-
-  function automatic crc_t crc_of(input cand_t cand);
-    crc_t value;
-    value = '0;
-    for (int unsigned c = 0; c < NumCandidates; c++) begin
-      if (cand == cand_t'(c)) begin
-        value = cand_crc_q[c];
-      end
-    end
-    return value;
   endfunction
 
   function automatic host_bucket_t word_of(input word_t word);
@@ -282,7 +163,7 @@ module pnj_update_host
       };
 
   // hashes
-  assign gen_parent = parent_of(gen_q);
+
   assign ret_way = (ret_read < read_t'(NumProbes)) ? ret_read[0] : CandWays[ret_cand];
 
   for (genvar e = 0; e < BucketEntries; e++) begin : gen_entry_crc
@@ -357,42 +238,30 @@ module pnj_update_host
     end
   end
 
-  // search: a candidate waits for its parent's word, and the children of a skipped bucket are
-  // skipped with it
-  always_comb begin
-    gen_parent_ready = 1'b1;
-    gen_skip = 1'b0;
-    if (gen_q >= cand_t'(FirstLevel)) begin
-      gen_parent_ready = cand_decided_q[gen_parent]
-          && (!cand_read_q[gen_parent] || cand_returned_q[gen_parent]);
-      gen_skip = !cand_read_q[gen_parent];
-    end
-  end
-
+  // search: a candidate pipeline in front of the slot register
   assign search_stop = found_q || perr_q;
-  assign bucket_way  = CandWays[bucket_cand_q];
 
-  // a bucket already read, or on its way to be read, is not read again
-  always_comb begin
-    bucket_seen = (bucket_q == home_q[bucket_way]);
-    for (int unsigned c = 0; c < NumCandidates; c++) begin
-      if (cand_read_q[c] && CandWays[c] == bucket_way && cand_bucket_q[c] == bucket_q) begin
-        bucket_seen = 1'b1;
-      end
-    end
-  end
-
-  // A skipped candidate waits for the slot register like one that is read, so that the compare
-  // with the buckets read stays off the enables of the search pipeline.
-  assign bucket_take = bucket_valid_q && !search_stop && out_free;
-  assign bucket_issue = bucket_take && !bucket_seen;
-  assign bucket_accept = !bucket_valid_q || bucket_take;
-  assign hash_accept = !hash_valid_q || bucket_accept;
-  assign gen_advance = (state_q == StSearch) && !search_stop && (gen_q < cand_t'(NumCandidates))
-      && gen_parent_ready && (gen_skip || hash_accept);
-  assign gen_feed = gen_advance && !gen_skip;
-  assign search_over = (search_stop || gen_q == cand_t'(NumCandidates)) && !hash_valid_q
-      && !bucket_valid_q && !out_valid_q && (pending_q == '0);
+  pnj_update_host_search #(
+      .Reduced(Reduced)
+  ) u_search (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (state_q == StIdle && host_valid_i && host_ready_o),
+      .searching_i    (state_q == StSearch),
+      .stop_i         (search_stop),
+      .out_free_i     (out_free),
+      .out_idle_i     (!out_valid && pending_q == '0),
+      .home_i         (home_q),
+      .cand_crc_i     (cand_crc_q),
+      .returned_i     (ret_mine && ret_read >= read_t'(NumProbes)),
+      .returned_cand_i(ret_cand),
+      .issue_o        (search_issue),
+      .cand_o         (search_cand),
+      .way_o          (search_way),
+      .bucket_o       (search_bucket),
+      .cand_bucket_o  (cand_bucket),
+      .over_o         (search_over)
+  );
 
   // the first free home entry, way 0 first
   always_comb begin
@@ -452,92 +321,38 @@ module pnj_update_host
     end
   end
 
-  // slot output register
-  assign out_free = !out_valid_q || req_ready_i;
-  assign out_fire = out_valid_q && req_ready_i;
+  pnj_update_host_slot #(
+      .Reduced(Reduced)
+  ) u_slot (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .state_i        (state_q),
+      .probe_i        (probe_q),
+      .home_i         (home_q),
+      .reread_i       (reread_q),
+      .path_reads_i   (path_reads_q),
+      .reread_cand_i  (reread_cand),
+      .reread_addr_i  (ptr_t'(bucket_of(reread_cand))),
+      .search_issue_i (search_issue),
+      .search_cand_i  (search_cand),
+      .search_way_i   (search_way),
+      .search_bucket_i(search_bucket),
+      .step_i         (step_q),
+      .plan_count_i   (plan_count_q),
+      .plan_i         (plan_q),
+      .words_i        (words_q),
+      .out_free_o     (out_free),
+      .out_fire_o     (out_fire),
+      .out_load_o     (out_load),
+      .out_valid_o    (out_valid),
+      .pending_set_o  (pending_set),
+      .req_valid_o    (req_valid_o),
+      .req_ready_i    (req_ready_i),
+      .req_op_o       (req_op_o),
+      .req_wdata_o    (req_wdata_o)
+  );
 
-  always_comb begin
-    step_write = plan_q[0];
-    for (int unsigned k = 1; k < MaxWrites; k++) begin
-      if (step_q == step_t'(k)) begin
-        step_write = plan_q[k];
-      end
-    end
-  end
-
-  always_comb begin
-    out_load   = 1'b0;
-    load_read  = 1'b1;
-    load_index = '0;
-    load_way   = 1'b0;
-    load_addr  = '0;
-    case (state_q)
-      StProbe: begin
-        out_load   = out_free && (probe_q < read_t'(NumProbes));
-        load_index = probe_q;
-        load_way   = (probe_q == read_t'(1));
-        load_addr  = (probe_q == read_t'(ProbeStash)) ? StashBase : ptr_t'(home_q[load_way]);
-      end
-      StReread: begin
-        out_load   = out_free && (reread_q < path_reads_q);
-        load_index = read_t'(reread_cand) + read_t'(NumProbes);
-        load_way   = CandWays[reread_cand];
-        load_addr  = ptr_t'(bucket_of(reread_cand));
-      end
-      StSearch: begin
-        out_load   = bucket_issue;
-        load_index = read_t'(bucket_cand_q) + read_t'(NumProbes);
-        load_way   = bucket_way;
-        load_addr  = ptr_t'(bucket_q);
-      end
-      StWrite: begin
-        out_load  = out_free && (step_q < plan_count_q);
-        load_read = 1'b0;
-        load_way  = step_write.way;
-        load_addr = step_write.addr;
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q <= out_load;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (out_load) begin
-      out_read_q <= load_read;
-      out_index_q <= load_index;
-      out_op_q <= '0;
-      if (load_read) begin
-        out_op_q.rd_en   <= 1'b1;
-        out_op_q.rd_mem  <= way_mem(load_way);
-        out_op_q.rd_addr <= load_addr;
-      end else begin
-        out_op_q.wr_en   <= 1'b1;
-        out_op_q.wr_mem  <= way_mem(load_way);
-        out_op_q.wr_addr <= load_addr;
-        out_op_q.wr_src  <= WsrcFifo;
-      end
-    end
-    if (out_load && !load_read) begin
-      out_wdata_q <= word_of(step_write.word);
-    end
-  end
-
-  assign req_valid_o = out_valid_q;
-  assign req_op_o = out_op_q;
   assign req_key_o = key_q;
-  assign req_wdata_o = WdataWidth'(out_wdata_q);
-
-  always_comb begin
-    pending_set = '0;
-    pending_set[out_index_q] = out_fire && out_read_q;
-  end
 
   // sequencing
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -547,12 +362,6 @@ module pnj_update_host
       pending_q <= '0;
       perr_q <= 1'b0;
       probe_q <= '0;
-      gen_q <= '0;
-      hash_valid_q <= 1'b0;
-      bucket_valid_q <= 1'b0;
-      cand_decided_q <= '0;
-      cand_read_q <= '0;
-      cand_returned_q <= '0;
       found_q <= 1'b0;
       plan_count_q <= '0;
       step_q <= '0;
@@ -562,34 +371,8 @@ module pnj_update_host
       if (ret_mine && ret.perr) begin
         perr_q <= 1'b1;
       end
-      if (ret_mine && ret_read >= read_t'(NumProbes)) begin
-        cand_returned_q[ret_cand] <= 1'b1;
-      end
       if (ret_found) begin
         found_q <= 1'b1;
-      end
-
-      // search pipeline, emptied once a path is found or a read is bad
-      if (gen_advance) begin
-        gen_q <= gen_q + cand_t'(1);
-      end
-      if (gen_advance && gen_skip) begin
-        cand_decided_q[gen_q] <= 1'b1;
-      end
-      if (search_stop) begin
-        hash_valid_q   <= 1'b0;
-        bucket_valid_q <= 1'b0;
-      end else begin
-        if (hash_accept) begin
-          hash_valid_q <= gen_feed;
-        end
-        if (bucket_accept) begin
-          bucket_valid_q <= hash_valid_q;
-        end
-      end
-      if (bucket_take) begin
-        cand_decided_q[bucket_cand_q] <= 1'b1;
-        cand_read_q[bucket_cand_q] <= !bucket_seen;
       end
 
       case (state_q)
@@ -598,10 +381,6 @@ module pnj_update_host
             state_q <= StHash;
             perr_q <= 1'b0;
             probe_q <= '0;
-            gen_q <= '0;
-            cand_decided_q <= '0;
-            cand_read_q <= '0;
-            cand_returned_q <= '0;
             found_q <= 1'b0;
             plan_count_q <= '0;
             step_q <= '0;
@@ -617,7 +396,7 @@ module pnj_update_host
           if (out_load) begin
             probe_q <= probe_q + read_t'(1);
           end
-          if (probe_q == read_t'(NumProbes) && !out_valid_q && pending_q == '0) begin
+          if (probe_q == read_t'(NumProbes) && !out_valid && pending_q == '0) begin
             state_q <= StDecide;
           end
         end
@@ -659,7 +438,7 @@ module pnj_update_host
           if (out_load) begin
             reread_q <= reread_q + level_t'(1);
           end
-          if (reread_q == path_reads_q && !out_valid_q && pending_q == '0) begin
+          if (reread_q == path_reads_q && !out_valid && pending_q == '0) begin
             if (perr_q) begin
               state_q <= StIdle;
               done_q  <= 1'b1;
@@ -704,17 +483,6 @@ module pnj_update_host
       for (int unsigned w = 0; w < NumWays; w++) begin
         home_q[w] <= index_t'(bucket_index(key_crc_q[w], Buckets));
       end
-    end
-    if (gen_feed) begin
-      hash_cand_q <= gen_q;
-      hash_crc_q  <= crc_of(gen_q);
-    end
-    if (bucket_accept && hash_valid_q) begin
-      bucket_cand_q <= hash_cand_q;
-      bucket_q <= index_t'(bucket_index(hash_crc_q, Buckets));
-    end
-    if (bucket_issue) begin
-      cand_bucket_q[bucket_cand_q] <= bucket_q;
     end
     if (ret_mine && ret.perr && !perr_q) begin
       perr_mem_q <= ret.mem;
@@ -833,9 +601,7 @@ module pnj_update_host
 
   // writes start once every read has returned good
   `PNJ_ASSERT(write_after_reads_a, req_valid_o && req_op_o.wr_en |-> pending_q == '0 && !perr_q)
-  `PNJ_ASSERT(one_access_a, req_valid_o |-> req_op_o.rd_en != req_op_o.wr_en)
-  `PNJ_ASSERT(reads_bounded_a, gen_q <= cand_t'(NumCandidates))
+
   `PNJ_ASSERT(writes_bounded_a, plan_count_q <= step_t'(MaxWrites))
-  `PNJ_ASSERT(search_ordered_a, hash_valid_q && bucket_valid_q |-> hash_cand_q > bucket_cand_q)
 
 endmodule
