@@ -2,7 +2,9 @@
 rtl/pnj_pkg.sv
 rtl/pnj_update_trie_pkg.sv
 rtl/pnj_host_pkg.sv
+rtl/pnj_update_host_pkg.sv
 rtl/pnj_acl_pkg.sv
+rtl/pnj_update_acl_pkg.sv
 rtl/pnj_rst_sync.sv
 rtl/pnj_fifo.sv
 rtl/pnj_ram_sp.sv
@@ -29,7 +31,11 @@ rtl/pnj_acl_classifier.sv
 rtl/pnj_acl_matcher.sv
 rtl/pnj_acl.sv
 rtl/pnj_update_acl_classes.sv
+rtl/pnj_update_acl_scan.sv
+rtl/pnj_update_acl_stream.sv
 rtl/pnj_update_acl.sv
+rtl/pnj_update_host_search.sv
+rtl/pnj_update_host_slot.sv
 rtl/pnj_update_host.sv
 rtl/pnj_update_ecmp.sv
 rtl/pnj_update_decode.sv
