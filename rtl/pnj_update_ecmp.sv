@@ -74,7 +74,6 @@ module pnj_update_ecmp
   status_e                       status_q;
   logic         [           7:0] detail_q;
   logic                          read_pending_q;
-  logic                          perr_q;
   logic                          commit_q;
   mtag_t                         commit_mtag_q;
   ptr_t                          block_end;
@@ -179,7 +178,6 @@ module pnj_update_ecmp
       status_q <= StatusOk;
       detail_q <= '0;
       read_pending_q <= 1'b0;
-      perr_q <= 1'b0;
       commit_q <= 1'b0;
       commit_mtag_q <= '0;
       words_left_q <= '0;
@@ -202,7 +200,6 @@ module pnj_update_ecmp
           if (ecmp_valid_i) begin
             status_q <= StatusOk;
             detail_q <= '0;
-            perr_q <= 1'b0;
             words_left_q <= words_of(ecmp_i.count);
             state_q <= StStart;
           end
@@ -220,7 +217,6 @@ module pnj_update_ecmp
         StReadWait: begin
           if (ret_mine) begin
             if (ret.perr) begin
-              perr_q   <= 1'b1;
               status_q <= StatusParity;
               detail_q <= 8'(ret.mem);
               state_q  <= StAbort;
@@ -327,8 +323,10 @@ module pnj_update_ecmp
   // member writes land in the new block, and the group write is the last slot, issued once
   // every member write has gone out and the group read has come back good
   `PNJ_ASSERT(commit_after_members_a,
-              req_valid_o && out_commit |-> words_left_q == '0 && !read_pending_q && !perr_q)
-  `PNJ_ASSERT(writes_after_read_a, req_valid_o && req_op_o.wr_en |-> !read_pending_q && !perr_q)
+              req_valid_o && out_commit |-> words_left_q == '0 && !read_pending_q
+              && status_q == StatusOk)
+  `PNJ_ASSERT(writes_after_read_a,
+              req_valid_o && req_op_o.wr_en |-> !read_pending_q && status_q == StatusOk)
   `PNJ_ASSERT(member_in_block_a,
               member_offered |-> req_op_o.wr_addr >= base_q && req_op_o.wr_addr < block_end)
   `PNJ_ASSERT(one_commit_a, commit_q |-> state_q == StCommitWait)
