@@ -192,6 +192,9 @@ capacity case B cut to 512 prefixes. It then adds 200 host routes, deletes a
 third of the hosts and a third of the routes, and writes ECMP groups and ACL
 rules at both ends of their index ranges with routes and lookups that use
 them. The walker runs after each step, and the model checks every lookup.
+A deep IPv6 route of length 86 or less on the path in VRF 4095 is the same
+prefix as the path's own route of that length, so the route list can hold a
+prefix twice. The second delete of such a prefix must complete NOT_FOUND.
 
 Tests
 -----
@@ -223,6 +226,9 @@ Test                     Case
 malformed_commands       every reason, each beat count, reason priority
 completion_order         mixed commands, one completion each, in order
 add_delete_back_to_back  add and delete of one prefix with lookups between
+route_delete_twice       every IPv6 length on one path in VRF 4095 and deep
+                         prefixes of the path added again, each deleted twice
+                         back to back, with NOT_FOUND for the second delete
 route_replace            add of an existing prefix under traffic
 acl_in_use               write to a valid rule index
 acl_delete_rewrite       delete, repeated delete and rewrite of one index, and

@@ -75,6 +75,7 @@
         "default_delete_traffic", "add_delete_back_to_back", "host_and_trie_32": list = '{"commit_between_lookups"};
         "last_prefix_shrink", "root_chunk_full": list = '{"delete_removes_node"};
         "recirc_subtree_update": list = '{"recirculated_lookup", "recirc_in_update"};
+        "route_delete_twice": list = '{"status_NOT_FOUND", "recirculated_lookup", "delete_removes_node"};
         "exhaustion_mid_insert", "alloc_fill": list = '{"status_NO_MEMORY"};
         "response_stall", "response_backpressure":
           list = '{"rsp_backpressure", "req_stall", "lookups_outstanding_152"};

@@ -585,6 +585,10 @@ class pnj_tests;
     return r;
   endfunction
 
+  function string route_name(route_t r);
+    return $sformatf("vrf %0d family %0d /%0d %h", r.vrf, r.family, r.len, r.prefix);
+  endfunction
+
   task check_recirculations(address_t addresses[$], int count);
     logic [31:0] value;
     longint earlier;
@@ -710,6 +714,55 @@ class pnj_tests;
       look_around(routes[i].vrf, routes[i].family, routes[i].len, routes[i].prefix);
     end
     walk_check("after the deletes");
+  endtask
+
+  task test_route_delete_twice();
+    route_t path[$];
+    route_t deep[$];
+    bit deleted[string];
+    int lengths[] = '{68, 69, 74, 76, 79, 80, 82, 86};
+    logic [127:0] base6 = random_prefix(1'b1, 128);
+    pnj_command c;
+    start();
+    backpressure();
+
+    // every length on one path in the last vrf, then deep prefixes of the path added again
+    path.push_back(route(4095, 1'b1, 0, '0));
+    for (int len = 1; len <= 127; len++) path.push_back(route(4095, 1'b1, len, base6));
+    foreach (lengths[i]) deep.push_back(route(4095, 1'b1, lengths[i], base6 ^ (128'(env.next32()) << 10)));
+    add_routes(path);
+    add_routes(deep);
+    settle();
+    foreach (deep[i]) look_around(deep[i].vrf, deep[i].family, deep[i].len, deep[i].prefix);
+    walk_check("path loaded");
+
+    // each deep prefix deleted twice back to back, so the second walk follows the first commit
+    deep.shuffle();
+    foreach (deep[i]) begin
+      c = route_delete(id(), deep[i].family, deep[i].vrf, deep[i].len, deep[i].prefix);
+      c.expect_completion(StOk);
+      env.send(c);
+      c = route_delete(id(), deep[i].family, deep[i].vrf, deep[i].len, deep[i].prefix);
+      c.expect_completion(StNotFound);
+      env.send(c);
+      deleted[route_name(deep[i])] = 1'b1;
+      look_around(deep[i].vrf, deep[i].family, deep[i].len, deep[i].prefix);
+      look_around(deep[i].vrf, deep[i].family, deep[i].len + 1, base6);
+    end
+    settle();
+    walk_check("deep prefixes deleted");
+
+    // the rest of the path in random order
+    path.shuffle();
+    foreach (path[i]) begin
+      c = route_delete(id(), path[i].family, path[i].vrf, path[i].len, path[i].prefix);
+      c.expect_completion(deleted.exists(route_name(path[i])) ? StNotFound : StOk);
+      load(c);
+      look_around(path[i].vrf, path[i].family, path[i].len, path[i].prefix);
+    end
+    settle();
+    walk_check("after the deletes");
+    check_counters();
   endtask
 
   // generator cases through the command port
@@ -1559,6 +1612,7 @@ class pnj_tests;
     int members[$];
     int sweep;
     int occupancy[NumAlloc];
+    bit deleted[string];
     logic [127:0] base4 = {96'b0, env.next32()};
     logic [127:0] base6 = random_prefix(1'b1, 128);
     acl_rule_t rule;
@@ -1645,11 +1699,15 @@ class pnj_tests;
     foreach (hosts[i]) look(host_vrf[i], host_family[i], hosts[i]);
 
     // a third of the routes out again
+    // a deep route at /86 or shorter masks to the path's own prefix of that length, so the list can
+    // hold a prefix twice and its second delete finds nothing
     routes.shuffle();
     foreach (routes[i]) begin
+      string key = route_name(routes[i]);
       if (i % 3 != 0) continue;
       c = route_delete(id(), routes[i].family, routes[i].vrf, routes[i].len, routes[i].prefix);
-      c.expect_completion(StOk);
+      c.expect_completion(deleted.exists(key) ? StNotFound : StOk);
+      deleted[key] = 1'b1;
       load(c);
       look_around(routes[i].vrf, routes[i].family, routes[i].len, routes[i].prefix);
     end
@@ -1945,6 +2003,7 @@ class pnj_tests;
       "route_default": test_route_default();
       "route_basic": test_route_basic();
       "route_edges": test_route_edges();
+      "route_delete_twice": test_route_delete_twice();
       "default_delete_traffic": test_default_delete_traffic();
       "add_delete_back_to_back": test_add_delete_back_to_back();
       "capacity_single_vrf": test_capacity();
