@@ -62,8 +62,8 @@ recirculation into S1           1              (28)
 S1 to S10, pass 2               20             (48)
 result stage                    2              29 (50)
 reorder and join                1              30 (51)
-next-hop resolver               5              35 (56)
-output register                 1              36 (57)
+next-hop resolver               3              33 (54)
+output register                 1              34 (55)
 =============================== ============== ==========================
 
 Figures in parentheses are for a recirculated lookup. A stride-6 stage spends
@@ -639,8 +639,24 @@ Slots arrive from the retirement register of ``pnj_reorder`` in sequence
 order, and every group and member access is made there. A group commit is
 therefore seen by exactly the lookups admitted after it, recirculated ones
 included, and a member block freed when the commit slot leaves the resolver
-is no longer read by any lookup. The unit is a fixed pipeline of five cycles
-from ``retire_i`` to the response register.
+is no longer read by any lookup. The unit is a fixed pipeline, with cycle 0
+the cycle in which the slot is on ``retire_i``:
+
+===== ==================================================================
+Cycle Step
+===== ==================================================================
+0     decode, group RAM read or write, three times the hash registered
+1     member choice on the group word as it leaves the RAM
+2     member RAM read or write
+3     response, return and retirement registered
+===== ==================================================================
+
+The group RAM address is decoded from the retirement register with no
+register of its own. The multiply takes the count two bits at a time, with
+the registered triple, so that it fits behind the RAM read in one cycle. A
+response is valid on ``rsp_valid_o`` and a return or retirement leaves four
+cycles after cycle 0. The group write-data FIFO is popped in cycle 0 and the
+member FIFO in cycle 2.
 
 Group writes
 ~~~~~~~~~~~~

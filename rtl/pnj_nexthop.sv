@@ -22,18 +22,17 @@ module pnj_nexthop
 );
 
   // stages, each one clock
-  localparam int unsigned StageGroup = 0;
-  localparam int unsigned StageGroupData = 1;
-  localparam int unsigned StageProduct = 2;
-  localparam int unsigned StageMember = 3;
-  localparam int unsigned StageOut = 4;
-  localparam int unsigned PipeDepth = 5;
+  localparam int unsigned StageProduct = 0;
+  localparam int unsigned StageMember = 1;
+  localparam int unsigned StageOut = 2;
+  localparam int unsigned PipeDepth = 3;
 
   localparam int unsigned OutputDepth = 8;
   localparam int unsigned WdataDepth = 4;
   localparam int unsigned ReserveWidth = $clog2(OutputDepth + 1);
   localparam int unsigned GroupCountWidth = GroupWordWidth - 1 - MemberPtrWidth;
   localparam int unsigned ProductWidth = HashWidth + GroupCountWidth;
+  localparam int unsigned CountDigits = (GroupCountWidth - 1) / 2;
   localparam int unsigned MemberDepth = alloc_depth(AllocMember, Reduced);
   localparam int unsigned MemberAddrWidth = $clog2(MemberDepth);
   localparam int unsigned NumBanks = 2;
@@ -82,7 +81,7 @@ module pnj_nexthop
   } copy_word_t;
 
   logic         [     PipeDepth-1:0] valid_q;
-  stage_t                            stage_q           [PipeDepth];
+  stage_t                            stage_q           [  PipeDepth];
   stage_t                            entry;
 
   logic                              sweep_done_q;
@@ -96,21 +95,20 @@ module pnj_nexthop
   logic                              member_pop;
   logic         [               1:0] wdata_pop_q;
 
-  // the group stage only needs the fields that address the group table
-  /* verilator lint_off UNUSEDSIGNAL */
-  stage_t                            group_stage;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                              group_req;
   logic                              group_we;
   group_index_t                      group_addr;
   group_entry_t                      group_wdata;
   logic         [GroupWordWidth-1:0] group_rdata;
   logic                              group_rperr;
+  group_entry_t                      group_word;
 
   // the low product bits are the fraction that the member choice drops
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [  ProductWidth-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic         [  ProductWidth-1:0] hash_triple_q;
+  logic         [  ProductWidth-1:0] partial           [CountDigits];
 
   stage_t                            member_stage;
   member_ptr_t                       member_index;
@@ -122,15 +120,15 @@ module pnj_nexthop
   member_addr_t                      write_addr;
   logic                              read_bank;
   logic                              write_bank;
-  copy_word_t                        copy_q            [        2];
+  copy_word_t                        copy_q            [          2];
   copy_word_t                        copy_last;
   copy_word_t                        copy_prev;
   copy_word_t                        member_wsource;
   logic                              copy_forward;
   logic         [      NumBanks-1:0] bank_req;
   logic         [      NumBanks-1:0] bank_we;
-  bank_addr_t                        bank_addr         [ NumBanks];
-  member_word_t                      bank_rdata        [ NumBanks];
+  bank_addr_t                        bank_addr         [   NumBanks];
+  member_word_t                      bank_rdata        [   NumBanks];
   logic         [      NumBanks-1:0] bank_rperr;
 
   // hash and offset are spent before the last stage
@@ -195,15 +193,12 @@ module pnj_nexthop
   end
 
   always_ff @(posedge clk_i) begin
-    stage_q[StageGroup] <= entry;
-
-    stage_q[StageGroupData] <= stage_q[StageGroup];
-
-    stage_q[StageProduct] <= stage_q[StageGroupData];
-    stage_q[StageProduct].group <= group_entry_t'(group_rdata);
-    stage_q[StageProduct].group_perr <= group_rperr && stage_q[StageGroupData].group_read;
+    stage_q[StageProduct] <= entry;
+    hash_triple_q <= 3 * ProductWidth'(entry.hash);
 
     stage_q[StageMember] <= stage_q[StageProduct];
+    stage_q[StageMember].group <= group_word;
+    stage_q[StageMember].group_perr <= group_rperr && stage_q[StageProduct].group_read;
     stage_q[StageMember].offset <= product[ProductWidth-1-:GroupCountWidth];
 
     stage_q[StageOut] <= member_stage;
@@ -264,7 +259,7 @@ module pnj_nexthop
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign group_pop  = valid_q[StageGroup] && group_stage.group_write;
+  assign group_pop  = retire_valid_i && entry.group_write;
   assign member_pop = member_write && (member_stage.op.wr_src == WsrcFifo);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -279,22 +274,21 @@ module pnj_nexthop
   assign wdata_pop_o = wdata_pop_q;
 
   // group read or write
-  assign group_stage = stage_q[StageGroup];
-
+  // The group ram is addressed straight from the reorder buffer's retirement register, which
+  // leaves the decode and the address mux as the only logic ahead of the macro.
   always_comb begin
-    group_addr = group_stage.result.value[GroupWidth-1:0];
+    group_addr = entry.result.value[GroupWidth-1:0];
     if (!sweep_done_q) begin
       group_addr = sweep_addr_q;
-    end else if (group_stage.group_write) begin
-      group_addr = group_index_t'(group_stage.op.wr_addr);
-    end else if (!group_stage.lookup) begin
-      group_addr = group_index_t'(group_stage.op.rd_addr);
+    end else if (entry.group_write) begin
+      group_addr = group_index_t'(entry.op.wr_addr);
+    end else if (!entry.lookup) begin
+      group_addr = group_index_t'(entry.op.rd_addr);
     end
   end
 
-  assign group_req = !sweep_done_q ||
-      (valid_q[StageGroup] && (group_stage.group_read || group_stage.group_write));
-  assign group_we = !sweep_done_q || (valid_q[StageGroup] && group_stage.group_write);
+  assign group_req = !sweep_done_q || (retire_valid_i && (entry.group_read || entry.group_write));
+  assign group_we = !sweep_done_q || (retire_valid_i && entry.group_write);
   assign group_wdata = sweep_done_q ? group_entry_t'(group_fifo_data) : '0;
 
   pnj_ram_sp #(
@@ -312,9 +306,27 @@ module pnj_nexthop
       .rperr_o  (group_rperr)
   );
 
-  // member choice: the multiply has a cycle of its own
-  assign product = ProductWidth'(stage_q[StageProduct].hash) *
-      ProductWidth'(stage_q[StageProduct].group.count);
+  // member choice
+  // The multiply runs behind the group ram in the same cycle, so three times the hash is registered
+  // a cycle early and the count is taken two bits at a time. Its top bit is set only for a count of
+  // 64 and adds the hash shifted.
+  assign group_word = group_entry_t'(group_rdata);
+
+  always_comb begin
+    product = '0;
+    if (group_word.count[GroupCountWidth-1]) begin
+      product = ProductWidth'(stage_q[StageProduct].hash) << (GroupCountWidth - 1);
+    end
+    for (int unsigned digit = 0; digit < CountDigits; digit++) begin
+      case (group_word.count[2*digit+:2])
+        2'd1: partial[digit] = ProductWidth'(stage_q[StageProduct].hash) << (2 * digit);
+        2'd2: partial[digit] = ProductWidth'(stage_q[StageProduct].hash) << (2 * digit + 1);
+        2'd3: partial[digit] = hash_triple_q << (2 * digit);
+        default: partial[digit] = '0;
+      endcase
+      product = product + partial[digit];
+    end
+  end
 
   // member read or write
   assign member_stage = stage_q[StageMember];

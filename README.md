@@ -91,8 +91,8 @@ layout-estimate slack at the ASAP7 slow corner.
 |---|---|---|---|
 | Request stall cycles at 77.6% offered load with 500,000 route updates/s, largest recirculated share | 0 over 200,000 cycles | 0 over 200,000 cycles | `make figures-full` (rate_share) |
 | Request stall cycles, longest recirculating burst | 0 over 200,000 cycles | 0 over 200,000 cycles | `make figures-full` (rate_burst) |
-| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 60 (also over 200,000 cycles) | `make figures`, `make figures-full` (rate_share) |
-| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 64 (also over 200,000 cycles) | `make figures`, `make figures-full` (latency, rate_burst) |
+| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 58 (also over 200,000 cycles) | `make figures`, `make figures-full` (rate_share) |
+| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 62 (also over 200,000 cycles) | `make figures`, `make figures-full` (latency, rate_burst) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 (40 under the burst) | `make figures-full` (rate_share, rate_burst) |
 | Maintenance slots of the worst route update shape (122 derived) | at most 128 | 94 | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
@@ -107,7 +107,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +22.6 ps | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +34.4 ps | `make synth-stage` |
 | Setup slack of the scheduler at 575 MHz | 0 or more | +4.9 ps | `make synth-units` |
-| Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +14.0 ps | `make synth-units` |
+| Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +6.9 ps | `make synth-units` |
 | Setup slack of the host updater at 575 MHz | 0 or more | +1.8 ps | `make build/synth/pnj_update_host.log` |
 | Setup slack of the ACL rule updater at 575 MHz | 0 or more | +78.8 ps | `make build/synth/pnj_update_acl.log` |
 | Setup slack of the ECMP group updater at 575 MHz | 0 or more | +446.5 ps | `make build/synth/pnj_update_ecmp.log` |
@@ -136,9 +136,9 @@ corner with RVT cells and the platform's RAM macros, constrained to 575 MHz by `
 lists the macros of every RAM (`syn/macro_table.py`). It is not part of CI, because the run takes over
 half an hour and about 8 GB. The commands and the run's own figures are in `tools/`.
 
-The last run was made on the RTL with every updater in place but with a three-cycle next-hop resolver
-that has since been replaced by the five-cycle one (synthesized alone above). The synthesis tool's own
-self-check of that netlist ended open, not as a proof, and no equivalence check was run.
+The last run was made on the RTL with every updater in place, before the ACL and host updaters were
+split into sub-modules. The synthesis tool's own self-check of that netlist ended open, not as a proof,
+and no equivalence check was run.
 
 | Figure | Value |
 |---|---|
@@ -166,10 +166,8 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
 - Under insert and delete churn the first NO_MEMORY came at 84.9% occupancy with seed 1 of
   `tb/alloc_fill`, under the 85% target, after two attempts at the allocator's placement. Seed 2 gives
   85.7%, and seeds 3 to 6, run by hand, gave 89.9%, 84.7%, 84.4% and 86.3%.
-- The latency of a lookup not recirculated is exactly at the 64-cycle target under the longest
-  recirculating burst of the envelope, with no margin.
-- The whole block meets 575 MHz by only 1.9 ps by the layout estimate, and the run predates the
-  current next-hop resolver. Placement has not been run to confirm it.
+- The whole block meets 575 MHz by only 1.9 ps by the layout estimate. Placement has not been run to
+  confirm it.
 - `tb/acl_random_scan` (1,024 random rules) ran past the 1,200 s test time-out in Verilator with seed 1
   on a loaded machine. An ACL rule write takes about 10,000 cycles at 100 to 250 boundaries per field,
   because its column pass is paced by the four-entry write-data FIFOs, and the ACL cases are the
