@@ -27,11 +27,11 @@ has_top = $(filter rtl/pnj_lpm.sv,$(call list_files,$(1)))
 list_tops = $(if $(call has_top,$(1)),pnj_lpm,$(call list_modules,$(call list_files,$(1))))
 macro_tops = $(if $(call has_top,rtl/lpm.f),pnj_lpm,pnj_ram_sp pnj_rf_1r1w)
 
-.PHONY: all check-tools lint test elab model mutants figures figures-full host-fill coverage synth-stage synth-units synth FORCE
+.PHONY: all check-tools lint test elab formal model mutants figures figures-full host-fill coverage synth-stage synth-units synth FORCE
 all: lint test elab
 
 check-tools:
-	@for tool in verilator slang $(TEAM_TOOLS); do \
+	@for tool in verilator slang sby yosys yosys-smtbmc yosys-abc yices-smt2 $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not on this machine"; exit 1; }; \
 	done
 
@@ -236,6 +236,44 @@ $(BUILD)/elab/%.log: FORCE
 	else \
 	  cat $@; echo "elab $*: FAILED"; exit 1; \
 	fi
+
+# formal proofs: a folder of dv/formal is one proof, or one per task of its .sby file. The
+# scheduler and reorder proofs read a package with 2-bit sequence numbers, written here.
+FORMAL_TIMEOUT ?= 600
+FORMAL_NAMES := $(notdir $(wildcard dv/formal/*))
+formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^[A-Za-z0-9_]\{1,\}$$/p}' dv/formal/$(1)/$(1).sby)
+FORMAL_RUNS = $(foreach name,$(FORMAL_NAMES),$(if $(call formal_tasks,$(name)),$(addprefix \
+  $(name)/,$(call formal_tasks,$(name))),$(name)))
+formal_name = $(firstword $(subst /, ,$(1)))
+formal_task = $(word 2,$(subst /, ,$(1)))
+formal_option = $(shell sed -n 's/^\($(2): *\)\{0,1\}$(3) \([a-z0-9]*\)$$/\2/p' dv/formal/$(1)/$(1).sby | tail -n 1)
+
+formal: $(foreach run,$(FORMAL_RUNS),$(BUILD)/formal/$(run).status)
+	@[ -n "$(strip $(FORMAL_RUNS))" ] || { echo "formal: no proofs found"; exit 1; }
+	@cat $^; passed=$$(grep -c '^PASS' $^ /dev/null | awk -F: '{ s += $$2 } END { print s }'); \
+	echo "formal: $$passed of $(words $^) proofs passed"; [ $$passed -eq $(words $^) ]
+
+$(BUILD)/formal/pnj_pkg.sv: rtl/pnj_pkg.sv
+	@mkdir -p $(@D)
+	@sed 's/SeqWidth = 7;/SeqWidth = 2;/' $< > $@
+	@grep -q 'SeqWidth = 2;' $@ || { echo "formal: no SeqWidth in $<"; rm -f $@; exit 1; }
+
+$(BUILD)/formal/%.status: $(BUILD)/formal/pnj_pkg.sv FORCE
+	@mkdir -p $(@D)
+	@name=$(call formal_name,$*); task=$(call formal_task,$*); \
+	mode=$(call formal_option,$(call formal_name,$*),$(call formal_task,$*),mode); \
+	depth=$(call formal_option,$(call formal_name,$*),$(call formal_task,$*),depth); \
+	engine=$(call formal_option,$(call formal_name,$*),$(call formal_task,$*),abc); \
+	case "$$mode/$$engine" in prove/pdr) how="unbounded (PDR)";; prove/*) how="depth $$depth (k-induction)";; \
+	  *) how="depth $$depth (bounded)";; esac; \
+	sed 's|@BUILD@|$(BUILD)|' dv/formal/$$name/$$name.sby > $(BUILD)/formal/$*.sby; \
+	start=$$SECONDS; rc=0; \
+	timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$*.work $(BUILD)/formal/$*.sby $$task \
+	  > $(BUILD)/formal/$*.log 2>&1 || rc=$$?; time="$$((SECONDS - start)) s"; \
+	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $(BUILD)/formal/$*.log; then echo "PASS $* $$how in $$time"; \
+	elif [ $$rc -eq 124 ]; then echo "FAIL $*: time-out after $(FORMAL_TIMEOUT) s, see $(BUILD)/formal/$*.log"; \
+	else echo "FAIL $* in $$time: $$(grep -o 'DONE ([A-Z]*' $(BUILD)/formal/$*.log | tail -n 1 \
+	  | sed 's/DONE (//;s/^$$/no result/'), see $(BUILD)/formal/$*.log"; fi > $@
 
 # murphi models, outside CI; the models' own script checks each model and its variants
 model:
