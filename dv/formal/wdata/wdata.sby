@@ -9,7 +9,7 @@ data: depth 10
 
 [engines]
 credit: abc pdr
-data: abc bmc3
+data: smtbmc bitwuzla
 
 [script]
 credit: read_slang -D SYNTHESIS -I rtl pnj_pkg.sv pnj_fifo.sv pnj_update_slots.sv wdata_proof.sv
