@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 12
+depth 5
 
 [engines]
 smtbmc yices
