@@ -1,5 +1,6 @@
 +incdir+rtl
 -f rtl/lpm.f
+dv/checkers/pnj_checkers.sv
 dv/tb/pnj_backdoor.sv
 +incdir+dv/tb
 dv/tb/pnj_tb_if.sv

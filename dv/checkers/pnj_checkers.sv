@@ -1,0 +1,606 @@
+// lookups leave the scheduler in acceptance order, with sequence numbers in issue order and no
+// more slots out than the reorder buffer holds
+module pnj_sched_checker
+  import pnj_pkg::*;
+#(
+    parameter int unsigned InputDepth = 16
+) (
+    input logic   clk_i,
+    input logic   rst_ni,
+    input logic   lookup_accept_o,
+    input tag_t   req_tag_i,
+    input admit_t admit_o,
+    input logic   credit_i
+);
+
+  localparam int unsigned QueueDepth = 32;
+  localparam int unsigned FlightWidth = $clog2(ReorderDepth + 1) + 1;
+
+  tag_t                   tags_q       [QueueDepth];
+  logic [            4:0] write_q;
+  logic [            4:0] read_q;
+  logic [            5:0] count_q;
+  seq_t                   seq_q;
+  logic [FlightWidth-1:0] flight_q;
+  logic                   lookup_admit;
+  logic                   admit_any;
+
+  assign lookup_admit = admit_o.kind == SlotLookup;
+  assign admit_any = admit_o.kind != SlotIdle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+      read_q <= '0;
+      count_q <= '0;
+      seq_q <= '0;
+      flight_q <= '0;
+    end else begin
+      if (lookup_accept_o) begin
+        tags_q[write_q] <= req_tag_i;
+        write_q <= write_q + 1'b1;
+      end
+      if (lookup_admit) read_q <= read_q + 1'b1;
+      count_q <= count_q + 6'(lookup_accept_o) - 6'(lookup_admit);
+      if (admit_any) seq_q <= seq_q + 1'b1;
+      flight_q <= flight_q + FlightWidth'(admit_any) - FlightWidth'(credit_i);
+    end
+  end
+
+  admit_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_admit |-> count_q != '0 && admit_o.req.tag == tags_q[read_q])
+  else $error("lookup admitted out of acceptance order");
+
+  admit_seq_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_any |-> admit_o.seq == seq_q)
+  else $error("slot admitted with sequence number %0d, expected %0d", admit_o.seq, seq_q);
+
+  queue_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_accept_o |-> count_q <= 6'(InputDepth))
+  else $error("more lookups waiting than the input fifo holds");
+
+  credit_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_any |=> flight_q <= FlightWidth'(ReorderDepth))
+  else $error("more slots out than reorder entries");
+
+endmodule
+
+// the reorder buffer holds each sequence number once and retires in admission order
+module pnj_reorder_checker
+  import pnj_pkg::*;
+(
+    input logic         clk_i,
+    input logic         rst_ni,
+    input admit_t       admit_i,
+    input logic         entry_valid_i,
+    input seq_t         entry_seq_i,
+    input logic         retire_valid_o,
+    input reorder_out_t retire_o
+);
+
+  logic       [ReorderDepth-1:0] outstanding_q;
+  logic       [ReorderDepth-1:0] entered_q;
+  slot_kind_e                    kind_q        [ReorderDepth];
+  tag_t                          tag_q         [ReorderDepth];
+  seq_t                          admit_seq_q;
+  seq_t                          retire_seq_q;
+  logic                          admit;
+
+  assign admit = admit_i.kind != SlotIdle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+      entered_q <= '0;
+      admit_seq_q <= '0;
+      retire_seq_q <= '0;
+    end else begin
+      if (admit) begin
+        outstanding_q[admit_i.seq] <= 1'b1;
+        kind_q[admit_i.seq] <= admit_i.kind;
+        tag_q[admit_i.seq] <= admit_i.req.tag;
+        admit_seq_q <= admit_seq_q + 1'b1;
+      end
+      if (entry_valid_i) entered_q[entry_seq_i] <= 1'b1;
+      if (retire_valid_o) begin
+        outstanding_q[retire_seq_q] <= 1'b0;
+        entered_q[retire_seq_q] <= 1'b0;
+        retire_seq_q <= retire_seq_q + 1'b1;
+      end
+    end
+  end
+
+  admit_unique_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit |-> admit_i.seq == admit_seq_q && !outstanding_q[admit_i.seq])
+  else $error("sequence number %0d admitted while its entry is held", admit_i.seq);
+
+  entry_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_valid_i |-> outstanding_q[entry_seq_i] && !entered_q[entry_seq_i])
+  else $error("trie result for sequence number %0d not held once", entry_seq_i);
+
+  retire_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_valid_o |-> outstanding_q[retire_seq_q] && entered_q[retire_seq_q]
+          && retire_o.kind == kind_q[retire_seq_q] && retire_o.tag == tag_q[retire_seq_q])
+  else $error("retirement out of admission order at sequence number %0d", retire_seq_q);
+
+endmodule
+
+// every accepted lookup is answered once, in acceptance order, and within RspBound cycles when
+// rsp_ready_i stays high from its acceptance. The bound covers 152 lookups outstanding drained
+// at one a cycle, a recirculated lookup's two passes and the input queue.
+module pnj_response_checker
+  import pnj_pkg::*;
+#(
+    parameter int unsigned RspBound = 512
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic req_valid_i,
+    input logic req_ready_o,
+    input tag_t req_tag_i,
+    input logic rsp_valid_o,
+    input logic rsp_ready_i,
+    input tag_t rsp_tag_o
+);
+
+  localparam int unsigned QueueDepth = 512;
+
+  typedef logic [8:0] index_t;
+
+  tag_t          tags_q         [QueueDepth];
+  logic   [31:0] accepted_at_q  [QueueDepth];
+  index_t        write_q;
+  index_t        read_q;
+  logic   [ 9:0] count_q;
+  logic   [31:0] cycle_q;
+  logic   [31:0] ready_low_at_q;
+  logic          accept;
+  logic          answer;
+  logic          held_high;
+
+  assign accept = req_valid_i && req_ready_o;
+  assign answer = rsp_valid_o && rsp_ready_i;
+  assign held_high = count_q != '0 && accepted_at_q[read_q] > ready_low_at_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+      read_q <= '0;
+      count_q <= '0;
+      cycle_q <= 32'd1;
+      ready_low_at_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+      if (!rsp_ready_i) ready_low_at_q <= cycle_q;
+      if (accept) begin
+        tags_q[write_q] <= req_tag_i;
+        accepted_at_q[write_q] <= cycle_q;
+        write_q <= write_q + 1'b1;
+      end
+      if (answer) read_q <= read_q + 1'b1;
+      count_q <= count_q + 10'(accept) - 10'(answer);
+    end
+  end
+
+  rsp_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      answer |-> count_q != '0 && rsp_tag_o == tags_q[read_q])
+  else $error("response with tag %0h out of acceptance order or never requested", rsp_tag_o);
+
+  rsp_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_high |-> cycle_q - accepted_at_q[read_q] <= RspBound)
+  else $error("lookup with tag %0h not answered within %0d cycles", tags_q[read_q], RspBound);
+
+endmodule
+
+// a write-data fifo is never pushed full and never popped empty
+module pnj_wdata_checker (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic push,
+    input logic full,
+    input logic pop,
+    input logic empty
+);
+
+  push_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> !full)
+  else $error("write-data fifo pushed while full");
+
+  pop_word_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> !empty)
+  else $error("write-data fifo popped while empty");
+
+endmodule
+
+// a deferred free leaves the queue only after the commit slot of its command has retired, in
+// push order and once; an abort drops the frees since the last commit
+module pnj_defer_checker
+  import pnj_pkg::*;
+#(
+    parameter int unsigned Depth = 64
+) (
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      push_valid_i,
+    input logic      push_ready_o,
+    input free_req_t push_i,
+    input logic      commit_i,
+    input mtag_t     commit_mtag_i,
+    input logic      abort_i,
+    input retire_t   retire_i,
+    input logic      head_valid_o,
+    input free_req_t head_o,
+    input logic      pop_i
+);
+
+  localparam int unsigned QueueDepth = 2 * Depth;
+  localparam int unsigned IndexWidth = $clog2(QueueDepth);
+
+  typedef logic [IndexWidth-1:0] index_t;
+
+  free_req_t frees_q    [QueueDepth];
+  logic      released_q [QueueDepth];
+  logic      committed_q[QueueDepth];
+  mtag_t     mtag_q     [QueueDepth];
+  index_t    write_q;
+  index_t    read_q;
+  index_t    command_q;
+  logic      push;
+
+  assign push = push_valid_i && push_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+      read_q <= '0;
+      command_q <= '0;
+    end else begin
+      if (push) begin
+        frees_q[write_q] <= push_i;
+        released_q[write_q] <= 1'b0;
+        committed_q[write_q] <= 1'b0;
+        write_q <= write_q + 1'b1;
+      end
+      if (commit_i) begin
+        for (int i = 0; i < QueueDepth; i++) begin
+          if (index_t'(i - command_q) < index_t'(write_q - command_q)) begin
+            committed_q[i] <= 1'b1;
+            mtag_q[i] <= commit_mtag_i;
+          end
+        end
+        command_q <= write_q;
+      end
+      if (abort_i) write_q <= command_q;
+      if (retire_i.valid) begin
+        for (int i = 0; i < QueueDepth; i++) begin
+          if (index_t'(i - read_q) < index_t'(command_q - read_q) && committed_q[i]
+              && mtag_q[i] == retire_i.mtag) begin
+            released_q[i] <= 1'b1;
+          end
+        end
+      end
+      if (pop_i) read_q <= read_q + 1'b1;
+    end
+  end
+
+  release_after_retire_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_i |-> head_valid_o && read_q != command_q && released_q[read_q] && head_o == frees_q[read_q])
+  else $error("deferred free released before its commit slot retired, or out of order");
+
+endmodule
+
+// no allocator block is handed out while a word of it is still owned. A block is owned from its
+// allocation until the commit slot of the command that freed it retires, or until its own
+// command aborts. Frees of blocks not seen allocated are ignored.
+module pnj_alloc_checker
+  import pnj_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       alloc_valid_i,
+    input logic       alloc_ready_o,
+    input alloc_req_t alloc_i,
+    input logic       alloc_rsp_valid_o,
+    input alloc_rsp_t alloc_rsp_o,
+    input logic       free_valid_i,
+    input logic       free_ready_o,
+    input free_req_t  free_i,
+    input logic       cmd_start_i,
+    input logic       cmd_commit_i,
+    input mtag_t      commit_mtag_i,
+    input logic       cmd_abort_i,
+    input retire_t    mretire_i
+);
+
+  typedef struct {
+    longint first;
+    int unsigned size;
+  } block_t;
+
+  bit          owned        [longint];
+  alloc_req_t  pending      [$];
+  block_t      taken        [$];
+  block_t      open_frees   [$];
+  block_t      committed    [$];
+  mtag_t       group_mtag   [$];
+  int unsigned group_size   [$];
+  logic        twice_q;
+  longint      twice_word_q;
+
+  function automatic longint word_key(alloc_id_t mem, ptr_t addr);
+    return (longint'(mem) << PtrWidth) + longint'(addr);
+  endfunction
+
+  function automatic void disown(block_t block);
+    for (int unsigned w = 0; w < block.size; w++) owned.delete(block.first + w);
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned.delete();
+      pending.delete();
+      taken.delete();
+      open_frees.delete();
+      committed.delete();
+      group_mtag.delete();
+      group_size.delete();
+      twice_q <= 1'b0;
+    end else begin
+      twice_q <= 1'b0;
+      if (cmd_start_i) taken.delete();
+      if (alloc_valid_i && alloc_ready_o) pending.push_back(alloc_i);
+      if (alloc_rsp_valid_o && pending.size() != 0) begin
+        alloc_req_t request;
+        block_t block;
+        request = pending.pop_front();
+        if (alloc_rsp_o.ok) begin
+          block.first = word_key(request.mem, alloc_rsp_o.addr);
+          block.size  = request.size;
+          for (int unsigned w = 0; w < block.size; w++) begin
+            if (owned.exists(block.first + w)) begin
+              twice_q <= 1'b1;
+              twice_word_q <= block.first + w;
+            end
+            owned[block.first+w] = 1'b1;
+          end
+          taken.push_back(block);
+        end
+      end
+      if (free_valid_i && free_ready_o) begin
+        block_t block;
+        block.first = word_key(free_i.mem, free_i.addr);
+        block.size  = free_i.size;
+        open_frees.push_back(block);
+      end
+      if (cmd_commit_i && open_frees.size() != 0) begin
+        group_mtag.push_back(commit_mtag_i);
+        group_size.push_back(open_frees.size());
+        foreach (open_frees[b]) committed.push_back(open_frees[b]);
+        open_frees.delete();
+      end
+      if (cmd_abort_i) begin
+        foreach (taken[b]) disown(taken[b]);
+        taken.delete();
+        open_frees.delete();
+      end
+      if (mretire_i.valid && group_mtag.size() != 0 && group_mtag[0] == mretire_i.mtag) begin
+        for (int unsigned b = 0; b < group_size[0]; b++) disown(committed.pop_front());
+        void'(group_mtag.pop_front());
+        void'(group_size.pop_front());
+      end
+    end
+  end
+
+  owned_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !twice_q)
+  else
+    $error(
+        "allocator handed out word %0d of memory %0d while it was owned",
+        twice_word_q & ((64'd1 << PtrWidth) - 1),
+        twice_word_q >> PtrWidth
+    );
+
+endmodule
+
+// the trie and ECMP updaters never request the shared allocator in one cycle, and each
+// allocation answer goes to the updater whose request was taken
+module pnj_alloc_share_checker (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic trie_alloc_valid,
+    input logic ecmp_alloc_valid,
+    input logic alloc_ready,
+    input logic alloc_rsp_valid,
+    input logic trie_rsp_valid,
+    input logic ecmp_rsp_valid
+);
+
+  logic ecmp_asked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecmp_asked_q <= 1'b0;
+    end else if (alloc_ready && (trie_alloc_valid || ecmp_alloc_valid)) begin
+      ecmp_asked_q <= ecmp_alloc_valid;
+    end
+  end
+
+  one_requester_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(trie_alloc_valid && ecmp_alloc_valid))
+  else $error("trie and ECMP updaters request the allocator in one cycle");
+
+  answer_owner_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_rsp_valid |-> (ecmp_asked_q ? ecmp_rsp_valid && !trie_rsp_valid
+                                        : trie_rsp_valid && !ecmp_rsp_valid))
+  else $error("allocation answer routed to the updater that did not ask");
+
+endmodule
+
+bind pnj_sched pnj_sched_checker #(
+    .InputDepth(InputDepth)
+) u_sched_checker (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .lookup_accept_o(lookup_accept_o),
+    .req_tag_i      (req_i.tag),
+    .admit_o        (admit_o),
+    .credit_i       (credit_i)
+);
+
+bind pnj_reorder pnj_reorder_checker u_reorder_checker (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .admit_i       (admit_i),
+    .entry_valid_i (entry_valid_i),
+    .entry_seq_i   (entry_seq_i),
+    .retire_valid_o(retire_valid_o),
+    .retire_o      (retire_o)
+);
+
+bind pnj_lpm pnj_response_checker u_response_checker (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_valid_i(req_valid_i),
+    .req_ready_o(req_ready_o),
+    .req_tag_i  (req_i.tag),
+    .rsp_valid_o(rsp_valid_o),
+    .rsp_ready_i(rsp_ready_i),
+    .rsp_tag_o  (rsp_o.tag)
+);
+
+bind pnj_vrf_table pnj_wdata_checker u_wdata_checker (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .push  (u_wdata_fifo.push_valid_i),
+    .full  (!u_wdata_fifo.push_ready_o),
+    .pop   (u_wdata_fifo.pop_ready_i),
+    .empty (!u_wdata_fifo.pop_valid_o)
+);
+
+bind pnj_trie_root pnj_wdata_checker u_wdata_checker (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .push  (u_fifo.push_valid_i),
+    .full  (!u_fifo.push_ready_o),
+    .pop   (u_fifo.pop_ready_i),
+    .empty (!u_fifo.pop_valid_o)
+);
+
+bind pnj_stage_mem pnj_wdata_checker u_wdata_checker (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .push  (u_fifo.push_valid_i),
+    .full  (!u_fifo.push_ready_o),
+    .pop   (u_fifo.pop_ready_i),
+    .empty (!u_fifo.pop_valid_o)
+);
+
+bind pnj_result_stage pnj_wdata_checker u_wdata_checker (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .push  (u_wdata_fifo.push_valid_i),
+    .full  (!u_wdata_fifo.push_ready_o),
+    .pop   (u_wdata_fifo.pop_ready_i),
+    .empty (!u_wdata_fifo.pop_valid_o)
+);
+
+bind pnj_nexthop pnj_wdata_checker u_group_wdata_checker (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .push  (u_group_wdata.push_valid_i),
+    .full  (!u_group_wdata.push_ready_o),
+    .pop   (u_group_wdata.pop_ready_i),
+    .empty (!u_group_wdata.pop_valid_o)
+);
+
+bind pnj_nexthop pnj_wdata_checker u_member_wdata_checker (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .push  (u_member_wdata.push_valid_i),
+    .full  (!u_member_wdata.push_ready_o),
+    .pop   (u_member_wdata.pop_ready_i),
+    .empty (!u_member_wdata.pop_valid_o)
+);
+
+bind pnj_host_table pnj_wdata_checker u_way0_wdata_checker (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .push  (gen_way[0].u_wdata_fifo.push_valid_i),
+    .full  (!gen_way[0].u_wdata_fifo.push_ready_o),
+    .pop   (gen_way[0].u_wdata_fifo.pop_ready_i),
+    .empty (!gen_way[0].u_wdata_fifo.pop_valid_o)
+);
+
+bind pnj_host_table pnj_wdata_checker u_way1_wdata_checker (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .push  (gen_way[1].u_wdata_fifo.push_valid_i),
+    .full  (!gen_way[1].u_wdata_fifo.push_ready_o),
+    .pop   (gen_way[1].u_wdata_fifo.pop_ready_i),
+    .empty (!gen_way[1].u_wdata_fifo.pop_valid_o)
+);
+
+bind pnj_acl_wdata pnj_wdata_checker u_wdata_checker (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .push  (push_i),
+    .full  (count_q == CountWidth'(WdataDepth) && !pop_i),
+    .pop   (pop_i),
+    .empty (!valid_o)
+);
+
+bind pnj_alloc_defer pnj_defer_checker #(
+    .Depth(Depth)
+) u_defer_checker (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_valid_i (push_valid_i),
+    .push_ready_o (push_ready_o),
+    .push_i       (push_i),
+    .commit_i     (commit_i),
+    .commit_mtag_i(commit_mtag_i),
+    .abort_i      (abort_i),
+    .retire_i     (retire_i),
+    .head_valid_o (head_valid_o),
+    .head_o       (head_o),
+    .pop_i        (pop_i)
+);
+
+bind pnj_alloc pnj_alloc_checker u_alloc_checker (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .alloc_valid_i    (alloc_valid_i),
+    .alloc_ready_o    (alloc_ready_o),
+    .alloc_i          (alloc_i),
+    .alloc_rsp_valid_o(alloc_rsp_valid_o),
+    .alloc_rsp_o      (alloc_rsp_o),
+    .free_valid_i     (free_valid_i),
+    .free_ready_o     (free_ready_o),
+    .free_i           (free_i),
+    .cmd_start_i      (cmd_start_i),
+    .cmd_commit_i     (cmd_commit_i),
+    .commit_mtag_i    (commit_mtag_i),
+    .cmd_abort_i      (cmd_abort_i),
+    .mretire_i        (mretire_i)
+);
+
+bind pnj_lpm pnj_alloc_share_checker u_alloc_share_checker (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .trie_alloc_valid(u_update_trie.alloc_valid_o),
+    .ecmp_alloc_valid(u_update_ecmp.alloc_valid_o),
+    .alloc_ready     (u_alloc.alloc_ready_o),
+    .alloc_rsp_valid (u_alloc.alloc_rsp_valid_o),
+    .trie_rsp_valid  (u_update_trie.alloc_rsp_valid_i),
+    .ecmp_rsp_valid  (u_update_ecmp.alloc_rsp_valid_i)
+);
