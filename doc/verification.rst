@@ -381,14 +381,123 @@ implementation flow.
 Formal properties
 -----------------
 
-Proved at small sizes and also run as concurrent assertions in simulation,
-each stating its proof depth: responses leave in acceptance order with none
-lost or duplicated; no two reorder entries hold one sequence number; a
-maintenance slot never reads and writes one bank; a write-data FIFO is never
-popped empty and never overfills within its credits; a block is never owned
-twice in the allocator with a small memory; a deferred free is never released
-before its commit slot retires; every request gets its response within a
-bound with ``rsp_ready_i`` held high.
+The proofs run in SymbiYosys on Yosys's SystemVerilog reader, one harness per
+proof in ``dv/formal/NAME``. A harness instantiates the unit at a small size,
+constrains its inputs with assumptions, and keeps shadow state (counters,
+expected sequence numbers, queues of frees) against which it checks the unit
+with immediate assertions. The RTL's own concurrent assertions are compiled
+out (``SYNTHESIS``), because the reader does not take implications or
+sequences. ``make formal`` runs every proof and prints one line each, with its
+depth. A proof that fails, finds no answer or runs past ten minutes fails the
+target.
+
+The scheduler and reorder proofs read the package with ``SeqWidth = 2``, so
+the reorder buffer has four entries and the scheduler four credits. The
+package is written into the build folder by ``make formal``.
+
+================ ================================ ============ =============
+Proof            Property                         Method       Depth
+================ ================================ ============ =============
+``defer``        a deferred free leaves the queue k-induction  5
+                 only after the commit slot of
+                 its command retired, once and in
+                 push order; an abort drops only
+                 the frees since the last commit;
+                 no group opens while every group
+                 is taken
+``wdata/credit`` a write-data FIFO is never       PDR          unbounded
+                 pushed full and never popped
+                 empty
+``wdata/data``   the word a write slot pops is    BMC          10
+                 the one pushed for that slot
+``sched/credit`` each lookup admitted once, none  k-induction  8
+                 held past the input queue,
+                 sequence numbers in issue
+                 order, never more slots out
+                 than reorder entries
+``sched/order``  lookups admitted in acceptance   BMC          20
+                 order
+``sched/bound``  an accepted lookup is admitted   BMC          24
+                 within 16 cycles
+``reorder``      retirement in admission order,   BMC          17
+                 each slot once with its own
+                 trie, host and ACL results, one
+                 credit per retirement, and a
+                 complete head retired within 3
+                 cycles while the resolver has
+                 room
+================ ================================ ============ =============
+
+The sizes and environments are:
+
+* ``defer``: ``pnj_alloc_defer`` with 4 entries and 2 groups. Commit tags are
+  distinct, and commit slots retire in commit order among other retirements.
+  The allocator pops only a valid head.
+* ``wdata``: ``pnj_update_slots`` with two requesters writing two memories
+  (the root, FIFO depth 2, and the result RAM, depth 3), each with its own
+  ``pnj_fifo``. Taken slots reach their memory in order after any number of
+  cycles, through a queue of four, and a pop returns its credit a cycle
+  later, as in the RAM units. Rider reads and slot counting are left out.
+* ``sched``: ``pnj_sched`` with an input queue of 2. Request fields other
+  than the tag are zero. The bound assumes credits back within 4 cycles, no
+  bubble in two cycles running and CTRL.MAINT_SHARE fixed at 0 or at 16 or
+  more, as in the rate envelope of the interface specification. Outside it
+  lookups can starve: with a share of 2 and a bubble every other cycle, every
+  slot not owed to a bubble goes to a waiting maintenance slot.
+* ``reorder``: ``pnj_reorder`` with 4 entries. Slots are admitted while a
+  credit is free. Trie results come once per slot in any order, host and ACL
+  results in admission order, each at least two cycles after admission.
+
+No two reorder entries hold one sequence number because ``sched/credit``
+keeps the slots out within the four entries with consecutive sequence
+numbers, and ``reorder`` returns exactly one credit per retirement. The
+checker ``admit_unique_a`` asserts it directly in simulation.
+
+Order in ``sched/order``, ``wdata/data`` and ``reorder`` needs the contents of
+the queues and register files, and neither k-induction without invariants on
+those arrays nor PDR closed within ten minutes, so these are bounded. Four
+properties are not proved:
+
+* A block owned twice in the allocator. The allocator keeps its free lists in
+  the trie RAMs and reads links through maintenance slots, so a harness needs
+  a model of every allocatable memory, and the smallest configuration still
+  has 64 to 4,096 words per memory. The unit testbench checks it against a
+  bitmap of owned words, and ``owned_once_a`` in every top-level case.
+* The trie and ECMP updaters driving the allocator request in one cycle. The
+  exclusion comes from the decoder running one command at a time, and a
+  harness would need both updaters whole.
+* The response bound at the block's ports. The next-hop resolver is not in
+  any proof. ``sched/bound`` and the bound of ``reorder`` cover the two
+  queues in front of it.
+* A maintenance slot reading and writing one bank.
+
+Every property is also a concurrent assertion in ``dv/checkers``, bound into
+the unit by ``bind`` and compiled into the top-level testbench, so it runs in
+both simulators in every top-level case:
+
+===================== ====================== ==================================
+Checker               Bound into             Assertions
+===================== ====================== ==================================
+scheduler             ``pnj_sched``          ``admit_order_a``,
+                                             ``admit_seq_a``,
+                                             ``queue_bound_a``,
+                                             ``credit_bound_a``
+reorder               ``pnj_reorder``        ``admit_unique_a``,
+                                             ``entry_once_a``,
+                                             ``retire_order_a``
+response              ``pnj_lpm``            ``rsp_order_a``, ``rsp_bound_a``
+write data            every write-data FIFO  ``push_room_a``, ``pop_word_a``
+deferred free         ``pnj_alloc_defer``    ``release_after_retire_a``
+allocator             ``pnj_alloc``          ``owned_once_a``
+allocator sharing     ``pnj_lpm``            ``one_requester_a``,
+                                             ``answer_owner_a``
+===================== ====================== ==================================
+
+``rsp_bound_a`` allows 512 cycles from acceptance to response while
+``rsp_ready_i`` stays high. That covers 152 lookups outstanding drained at one
+a cycle, a recirculated lookup's two passes and the input queue. The
+allocator checker holds a block owned from its allocation until the commit
+slot of the command that freed it retires, or until its own command aborts.
 
 Cover points
 ------------

@@ -63,6 +63,7 @@ Built and tested at the top level:
 make lint                # Verilator -Wall and slang on every shipped file list
 make test                # unit and top-level tests, two seeds, in Verilator and the team simulator
 make elab                # synthesis lint: no latch, loop, undriven or multiply driven net
+make formal              # SymbiYosys proofs of dv/formal at small sizes, one line per proof with its depth
 make mutants             # the mutation table in dv/mutants/mutants.tsv
 make figures             # the measurement cases of the top-level testbench, FIGURE lines
 make figures-full        # the 200,000-cycle rate runs and the memory runs at 262,144 prefixes (outside CI)
@@ -192,6 +193,10 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
 - The host updater meets 575 MHz by only 1.8 ps when synthesized alone, on its state register.
 - `make test` with `make mutants` takes well over the ten minutes aimed for in CI, mostly in the ACL
   cases and the full-size Verilator build.
-- Not run on the final RTL: line and branch coverage (`make coverage`), formal proofs, place and route,
-  equivalence checking of the netlist and a gate-level test. The testbench repeats some scaffolding
+- Not run on the final RTL: line and branch coverage (`make coverage`), place and route, equivalence
+  checking of the netlist and a gate-level test.
+- The formal proofs are bounded where the order of a queue or register file is checked, and the
+  allocator's exclusive ownership, the allocator sharing of the trie and ECMP updaters and the
+  response bound at the block's ports are not proved. Each of these is checked by a concurrent
+  assertion in every top-level case instead (see the verification plan, section Formal properties). The testbench repeats some scaffolding
   between the unit testbenches that a shared package would remove.
