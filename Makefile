@@ -31,7 +31,7 @@ macro_tops = $(if $(call has_top,rtl/lpm.f),pnj_lpm,pnj_ram_sp pnj_rf_1r1w)
 all: lint test elab
 
 check-tools:
-	@for tool in verilator slang sby yosys yosys-smtbmc yosys-abc yices-smt2 $(TEAM_TOOLS); do \
+	@for tool in verilator slang sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not on this machine"; exit 1; }; \
 	done
 
