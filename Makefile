@@ -250,7 +250,7 @@ formal_option = $(shell sed -n 's/^\($(2): *\)\{0,1\}$(3) \([a-z0-9]*\)$$/\2/p' 
 
 formal: $(foreach run,$(FORMAL_RUNS),$(BUILD)/formal/$(run).status)
 	@[ -n "$(strip $(FORMAL_RUNS))" ] || { echo "formal: no proofs found"; exit 1; }
-	@cat $^; passed=$$(grep -c '^PASS' $^ /dev/null | awk -F: '{ s += $$2 } END { print s }'); \
+	@cat $^; passed=$$(cat $^ | grep -c '^PASS' || true); \
 	echo "formal: $$passed of $(words $^) proofs passed"; [ $$passed -eq $(words $^) ]
 
 $(BUILD)/formal/pnj_pkg.sv: rtl/pnj_pkg.sv
