@@ -76,7 +76,7 @@ module defer_proof
     assume (!retire_i.valid || oldest_retires || retire_i.mtag[MtagWidth-1]);
   end
 
-  // shadow queue: frees numbered in push order, an abort drops the open command's frees
+  // frees numbered in push order, and an abort drops the open command's frees
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       pushed_q <= '0;

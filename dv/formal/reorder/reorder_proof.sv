@@ -82,8 +82,8 @@ module reorder_proof
     acl.action = acl_seen_q;
   end
 
-  // the pipeline: a trie result once per admitted slot in any order, host and acl results in
-  // admission order, each at least Delay cycles after admission
+  // a trie result once per admitted slot in any order, host and acl results in admission
+  // order, each at least Delay cycles after admission
   always_comb begin
     assume (!admit_any || count_t'(admitted_q - credited_q) < count_t'(ReorderDepth));
     assume (!entry_valid_i || pending_q[entry_seq_i]);

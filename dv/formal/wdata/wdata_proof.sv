@@ -86,8 +86,8 @@ module wdata_proof
     if (cycle_q != '1) cycle_q <= cycle_q + 1'b1;
   end
 
-  // requesters: a write to one of two memories, from the fifo or from the copy register, with
-  // its number in the address and in the data
+  // each requester writes one of two memories from the fifo or the copy register, with its
+  // number in the address and in the data
   always_comb begin
     for (int r = 0; r < NumReq; r++) begin
       req_op[r] = '0;
@@ -106,8 +106,7 @@ module wdata_proof
     held_op_q <= req_op;
   end
 
-  // scheduler and pipeline: slots taken into a queue and reaching their memory in order, after
-  // any number of cycles
+  // slots taken by the scheduler reach their memory in order after any number of cycles
   assign take = maint_valid && maint_ready_i;
   assign advance = advance_i && queue_count_q != '0;
   assign head = queue_q[queue_read_q];
