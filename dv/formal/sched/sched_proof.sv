@@ -90,7 +90,7 @@ module sched_proof
     assume (!(maint_stalled_q && !(maint_valid_i && maint_op_i == maint_op_q)));
     assume (!credit_i || flight != '0);
 `ifdef BOUND
-    // fairness: credits within CreditLatency cycles, the maintenance share of the rate envelope,
+    // fairness, with credits within CreditLatency cycles, the maintenance share of the rate envelope
     // and no bubble in two cycles running. A share of 2 with a bubble every other cycle gives
     // every slot to maintenance.
     assume (flight == '0 || credit_i || credit_age_q < 4'(CreditLatency));
