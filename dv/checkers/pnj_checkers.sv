@@ -293,7 +293,8 @@ module pnj_defer_checker
 
   release_after_retire_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop_i |-> head_valid_o && read_q != command_q && released_q[read_q] && head_o == frees_q[read_q])
+      pop_i |-> head_valid_o && read_q != command_q && released_q[read_q]
+          && head_o == frees_q[read_q])
   else $error("deferred free released before its commit slot retired, or out of order");
 
 endmodule

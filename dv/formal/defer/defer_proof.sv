@@ -141,7 +141,8 @@ module defer_proof
         assert (group_last_q[!group_write_q] == command_q);
       end
       if (group_count_q == 2'(Groups)) begin
-        assert (4'(group_last_q[group_read_q] - popped_q) < 4'(group_last_q[!group_read_q] - popped_q));
+        assert (4'(group_last_q[group_read_q] - popped_q)
+                < 4'(group_last_q[!group_read_q] - popped_q));
         assert (pushed_q == command_q);
       end
       for (int k = 0; k < Depth; k++) begin

@@ -90,9 +90,9 @@ module sched_proof
     assume (!(maint_stalled_q && !(maint_valid_i && maint_op_i == maint_op_q)));
     assume (!credit_i || flight != '0);
 `ifdef BOUND
-    // fairness, with credits within CreditLatency cycles, the maintenance share of the rate envelope
-    // and no bubble in two cycles running. A share of 2 with a bubble every other cycle gives
-    // every slot to maintenance.
+    // fairness, with credits within CreditLatency cycles, the maintenance share of the rate
+    // envelope and no bubble in two cycles running. A share of 2 with a bubble every other
+    // cycle gives every slot to maintenance.
     assume (flight == '0 || credit_i || credit_age_q < 4'(CreditLatency));
     assume (!(bubble_i && bubble_q));
     assume (maint_share_i == '0 || maint_share_i >= 8'd16);
@@ -154,14 +154,16 @@ module sched_proof
       // invariants that let induction close
       assert (dut.seq_q == seq_t'(admitted_q + count_t'(admit_any)));
       assert (32'(dut.credits_q) + 32'(flight) + 32'(admit_any) == ReorderDepth);
-      assert (count_t'(dut.lookup_count) + lookups_admitted_q + count_t'(lookup_admit) == accepted_q);
+      assert (count_t'(dut.lookup_count) + lookups_admitted_q + count_t'(lookup_admit)
+              == accepted_q);
       assert (dut.flow_count == dut.lookup_count);
       assert (dut.lookup_count <= 2'(InputDepth));
       assert (dut.u_route_fifo.count_q == dut.lookup_count);
       assert (dut.u_flow_fifo.count_q == dut.flow_count);
       assert (dut.u_flow_fifo.read_ptr_q == dut.u_route_fifo.read_ptr_q);
       assert (dut.u_flow_fifo.write_ptr_q == dut.u_route_fifo.write_ptr_q);
-      assert (1'(dut.u_route_fifo.write_ptr_q - dut.u_route_fifo.read_ptr_q) == 1'(dut.lookup_count));
+      assert (1'(dut.u_route_fifo.write_ptr_q - dut.u_route_fifo.read_ptr_q)
+              == 1'(dut.lookup_count));
     end
   end
 
