@@ -469,7 +469,9 @@ properties are not proved:
 * The response bound at the block's ports. The next-hop resolver is not in
   any proof. ``sched/bound`` and the bound of ``reorder`` cover the two
   queues in front of it.
-* A maintenance slot reading and writing one bank.
+* A maintenance slot reading and writing one bank. The banks are chosen by
+  the update planner, which is in no proof, and the stage memory's own
+  assertion ``one_bank_access_a`` checks the rule in every simulation.
 
 Every property is also a concurrent assertion in ``dv/checkers``, bound into
 the unit by ``bind`` and compiled into the top-level testbench, so it runs in
