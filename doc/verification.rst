@@ -408,18 +408,18 @@ Proof            Property                         Method       Depth
 ``wdata/credit`` a write-data FIFO is never       PDR          unbounded
                  pushed full and never popped
                  empty
-``wdata/data``   the word a write slot pops is    BMC          10
+``wdata/data``   the word a write slot pops is    BMC          13
                  the one pushed for that slot
 ``sched/credit`` each lookup admitted once, none  k-induction  8
                  held past the input queue,
                  sequence numbers in issue
                  order, never more slots out
                  than reorder entries
-``sched/order``  lookups admitted in acceptance   BMC          20
+``sched/order``  lookups admitted in acceptance   BMC          28
                  order
 ``sched/bound``  an accepted lookup is admitted   BMC          24
                  within 16 cycles
-``reorder``      retirement in admission order,   BMC          17
+``reorder``      retirement in admission order,   BMC          20
                  each slot once with its own
                  trie, host and ACL results, one
                  credit per retirement, and a

@@ -7,7 +7,7 @@ bound
 credit: mode prove
 credit: depth 8
 order: mode bmc
-order: depth 20
+order: depth 28
 bound: mode bmc
 bound: depth 24
 

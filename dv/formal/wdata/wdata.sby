@@ -5,7 +5,7 @@ data
 [options]
 credit: mode prove
 data: mode bmc
-data: depth 10
+data: depth 13
 
 [engines]
 credit: abc pdr
