@@ -172,7 +172,8 @@ module pnj_update_walk
     end else if (walk_hit && ret_expected) begin
       expect_vrf_q <= 1'b0;
       expect_depth_q <= ret_is_vrf ? '0 : ret_depth + 1'b1;
-      walk_busy_q <= walk_continues;
+      // the pipeline ends a walk slot at a word with bad parity, so no deeper return comes
+      walk_busy_q <= walk_continues && !walk_ret.perr;
       if (!ret_is_vrf) begin
         node_valid_q[ret_depth] <= 1'b1;
       end
