@@ -44,6 +44,8 @@ rtl/pnj_update_walk.sv
 rtl/pnj_update_node.sv
 rtl/pnj_update_word.sv
 rtl/pnj_update_locate.sv
+rtl/pnj_update_spine.sv
+rtl/pnj_update_step.sv
 rtl/pnj_update_plan.sv
 rtl/pnj_update_blocks.sv
 rtl/pnj_update_shape.sv

@@ -40,84 +40,41 @@ module pnj_update_plan
     output compact_word_t                       sibling_o
 );
 
-  typedef enum logic [4:0] {
-    PlanIdle,
-    PlanSetup,
-    PlanClassify,
-    PlanDefaultRead,
-    PlanDefaultWait,
-    PlanSpine,
-    PlanPair,
-    PlanPairTop,
-    PlanLoad,
-    PlanCount,
-    PlanDecide,
-    PlanRead,
-    PlanReadWait,
-    PlanEdit,
-    PlanFinal,
-    PlanReplace,
-    PlanDone
-  } plan_state_e;
-
-  plan_state_e         state_q;
+  plan_state_e                 state_q;
 
   // command
-  logic                add_q;
-  logic                keep_wide_q;
-  family_e             family_q;
-  vrf_t                vrf_id_q;
-  len_t                len_q;
-  result_t             result_q;
-  addr_t               key_q;
-  depth_t              dx_q;
-  logic          [7:0] xbit_q;
-  heap_t               xheap_q;
-  depth_t              k_q;
-  logic                k_valid_q;
-  plan_status_e        status_q;
+  logic                        add_q;
+  logic                        keep_wide_q;
+  family_e                     family_q;
+  vrf_t                        vrf_id_q;
+  len_t                        len_q;
+  result_t                     result_q;
+  addr_t                       key_q;
+  depth_t                      dx_q;
+  logic         [         7:0] xbit_q;
+  heap_t                       xheap_q;
+  depth_t                      k_q;
+  logic                        k_valid_q;
+  plan_status_e                status_q;
 
   // plan being built
-  level_t              level_q           [  NumDepth];
-  arr_op_t             root_block_q;
-  commit_t             commit_q;
-  result_t             results_q         [MaxResults];
-  compact_word_t       sibling_q;
+  level_t                      level_q        [NumDepth];
+  arr_op_t                     root_block_q;
+  commit_t                     commit_q;
 
   // step at one depth: the edit coming from below or from the command
-
-  step_t               step_q;
-  logic                edit_insert_q;
-  logic                replace_q;
-
-  // node view and counts of the step
-  view_t               view_q;
-  counts_t             counts_q;
-
-  // a result array built from the buffer keeps it; levels above use their own inline results
-  logic                results_claimed_q;
-  result_t             word_result0;
-  result_t             word_result1;
-  assign word_result0 = results_claimed_q ? view_q.result0 : results_q[0];
-  assign word_result1 = results_claimed_q ? view_q.result1 : results_q[1];
-
-  // reads of the step
-  rank_t                  rd_words_q;
-  rank_t                  rd_next_q;
-  ptr_t                   rd_base_q;
-  logic                   rd_sibling_q;
-  ptr_t                   rd_sibling_addr_q;
-  mem_id_t                rd_sibling_mem_q;
-  kind_e                  decided_kind_q;
+  step_t                       step_q;
+  logic                        edit_insert_q;
+  logic                        replace_q;
 
   // new nodes along the key: spine and tail pair
-  depth_t                 walk_q;
-  depth_t                 spine_parent_q;
-  logic                   after_pair_q;
-  depth_t                 pair_top_q;
-  logic    [TailBits-1:0] pair_bits_q;
-  logic    [LenWidth-1:0] pair_len_q;
-  result_t                pair_result_q;
+  depth_t                      walk_q;
+  depth_t                      spine_parent_q;
+  logic                        after_pair_q;
+  depth_t                      pair_top_q;
+  logic         [TailBits-1:0] pair_bits_q;
+  logic         [LenWidth-1:0] pair_len_q;
+  result_t                     pair_result_q;
 
   function automatic depth_t len_depth(input len_t len);
     depth_t depth;
@@ -178,121 +135,100 @@ module pnj_update_plan
       .k_replaced_o   (k_replaced)
   );
 
-  // node words are viewed through every format and read only in the fields of theirs
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  // node view at the step's depth
-  view_t load_view;
-
-  pnj_update_view u_view (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .valid_i     (state_q == PlanLoad),
-      .depth_i     (step_q.depth),
-      .chunk_i     (step_q.child ? step_q.pos[7:6] : xbit_q[7:6]),
-      .root_valid_i(node_valid_i[0]),
-      .root_i      (root_i),
-      .node_fmt_i  (node_fmt_i),
-      .node_word_i (node_word_i),
-      .view_o      (load_view)
-  );
-
-  // counts after the edit
-  counts_t node_counts;
-
-  pnj_update_node u_node (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (state_q == PlanCount),
-      .view_i  (view_q),
-      .step_i  (step_q),
-      .bit_i   (xbit_q[ChunkWidth-1:0]),
-      .insert_i(edit_insert_q),
-      .counts_o(node_counts)
-  );
-
-  // canonical kind, arrays and new word of the step
-  logic                    is_root;
-  logic                    candidate;
-  kind_e                   decide_kind;
-  logic                    need_results;
-  logic                    need_sibling;
-  rank_t                   sibling_rank;
-  kind_e                   final_kind;
-  arr_op_t    [NumArr-1:0] final_ops;
-  node_word_t              final_word;
-  root_node_t              final_root;
-  logic                    final_raise;
-  logic                    absorb_failed;
-
-  pnj_update_shape u_shape (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .valid_i        (state_q == PlanFinal),
-      .step_i         (step_q),
-      .view_i         (view_q),
-      .counts_i       (counts_q),
-      .keep_wide_i    (keep_wide_q),
-      .replace_i      (replace_q),
-      .decided_kind_i (decided_kind_q),
-      .sibling_i      (sibling_q),
-      .result0_i      (word_result0),
-      .result1_i      (word_result1),
-      .root_valid_i   (node_valid_i[0]),
-      .root_i         (root_i),
-      .is_root_o      (is_root),
-      .candidate_o    (candidate),
-      .decide_kind_o  (decide_kind),
-      .need_results_o (need_results),
-      .need_sibling_o (need_sibling),
-      .sibling_rank_o (sibling_rank),
-      .final_kind_o   (final_kind),
-      .final_ops_o    (final_ops),
-      .final_word_o   (final_word),
-      .final_root_o   (final_root),
-      .final_raise_o  (final_raise),
-      .absorb_failed_o(absorb_failed)
-  );
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // new nodes below the path
-  logic          [  LenWidth-1:0] spine_len;
-  logic                           spine_fits;
-  compact_word_t                  spine_word;
-  logic          [  LenWidth-1:0] pair_x_len;
-  logic                           pair_t_in;
-  logic                           pair_x_in;
-  logic          [ChunkWidth-1:0] pair_t_chunk;
-  logic          [ChunkWidth-1:0] pair_x_chunk;
-  heap_t                          pair_t_heap;
-  heap_t                          pair_x_heap;
-  compact_word_t                  pair_sibling;
-  wide_node_t                     pair_wide;
-  logic                           pair_next_wide;
+  logic          spine_fits;
+  compact_word_t spine_word;
+  logic          pair_t_in;
+  logic          pair_x_in;
+  logic          pair_same;
+  logic          pair_x_above;
+  logic          pair_next_wide;
+  node_word_t    pair_word;
+  logic          pair_sibling_valid;
+  compact_word_t pair_sibling;
 
-  always_comb begin
-    spine_len = len_q - depth_offset(walk_q);
-    spine_fits = (32'(spine_len) <= TailBits);
-    spine_word = spine_fits ? make_tail(spine_len[4:0], key_tail(key_q, walk_q), result_q) :
-        make_chain(key_chunk(key_q, walk_q), 1'b1, '0, '0, '0);
-    pair_x_len = spine_len;
-    pair_t_in = (32'(pair_len_q) < Stride);
-    pair_x_in = (32'(pair_x_len) < Stride);
-    pair_t_chunk = pair_bits_q[TailBits-1-:ChunkWidth];
-    pair_x_chunk = key_chunk(key_q, walk_q);
-    pair_t_heap = heap_index(pair_len_q[2:0], pair_t_chunk);
-    pair_x_heap = heap_index(pair_x_len[2:0], pair_x_chunk);
-    // the two prefixes part at the next depth, below a chain, in a wide node
-    pair_next_wide = (32'(pair_len_q) >= 2 * Stride) && (32'(pair_x_len) >= 2 * Stride) &&
-        (pair_bits_q[TailBits-1-Stride-:ChunkWidth] != key_chunk(key_q, walk_q + 1'b1));
-    pair_wide = '0;
-    pair_wide.child_map[pair_t_chunk] = 1'b1;
-    pair_wide.child_map[pair_x_chunk] = 1'b1;
-    pair_wide.compact_map = pair_wide.child_map;
-    pair_sibling =
-        make_tail(5'(pair_len_q - LenWidth'(Stride)), pair_bits_q << Stride, pair_result_q);
-  end
+  pnj_update_spine u_spine (
+      .len_i           (len_q),
+      .key_i           (key_q),
+      .result_i        (result_q),
+      .depth_i         (walk_q),
+      .pair_bits_i     (pair_bits_q),
+      .pair_len_i      (pair_len_q),
+      .pair_result_i   (pair_result_q),
+      .spine_fits_o    (spine_fits),
+      .spine_word_o    (spine_word),
+      .pair_t_in_o     (pair_t_in),
+      .pair_x_in_o     (pair_x_in),
+      .pair_same_o     (pair_same),
+      .pair_x_above_o  (pair_x_above),
+      .pair_next_wide_o(pair_next_wide),
+      .pair_word_o     (pair_word),
+      .sibling_valid_o (pair_sibling_valid),
+      .sibling_o       (pair_sibling)
+  );
+
+  // view, counts, shape, reads and result buffer of the step
+  logic                             step_rd_valid;
+  mem_id_t                          step_rd_mem;
+  ptr_t                             step_rd_addr;
+  logic                             rd_more;
+  node_fmt_e                        view_fmt;
+  logic       [                1:0] view_chunk;
+  logic                             need_read;
+  logic                             is_root;
+  kind_e                            final_kind;
+  arr_op_t    [         NumArr-1:0] final_ops;
+  node_word_t                       final_word;
+  root_node_t                       final_root;
+  logic                             final_raise;
+  logic                             absorb_failed;
+  ptr_t                             replace_addr;
+  logic       [ResultWordWidth-1:0] replace_word;
+
+  pnj_update_step u_step (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .state_i             (state_q),
+      .start_i             (start_i),
+      .abort_i             (abort_i),
+      .step_i              (step_q),
+      .xbit_i              (xbit_q),
+      .insert_i            (edit_insert_q),
+      .keep_wide_i         (keep_wide_q),
+      .replace_i           (replace_q),
+      .result_i            (result_q),
+      .root_valid_i        (node_valid_i[0]),
+      .root_i              (root_i),
+      .node_fmt_i          (node_fmt_i),
+      .node_word_i         (node_word_i),
+      .pair_sibling_valid_i(pair_sibling_valid),
+      .pair_sibling_i      (pair_sibling),
+      .rd_valid_o          (step_rd_valid),
+      .rd_ready_i          (rd_ready_i),
+      .rd_mem_o            (step_rd_mem),
+      .rd_addr_o           (step_rd_addr),
+      .rd_more_o           (rd_more),
+      .rdata_valid_i       (rdata_valid_i),
+      .rdata_mem_i         (rdata_mem_i),
+      .rdata_i             (rdata_i[CompactWordWidth-1:0]),
+      .result_valid_i      (result_valid_i),
+      .result_addr_i       (result_addr_i),
+      .result_word_i       (result_i),
+      .view_fmt_o          (view_fmt),
+      .view_chunk_o        (view_chunk),
+      .need_read_o         (need_read),
+      .is_root_o           (is_root),
+      .final_kind_o        (final_kind),
+      .final_ops_o         (final_ops),
+      .final_word_o        (final_word),
+      .final_root_o        (final_root),
+      .final_raise_o       (final_raise),
+      .absorb_failed_o     (absorb_failed),
+      .replace_addr_o      (replace_addr),
+      .replace_word_o      (replace_word),
+      .results_o           (results_o),
+      .sibling_o           (sibling_o)
+  );
 
   function automatic arr_op_t fresh_op(input rank_t count, input src_e src, input rank_t rank);
     arr_op_t op;
@@ -317,29 +253,12 @@ module pnj_update_plan
   assign unused_inputs = ^{k_tail.kind, k_tail.pad, cmd_i.cmd_id, vrf_i.root_valid, vrf_i.pad,
                            rdata_i[WideWordWidth-1:CompactWordWidth]};
 
-  // reads
-  logic [ChunkWidth-2:0] read_word;
-  assign read_word = (ChunkWidth - 1)'(result_addr_i - rd_base_q);
-
+  // reads: the vrf entry of a default, or those of the step
   logic rd_fire;
-  logic rd_more;
-  assign rd_more = (rd_next_q < rd_words_q) && ((rd_next_q + 1'b1 < rd_words_q) || rd_sibling_q);
-  assign rd_valid_o = (state_q == PlanDefaultRead) ||
-      ((state_q == PlanRead) && ((rd_next_q < rd_words_q) || rd_sibling_q));
+  assign rd_valid_o = (state_q == PlanDefaultRead) || step_rd_valid;
+  assign rd_mem_o = (state_q == PlanDefaultRead) ? MemVrf : step_rd_mem;
+  assign rd_addr_o = (state_q == PlanDefaultRead) ? ptr_t'({vrf_id_q, family_q}) : step_rd_addr;
   assign rd_fire = rd_valid_o && rd_ready_i;
-
-  always_comb begin
-    if (state_q == PlanDefaultRead) begin
-      rd_mem_o  = MemVrf;
-      rd_addr_o = ptr_t'({vrf_id_q, family_q});
-    end else if (rd_next_q < rd_words_q) begin
-      rd_mem_o  = MemResult;
-      rd_addr_o = rd_base_q + ptr_t'(rd_next_q);
-    end else begin
-      rd_mem_o  = rd_sibling_mem_q;
-      rd_addr_o = rd_sibling_addr_q;
-    end
-  end
 
   // path writes
   always_comb begin
@@ -361,21 +280,8 @@ module pnj_update_plan
       end
       PlanPair: begin
         node_depth_o = walk_q;
+        node_word_o  = pair_word;
         node_write_o = 1'b1;
-        if (pair_t_in && pair_x_in) begin
-          node_word_o = (pair_t_heap < pair_x_heap) ?
-              node_word_t'(make_leaf(pair_t_heap, pair_result_q, pair_x_heap, result_q)) :
-              node_word_t'(make_leaf(pair_x_heap, result_q, pair_t_heap, pair_result_q));
-        end else if (pair_t_in) begin
-          node_word_o =
-              node_word_t'(make_chain(pair_x_chunk, 1'b1, '0, pair_t_heap, pair_result_q));
-        end else if (pair_x_in) begin
-          node_word_o = node_word_t'(make_chain(pair_t_chunk, 1'b1, '0, pair_x_heap, result_q));
-        end else if (pair_t_chunk == pair_x_chunk) begin
-          node_word_o = node_word_t'(make_chain(pair_x_chunk, !pair_next_wide, '0, '0, '0));
-        end else begin
-          node_word_o = node_word_t'(pair_wide);
-        end
       end
       PlanFinal: begin
         root_write_o = is_root && !replace_q && !absorb_failed;
@@ -426,13 +332,6 @@ module pnj_update_plan
       step_q <= '0;
       edit_insert_q <= 1'b0;
       replace_q <= 1'b0;
-      rd_words_q <= '0;
-      rd_next_q <= '0;
-      rd_base_q <= '0;
-      rd_sibling_q <= 1'b0;
-      rd_sibling_addr_q <= '0;
-      rd_sibling_mem_q <= '0;
-      decided_kind_q <= KindNone;
       walk_q <= '0;
       spine_parent_q <= '0;
       after_pair_q <= 1'b0;
@@ -442,7 +341,6 @@ module pnj_update_plan
       pair_result_q <= '0;
       root_block_q <= '0;
       commit_q <= '0;
-      results_claimed_q <= 1'b0;
       for (int unsigned d = 0; d < NumDepth; d++) begin
         level_q[d] <= '0;
       end
@@ -462,7 +360,6 @@ module pnj_update_plan
             dx_q <= cmd_dx;
             status_q <= PlanOk;
             replace_q <= 1'b0;
-            results_claimed_q <= 1'b0;
             root_block_q <= '0;
             commit_q <= '0;
             for (int unsigned d = 0; d < NumDepth; d++) begin
@@ -579,7 +476,7 @@ module pnj_update_plan
           end else if (pair_x_in) begin
             level_q[walk_q] <= new_level(KindChain, fresh_op(rank_t'(1), SrcSibling, '0));
             state_q <= PlanPairTop;
-          end else if (pair_t_chunk == pair_x_chunk) begin
+          end else if (pair_same) begin
             level_q[walk_q].kind <= KindChain;
             level_q[walk_q].ops[ArrCompact] <= pair_next_wide ? '0 : fresh_op(
                 rank_t'(1), SrcChild, '0
@@ -591,7 +488,7 @@ module pnj_update_plan
             pair_len_q <= pair_len_q - LenWidth'(Stride);
           end else begin
             level_q[walk_q] <= new_level(
-                KindWide, fresh_op(rank_t'(2), SrcPair, rank_t'(pair_x_chunk > pair_t_chunk))
+                KindWide, fresh_op(rank_t'(2), SrcPair, rank_t'(pair_x_above))
             );
             after_pair_q <= 1'b1;
             state_q <= PlanSpine;
@@ -618,27 +515,11 @@ module pnj_update_plan
         end
 
         PlanDecide: begin
-          decided_kind_q <= decide_kind;
-          rd_next_q <= '0;
-          rd_words_q <= replace_q ? rank_t'(1) : need_results ? arr_words(
-              ArrResult, counts_q.count_r
-          ) : '0;
-          rd_base_q <= replace_q ? view_q.rbase + ptr_t'(counts_q.rank_r[RankWidth-1:1]) : view_q.rbase;
-          rd_sibling_q <= need_sibling;
-          rd_sibling_addr_q <= view_q.cbase + ptr_t'(sibling_rank);
-          rd_sibling_mem_q <= compact_mem(32'(depth_stage(step_q.depth + 1'b1)));
-          state_q <= (replace_q || need_results || need_sibling) ? PlanRead : PlanEdit;
+          state_q <= need_read ? PlanRead : PlanEdit;
         end
 
         PlanRead: begin
-          if (rd_fire) begin
-            if (rd_next_q < rd_words_q) begin
-              rd_next_q <= rd_next_q + 1'b1;
-            end else begin
-              rd_sibling_q <= 1'b0;
-            end
-            if (!rd_more) state_q <= PlanReadWait;
-          end
+          if (rd_fire && !rd_more) state_q <= PlanReadWait;
         end
 
         PlanReadWait: begin
@@ -652,7 +533,6 @@ module pnj_update_plan
         end
 
         PlanFinal: begin
-          if (final_ops[ArrResult].kind == OpFresh) results_claimed_q <= 1'b1;
           if (absorb_failed) begin
             // the parent keeps its shape, so the child is written in place
             commit_q.kind  <= CommitLevel;
@@ -660,9 +540,9 @@ module pnj_update_plan
             state_q        <= PlanDone;
           end else if (is_root) begin
             level_q[0].kind  <= final_kind;
-            level_q[0].chunk <= view_q.chunk;
+            level_q[0].chunk <= view_chunk;
             level_q[0].ops   <= final_ops;
-            if (view_q.fmt == FmtNone) begin
+            if (view_fmt == FmtNone) begin
               root_block_q <= fresh_op(rank_t'(1), SrcChild, '0);
               commit_q.kind <= CommitVrf;
               commit_q.vrf <= '{
@@ -704,14 +584,14 @@ module pnj_update_plan
             level_q[step_q.depth].ops  <= final_ops;
             new_fmt = (final_kind == KindNone) ? FmtNone :
                 (final_kind == KindWide) ? FmtWide : FmtCompact;
-            if ((new_fmt == view_q.fmt) && !final_raise) begin
+            if ((new_fmt == view_fmt) && !final_raise) begin
               commit_q.kind <= CommitLevel;
               commit_q.depth <= step_q.depth;
               state_q <= PlanDone;
             end else begin
               step_q <= step_up(
                   step_q.depth - 1'b1,
-                  view_q.fmt,
+                  view_fmt,
                   new_fmt,
                   final_raise,
                   final_word[CompactWordWidth-1:0]
@@ -723,8 +603,8 @@ module pnj_update_plan
 
         PlanReplace: begin
           commit_q.kind <= CommitResult;
-          commit_q.addr <= rd_base_q;
-          commit_q.result_word <= counts_q.rank_r[0] ? {result_q, results_q[0]} : {results_q[1], result_q};
+          commit_q.addr <= replace_addr;
+          commit_q.result_word <= replace_word;
           state_q <= PlanDone;
         end
 
@@ -737,68 +617,15 @@ module pnj_update_plan
     end
   end
 
-  // step data: node view, counts, result buffer and sibling word
-  always_ff @(posedge clk_i) begin
-    case (state_q)
-      PlanPair: begin
-        if (!pair_t_in && (pair_x_in || (pair_t_chunk != pair_x_chunk))) begin
-          sibling_q <= pair_sibling;
-        end
-      end
-      PlanLoad: begin
-        view_q <= load_view;
-        if (!results_claimed_q) begin
-          results_q[0] <= load_view.result0;
-          results_q[1] <= load_view.result1;
-        end
-      end
-      PlanCount: begin
-        counts_q <= node_counts;
-      end
-      PlanRead, PlanReadWait: begin
-        if (result_valid_i) begin
-          results_q[2*read_word]   <= result_i[ResultWidth-1:0];
-          results_q[2*read_word+1] <= result_i[2*ResultWidth-1:ResultWidth];
-        end
-        if (rdata_valid_i && (rdata_mem_i != MemVrf)) begin
-          sibling_q <= rdata_i[CompactWordWidth-1:0];
-        end
-      end
-      PlanEdit: begin
-        if (!step_q.child) begin
-          for (int unsigned e = 0; e < MaxResults; e++) begin
-            if (edit_insert_q) begin
-              if (e == 32'(counts_q.rank_r)) results_q[e] <= result_q;
-              else if (e > 32'(counts_q.rank_r)) results_q[e] <= results_q[e-1];
-            end else if ((e >= 32'(counts_q.rank_r)) && (e + 1 < MaxResults)) begin
-              results_q[e] <= results_q[e+1];
-            end
-          end
-        end
-      end
-      default: ;
-    endcase
-  end
-
   assign done_o = (state_q == PlanDone);
   assign status_o = status_q;
   assign root_block_o = root_block_q;
   assign commit_o = commit_q;
-  assign sibling_o = sibling_q;
 
   for (genvar d = 0; d < NumDepth; d++) begin : gen_levels
     assign level_o[d] = level_q[d];
   end
 
-  for (genvar e = 0; e < MaxResults; e++) begin : gen_results
-    assign results_o[e] = results_q[e];
-  end
-
-  `PNJ_ASSERT(claimed_results_kept_a,
-              (state_q == PlanDecide) && results_claimed_q |-> !need_results)
-  `PNJ_ASSERT(
-      one_result_array_a,
-      (state_q == PlanFinal) && results_claimed_q |-> (final_ops[ArrResult].kind != OpFresh))
   `PNJ_ASSERT(spine_in_range_a, (state_q == PlanSpine) |-> (32'(walk_q) < NumDepth))
 
 endmodule

@@ -152,6 +152,26 @@ package pnj_update_trie_pkg;
     PlanNotFound = 2'd1
   } plan_status_e;
 
+  typedef enum logic [4:0] {
+    PlanIdle,
+    PlanSetup,
+    PlanClassify,
+    PlanDefaultRead,
+    PlanDefaultWait,
+    PlanSpine,
+    PlanPair,
+    PlanPairTop,
+    PlanLoad,
+    PlanCount,
+    PlanDecide,
+    PlanRead,
+    PlanReadWait,
+    PlanEdit,
+    PlanFinal,
+    PlanReplace,
+    PlanDone
+  } plan_state_e;
+
   // depth as an index of the per-depth arrays; depths past the last never occur
   function automatic depth_t depth_index(input depth_t depth);
     return (32'(depth) < NumDepth) ? depth : depth_t'(NumDepth - 1);

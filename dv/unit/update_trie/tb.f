@@ -6,6 +6,8 @@ rtl/pnj_update_locate.sv
 rtl/pnj_update_view.sv
 rtl/pnj_update_shape.sv
 rtl/pnj_update_walk.sv
+rtl/pnj_update_spine.sv
+rtl/pnj_update_step.sv
 rtl/pnj_update_plan.sv
 rtl/pnj_update_blocks.sv
 rtl/pnj_update_word.sv

@@ -185,10 +185,12 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
   The largest run made, 32,768 prefixes of the /24-concentrated random-step case, took 127.4 bits per
   prefix. The step of the random value distribution scales with the count, so a smaller table is not a
   scaled copy of the 256k one, and this figure does not predict the 256k one.
-- Three RTL files are over 600 lines of logic: `pnj_alloc.sv` (800), `pnj_update_plan.sv` (720) and
-  `pnj_lpm.sv` (650). The ACL rule updater and the host updater were split into sub-modules. The host
-  split was proven equivalent to the single module by the equivalence checker. For the ACL split the
-  checker gave no answer within its time budget, so only the tests show it unchanged.
+- Two RTL files are over 600 lines of logic: `pnj_alloc.sv` (800) and `pnj_lpm.sv` (650). The ACL rule
+  updater, the host updater and the route update planner were split into sub-modules. The host split was
+  proven equivalent to the single module by the equivalence checker. The planner was synthesized alone
+  before and after its split, and the two netlists were proven equivalent register by register. A check
+  of the new netlist against the old RTL gave no answer within 15 minutes. For the ACL split the checker
+  gave no answer within its time budget, so only the tests show it unchanged.
 - The host updater meets 575 MHz by only 1.8 ps when synthesized alone, on its state register.
 - `make test` with `make mutants` takes well over the ten minutes aimed for in CI, mostly in the ACL
   cases and the full-size Verilator build.
