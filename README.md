@@ -159,10 +159,6 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
 
 ## Known issues
 
-- In the shipped configuration, with seed 2 of `tb/full/full_size`, one route delete of a deep IPv6
-  prefix (/76 in VRF 4095, on a path that holds a route of every length) completes NOT_FOUND where the
-  reference model expects OK. Seed 1 passes. The cause is not found. A three-cycle next-hop resolver,
-  tried to shorten the lookup path, made both seeds fail this way and was taken back out.
 - Under insert and delete churn the first NO_MEMORY came at 84.9% occupancy with seed 1 of
   `tb/alloc_fill`, under the 85% target, after two attempts at the allocator's placement. Seed 2 gives
   85.7%, and seeds 3 to 6, run by hand, gave 89.9%, 84.7%, 84.4% and 86.3%.
