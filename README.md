@@ -160,10 +160,6 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
 
 ## Known issues
 
-- In the shipped configuration, with seed 2 of `tb/full/full_size`, one route delete of a deep IPv6
-  prefix (/76 in VRF 4095, on a path that holds a route of every length) completes NOT_FOUND where the
-  reference model expects OK. Seed 1 passes. The cause is not found. A three-cycle next-hop resolver,
-  tried to shorten the lookup path, made both seeds fail this way and was taken back out.
 - Under insert and delete churn the first NO_MEMORY came at 84.9% occupancy with seed 1 of
   `tb/alloc_fill`, under the 85% target, after two attempts at the allocator's placement. Seed 2 gives
   85.7%, and seeds 3 to 6, run by hand, gave 89.9%, 84.7%, 84.4% and 86.3%.
@@ -184,10 +180,12 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
   The largest run made, 32,768 prefixes of the /24-concentrated random-step case, took 127.4 bits per
   prefix. The step of the random value distribution scales with the count, so a smaller table is not a
   scaled copy of the 256k one, and this figure does not predict the 256k one.
-- Three RTL files are over 600 lines of logic: `pnj_alloc.sv` (800), `pnj_update_plan.sv` (720) and
-  `pnj_lpm.sv` (650). The ACL rule updater and the host updater were split into sub-modules. The host
-  split was proven equivalent to the single module by the equivalence checker. For the ACL split the
-  checker gave no answer within its time budget, so only the tests show it unchanged.
+- Two RTL files are over 600 lines of logic: `pnj_alloc.sv` (800) and `pnj_lpm.sv` (650). The ACL rule
+  updater, the host updater and the route update planner were split into sub-modules. The host split was
+  proven equivalent to the single module by the equivalence checker. The planner was synthesized alone
+  before and after its split, and the two netlists were proven equivalent register by register. A check
+  of the new netlist against the old RTL gave no answer within 15 minutes. For the ACL split the checker
+  gave no answer within its time budget, so only the tests show it unchanged.
 - The host updater meets 575 MHz by only 1.8 ps when synthesized alone, on its state register.
 - `make test` with `make mutants` takes well over the ten minutes aimed for in CI, mostly in the ACL
   cases and the full-size Verilator build.
