@@ -39,6 +39,16 @@ module pnj_backdoor;
       else stored = stored_t'(tb.u_dut.u_nexthop.gen_bank[1].u_ram.gen_flops.mem_q[addr/2]);
       return $bits(tb.u_dut.u_nexthop.gen_bank[0].u_ram.gen_flops.mem_q[0]);
     end
+    if (mem_id == int'(MemHostBase) || mem_id == int'(MemHostBase) + 1) begin
+      int buckets = $size(tb.u_dut.u_host_table.gen_way[0].u_ram.gen_flops.mem_q);
+      if (mem_id == int'(MemHostBase) && addr >= buckets) begin
+        stored = stored_t'(tb.u_dut.u_host_table.stash_q[addr-buckets]);
+        return $bits(tb.u_dut.u_host_table.stash_q[0]);
+      end
+      if (mem_id == int'(MemHostBase)) stored = stored_t'(tb.u_dut.u_host_table.gen_way[0].u_ram.gen_flops.mem_q[addr]);
+      else stored = stored_t'(tb.u_dut.u_host_table.gen_way[1].u_ram.gen_flops.mem_q[addr]);
+      return $bits(tb.u_dut.u_host_table.gen_way[0].u_ram.gen_flops.mem_q[0]);
+    end
     case (mem_id)
       2: begin
         if (addr % 2 == 0) stored = stored_t'(tb.u_dut.gen_stage[1].u_trie_stage.u_wide.gen_bank[0].u_ram.gen_flops.mem_q[addr/2]);
@@ -338,6 +348,12 @@ module pnj_backdoor;
     end else if (mem_id == int'(MemMember)) begin
       if (addr % 2 == 0) tb.u_dut.u_nexthop.gen_bank[0].u_ram.gen_flops.mem_q[addr/2][bit_index] ^= 1'b1;
       else tb.u_dut.u_nexthop.gen_bank[1].u_ram.gen_flops.mem_q[addr/2][bit_index] ^= 1'b1;
+    end else if (mem_id == int'(MemHostBase) || mem_id == int'(MemHostBase) + 1) begin
+      // the stash takes the way 0 addresses just past the buckets
+      int buckets = $size(tb.u_dut.u_host_table.gen_way[0].u_ram.gen_flops.mem_q);
+      if (mem_id == int'(MemHostBase) && addr >= buckets) tb.u_dut.u_host_table.stash_q[addr-buckets][bit_index] ^= 1'b1;
+      else if (mem_id == int'(MemHostBase)) tb.u_dut.u_host_table.gen_way[0].u_ram.gen_flops.mem_q[addr][bit_index] ^= 1'b1;
+      else tb.u_dut.u_host_table.gen_way[1].u_ram.gen_flops.mem_q[addr][bit_index] ^= 1'b1;
     end else begin
       case (mem_id)
         2: begin
@@ -476,6 +492,7 @@ module pnj_backdoor;
     if (mem_id == int'(MemResult)) return ResultWordWidth;
     if (mem_id == int'(MemGroup)) return GroupWordWidth;
     if (mem_id == int'(MemMember)) return MemberWordWidth;
+    if (mem_id == int'(MemHostBase) || mem_id == int'(MemHostBase) + 1) return 314;
     if (mem_id >= int'(MemWideBase) && mem_id < int'(MemCompactBase)) return WideWordWidth;
     if (mem_id >= int'(MemCompactBase) && mem_id < int'(MemResult)) return CompactWordWidth;
     if (mem_id >= int'(MemAclBoundBase) && mem_id < int'(MemAclProto)) begin

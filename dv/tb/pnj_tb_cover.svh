@@ -98,6 +98,10 @@
         "reset_random_point":
           list = '{"reset_in_traffic", "reset_during_route_add", "reset_during_route_delete", "reset_during_host_add",
                    "reset_during_host_delete"};
+        "host_update_parity": list = '{"status_PARITY", "update_parity_host", "lookup_parity_host"};
+        "alloc_link_parity": list = '{"lost_words"};
+        "lookup_parity_acl": list = '{"lookup_parity_acl"};
+        "acl_parity_late": list = '{"status_PARITY", "update_parity_acl"};
         "reset_random_point_tables":
           list = '{"reset_in_traffic", "reset_during_ecmp_write", "reset_during_acl_write", "reset_during_acl_delete"};
         default: ;
@@ -309,5 +313,44 @@
       if (move_in_flight && chain_keys.exists(key)) env.scenarios.hit("host_lookup_during_move");
       if (!host_in_flight && place.exists(key) && rsp.route_hit && int'(rsp.match_len) == (req.family ? 128 : 32))
         env.scenarios.hit({"host_hit_", place[key]});
+    endfunction
+  endclass
+
+  // acl answers against the port ranges of the rules written, and the rule index at both ends of the table
+  class pnj_acl_observer extends pnj_observer;
+    pnj_env env;
+    logic [63:0] ports[int];
+
+    function new(pnj_env env);
+      this.env = env;
+    endfunction
+
+    virtual function void completion(history_t entry, int index);
+      logic [63:0] head = entry.command.beats[0];
+      if (entry.status != StOk) return;
+      if (head[63:56] == OpAclWrite && entry.command.beats.size() > 1) ports[int'(head[39:30])] = entry.command.beats[1];
+      if (head[63:56] == OpAclDelete) ports.delete(int'(head[39:30]));
+    endfunction
+
+    virtual function void response(lookup_record_t record, response_t rsp, longint cycle);
+      request_t req = record.item.req;
+      int list[$];
+      logic [63:0] range;
+      if (rsp.parity_error || !rsp.acl_hit) return;
+      if (rsp.acl_rule == 0) env.scenarios.hit("acl_match_lowest_rule");
+      if (rsp.acl_rule == 1023) env.scenarios.hit("acl_match_highest_rule");
+      env.commands_in_flight(record, list);
+      foreach (list[i]) begin
+        logic [7:0] opcode = env.command_at(list[i]).beats[0][63:56];
+        if (opcode == OpAclWrite || opcode == OpAclDelete) return;
+      end
+      if (!ports.exists(int'(rsp.acl_rule))) return;
+      range = ports[int'(rsp.acl_rule)];
+      if ((req.src_port == range[63:48] && range[63:48] != range[47:32]) ||
+          (req.dst_port == range[31:16] && range[31:16] != range[15:0]))
+        env.scenarios.hit("acl_port_at_lo");
+      if ((req.src_port == range[47:32] && range[63:48] != range[47:32]) ||
+          (req.dst_port == range[15:0] && range[31:16] != range[15:0]))
+        env.scenarios.hit("acl_port_at_hi");
     endfunction
   endclass

@@ -399,6 +399,10 @@ package pnj_tb_pkg;
       this.vif = vif;
       rng_state ^= longint'(seed) * 64'hBF58_476D_1CE4_E5B9;
       void'(next32());
+      begin
+        pnj_acl_observer acl = new(this);
+        observers.push_back(acl);
+      end
     endfunction
 
     // own generator, so that both simulators draw the same stimulus for a seed
@@ -616,6 +620,7 @@ package pnj_tb_pkg;
         status_count[status]++;
         scenarios.hit({"status_", status_name(status)});
         if (status == StMalformed) scenarios.hit($sformatf("malformed_reason_%0d", detail));
+        if (status == StParity) scenarios.hit({"update_parity_", memory_class(detail)});
         if (cpl_checked - history_base >= 0 && cpl_checked - history_base < history.size()) begin
           history[cpl_checked-history_base].status = status;
           foreach (observers[i]) observers[i].completion(history[cpl_checked-history_base], cpl_checked);
