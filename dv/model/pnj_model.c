@@ -971,7 +971,9 @@ static void predict(cmd_t *c) {
           c->alt |= 1 << ST_TABLE_FULL;
         }
       } else if (!ch->old_present) {
+        /* the delete reads the words that would hold the entry, and one of them may be the bad word */
         c->status = ST_NOT_FOUND;
+        c->alt = parity;
         ch->kind = CH_NONE;
         return;
       } else {
