@@ -247,6 +247,11 @@ hash_worked_example      the worked example of the interface specification
 response_backpressure    long ``rsp_ready_i`` low periods, no loss
 lookup_parity_inject     bad words in every memory a lookup reads, the flag,
                          counters, capture and interrupt
+lookup_parity_acl        bad protocol and DSCP table words, class vectors and
+                         an action word met by lookups, with and without a
+                         matching rule
+maint_starved            route, host, ECMP and ACL commands under lookups at
+                         every cycle, with ``MAINT_SHARE`` at 0 and at 1
 reset_mid_traffic        reset at random points, sweep, first-cycle APB
 register_access          every register, reset values, W1C, write-clear,
                          saturation, unmapped addresses
@@ -280,6 +285,10 @@ host_stash_delete          a stash entry deleted under traffic, then every
 host_table_full            TABLE_FULL with both buckets and the stash full,
                            with nothing changed
 host_reset_mid_move        reset in the middle of a displacement chain
+host_update_parity         host commands that read a bad home bucket in each
+                           way, a bad stash entry or a bad bucket of the
+                           search, each completing PARITY with nothing
+                           changed, then the same commands after the repair
 reset_random_point         reset at a random cycle of traffic and of route
                            and host commands of each kind
 reset_random_point_tables  the same for ECMP and ACL commands
@@ -299,7 +308,9 @@ root_chunk_full            every root chunk at 64 children and full results,
 sweep_random_init          random RAM contents, reset, first lookups and rule
 update_parity_copy         bad word in an array an update copies, and in an ACL
                            vector a column write reads
-alloc_link_parity          bad free-list link, then allocations of that size
+alloc_link_parity          bad free-list links in the member RAM, then
+                           allocations of that size; ``LOST_WORDS`` grows and
+                           later writes are served from other sources
 exhaustion_delete_all      fill to the first NO_MEMORY, then delete every
                            route; each delete completes OK
 slots_worst_shape          an IPv6 /127 added below a depth-1 chain whose root
@@ -453,4 +464,12 @@ host_hit_W                   a host hit from way 0, way 1 or the stash
 host_two_move_chain          an add that moved two keys (10 slots or more)
 host_lookup_during_move      a lookup of a chain key while its chain moves
 host_stash_delete            a stash entry deleted
+update_parity_C              PARITY completions naming a memory of class C
+acl_match_lowest_rule,       an ACL match by rule 0 or by rule 1,023
+acl_match_highest_rule
+acl_port_at_lo,              an ACL match with a port at the low or the high
+acl_port_at_hi               end of the rule's range
+lost_words                   ``LOST_WORDS`` grown by a broken free list
+wide_for_compact             the walker finds a wide node in place of a
+                             compact one
 ============================ ================================================

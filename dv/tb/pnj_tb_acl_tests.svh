@@ -825,6 +825,7 @@
       "acl_rate": test_acl_rate();
       "acl_reset": test_acl_reset();
       "acl_update_slots": test_acl_update_slots();
+      "acl_parity_late": test_acl_parity_late();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
   endtask

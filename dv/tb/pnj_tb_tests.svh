@@ -104,6 +104,7 @@ class pnj_tests;
     settle();
     errors = walker.walk_tables();
     if (errors == 0) walker.check_occupancy();
+    if (walker.walk_wide_for_compact > 0) env.scenarios.hit("wide_for_compact");
     env.note($sformatf("walk %s: %0d ipv4 and %0d ipv6 routes, %0d nodes, %0d wide for compact, %0d errors", when,
                        walker.walk_prefixes[0], walker.walk_prefixes[1], walker.walk_nodes, walker.walk_wide_for_compact, walker.walk_errors));
   endtask
@@ -1932,6 +1933,7 @@ class pnj_tests;
 
   `include "pnj_tb_ecmp_host_tests.svh"
   `include "pnj_tb_acl_tests.svh"
+  `include "pnj_tb_corner_tests.svh"
 
   task run_test(string name);
     bit known;
@@ -1978,6 +1980,7 @@ class pnj_tests;
           envelope_run(plusarg_string("pattern", "share"), plusarg_int("cycles", 200000), 1'b1);
         else begin
           run_ecmp_host(name, known);
+          if (!known) run_corner_test(name, known);
           if (!known) env.fail($sformatf("unknown test %s", name));
         end
     endcase

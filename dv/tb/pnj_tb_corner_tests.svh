@@ -1,0 +1,385 @@
+  // parity errors met by host commands
+
+  task expect_host_command(pnj_command c, int status, int detail = 0);
+    c.expect_completion(status, detail);
+    env.send(c);
+    settle();
+  endtask
+
+  // a key of its own pair of buckets, away from the buckets of the keys taken before
+  function logic [127:0] fresh_host_key(bit family);
+    logic [127:0] key;
+    int b0;
+    int b1;
+    do begin
+      key = host_key(family, -1, -1);
+      b0 = bucket_of(0, family, key);
+      b1 = bucket_of(1, family, key);
+    end while ((listed(used_buckets[0], b0) || listed(used_buckets[1], b1)) && !env.abort);
+    used_buckets[0].push_back(b0);
+    used_buckets[1].push_back(b1);
+    return key;
+  endfunction
+
+  task test_host_update_parity();
+    bit family = 1'(seed % 2);
+    int stash_base = host_buckets();
+    logic [127:0] route_addr = family ? 128'h2001_0DB8_FFFF_0000_0000_0000_0000_0001 : 128'h0A7F_0001;
+    logic [127:0] key;
+    logic [127:0] other;
+    logic [127:0] newcomer;
+    logic [127:0] fill[$];
+    logic [31:0] value;
+    int home0;
+    int home1;
+    int candidate;
+    start();
+    if (!reduced) begin
+      env.fail("the host keys are searched for the 256 buckets of the reduced configuration");
+      return;
+    end
+    add_routes('{route(HostVrf, 1'b0, 8, 128'h0A00_0000), route(HostVrf, 1'b1, 32, 128'h2001_0DB8 << 96)});
+    settle();
+
+    // bad home bucket in way 0: add, replace and delete all refused
+    key = fresh_host_key(family);
+    home0 = bucket_of(0, family, key);
+    expect_host_command(host_add(id(), family, HostVrf, key, 100), StOk);
+    port.flip_bit(25, home0, 0);
+    pnj_model_config(819, 0, 25);
+    parity_lookups(HostVrf, family, key, 4, 2, RouteWhole);
+    expect_host_command(host_add(id(), family, HostVrf, key, 101), StParity, 25);
+    expect_host_command(host_delete(id(), family, HostVrf, key), StParity, 25);
+    other = host_key(family, home0, -1);
+    expect_host_command(host_add(id(), family, HostVrf, other, 102), StParity, 25);
+    port.flip_bit(25, home0, 0);
+    pnj_model_config(819, 0, -1);
+    look(HostVrf, family, key);
+    look(HostVrf, family, other);
+    expect_host_command(host_delete(id(), family, HostVrf, key), StOk);
+    expect_host_command(host_delete(id(), family, HostVrf, other), StNotFound);
+    look(HostVrf, family, key);
+
+    // bad home bucket in way 1
+    key = fresh_host_key(family);
+    home1 = bucket_of(1, family, key);
+    port.flip_bit(26, home1, 0);
+    pnj_model_config(819, 0, 26);
+    expect_host_command(host_add(id(), family, HostVrf, key, 110), StParity, 26);
+    expect_host_command(host_delete(id(), family, HostVrf, key), StParity, 26);
+    port.flip_bit(26, home1, 0);
+    pnj_model_config(819, 0, -1);
+    expect_host_command(host_add(id(), family, HostVrf, key, 111), StOk);
+    look(HostVrf, family, key);
+    settle();
+    env.write(RegIrqStatus, 32'hF);
+    env.write(RegParityCount + 12'(4 * 25), 0);
+    env.write(RegParityCount + 12'(4 * 26), 0);
+
+    // bad stash entry: every host command and every lookup meets it
+    port.flip_bit(25, stash_base + 3, 0);
+    pnj_model_config(819, 0, 25);
+    expect_host_command(host_add(id(), family, HostVrf, fresh_host_key(family), 120), StParity, 25);
+    parity_lookups(HostVrf, family, route_addr, 10, 1, RouteWhole);
+    parity_lookups(HostVrf, family, key, 10, 1, RouteWhole);
+    settle();
+    env.read(RegParityCount + 12'(4 * 25), value);
+    if (value != 20) env.fail($sformatf("PARITY_COUNT[25] reads %0d after 20 lookups met a bad stash entry", value));
+    else env.scenarios.hit("lookup_parity_host");
+    env.expect_reg(RegErrMem, 32'h8000_0000 | 32'd25, "ERR_MEM");
+    env.expect_reg(RegErrAddr, 32'(stash_base + 3), "ERR_ADDR");
+    port.flip_bit(25, stash_base + 3, 0);
+    pnj_model_config(819, 0, -1);
+    env.write(RegIrqStatus, 32'hF);
+    look(HostVrf, family, key);
+    look(HostVrf, family, route_addr);
+
+    // bad bucket on the first level of the search: both homes of the newcomer full
+    newcomer = fresh_host_key(family);
+    home0 = bucket_of(0, family, newcomer);
+    home1 = bucket_of(1, family, newcomer);
+    for (int i = 0; i < 2; i++) begin
+      logic [127:0] k;
+      do k = host_key(family, home0, -1);
+      while ((bucket_of(1, family, k) == home1 || listed(used_buckets[1], bucket_of(1, family, k))) && !env.abort);
+      fill.push_back(k);
+    end
+    for (int i = 0; i < 2; i++) fill.push_back(host_key(family, home0, home1));
+    foreach (fill[i]) expect_host_command(host_add(id(), family, HostVrf, fill[i], 130 + i), StOk);
+    candidate = bucket_of(1, family, fill[0]);
+    port.flip_bit(26, candidate, 0);
+    pnj_model_config(819, 0, 26);
+    expect_host_command(host_add(id(), family, HostVrf, newcomer, 140), StParity, 26);
+    port.flip_bit(26, candidate, 0);
+    pnj_model_config(819, 0, -1);
+    foreach (fill[i]) look(HostVrf, family, fill[i]);
+    look(HostVrf, family, newcomer);
+    settle();
+
+    // repaired, the same add moves one key and goes in
+    expect_host_command(host_add(id(), family, HostVrf, newcomer, 141), StOk);
+    foreach (fill[i]) look(HostVrf, family, fill[i]);
+    look(HostVrf, family, newcomer);
+    settle();
+    env.expect_reg(RegIrqStatus, 32'hA, "IRQ_STATUS");
+    check_counters();
+  endtask
+
+  // free-list links with bad parity in the member RAM
+
+  task test_alloc_link_parity();
+    int groups = 16;
+    bit used[int];
+    logic [1023:0] word;
+    logic [31:0] lost;
+    logic [31:0] irq;
+    start();
+    backpressure();
+    ecmp_covering_routes();
+    for (int g = 0; g < groups; g++) ecmp_group_routes(g);
+    for (int g = 0; g < groups; g++) load(fresh_write(g, 8));
+    settle();
+
+    // the even groups emptied, so their blocks sit on one list with a group between each two
+    for (int g = 0; g < groups; g += 2) load(fresh_write(g, 0));
+    settle();
+    for (int g = 0; g < groups; g++) ecmp_look(g, 4);
+    settle();
+
+    // every member word that no group holds gets bad parity, free-list links included
+    for (int g = 0; g < groups; g++) begin
+      void'(port.read_word(23, g, word));
+      if (word[22]) for (int m = 0; m < int'(word[21:15]); m++) used[(int'(word[14:0]) + m) >> 1] = 1'b1;
+    end
+    for (int w = 0; w < alloc_depth(22); w++) if (!used.exists(w)) port.flip_bit(24, w, 0);
+    pnj_model_config(819, 1, 24);
+    env.write(RegIrqStatus, 32'hF);
+
+    for (int g = 0; g < groups; g += 2) load(fresh_write(g, 8));
+    for (int g = 1; g < groups; g += 2) load(fresh_write(g, 8));
+    for (int g = 0; g < groups; g += 4) load(fresh_write(g, 2));
+    settle();
+    for (int g = 0; g < groups; g++) ecmp_look(g, 4);
+    settle();
+    env.read(RegLostWords, lost);
+    env.read(RegIrqStatus, irq);
+    env.note($sformatf("LOST_WORDS %0d, IRQ_STATUS 0x%0h", lost, irq));
+    if (lost == 0) env.fail("LOST_WORDS is 0 after allocations from lists whose links read back with bad parity");
+    else env.scenarios.hit("lost_words");
+    if (!irq[2] || !irq[3]) env.fail($sformatf("IRQ_STATUS 0x%0h lacks LOST_WORDS or UPDATE_PARITY", irq));
+
+    // the lost words stay lost, and writes go on from other sources
+    for (int g = 0; g < groups; g++) load(fresh_write(g, 1 + g % 5));
+    settle();
+    for (int g = 0; g < groups; g++) ecmp_look(g, 4);
+    settle();
+    check_counters();
+  endtask
+
+  // commands that wait for their slots behind lookups, with no share for maintenance
+
+  task starved_commands(int vrf);
+    acl_rule_t rule = acl_any(7, 77);
+    pnj_command c;
+    c = route_add(id(), 1'b0, vrf, 24, 128'h0A02_0300, 500);
+    c.expect_completion(StOk);
+    env.send(c);
+    c = route_add(id(), 1'b1, vrf, 100, 128'h2001_0DB8_0000_0001_0000_0000_1000_0000, 501);
+    c.expect_completion(StOk);
+    env.send(c);
+    c = host_add(id(), 1'b0, vrf, 128'h0A02_0304, 502);
+    c.expect_completion(StOk);
+    env.send(c);
+    env.send(fresh_write(9, 5));
+    rule.dst_port_lo = 1000;
+    rule.dst_port_hi = 2000;
+    c = acl_write(id(), rule);
+    c.expect_completion(StOk);
+    env.send(c);
+    c = route_delete(id(), 1'b0, vrf, 24, 128'h0A02_0300);
+    c.expect_completion(StOk);
+    env.send(c);
+    c = host_delete(id(), 1'b0, vrf, 128'h0A02_0304);
+    c.expect_completion(StOk);
+    env.send(c);
+    c = acl_delete(id(), 7);
+    c.expect_completion(StOk);
+    env.send(c);
+  endtask
+
+  task test_maint_starved();
+    int vrf = 5;
+    start();
+    add_routes('{route(vrf, 1'b0, 8, 128'h0A00_0000), route(vrf, 1'b1, 64, 128'h2001_0DB8_0000_0001 << 64),
+                 route(vrf, 1'b1, 90, 128'h2001_0DB8_0000_0001_0000_0000_0000_0000)});
+    ecmp_covering_routes();
+    ecmp_group_routes(9);
+    load(fresh_write(9, 3));
+    settle();
+    env.add_pool(12'(vrf), 1'b0, 128'h0A02_0304);
+    env.add_pool(12'(vrf), 1'b0, 128'h0A02_0399);
+    env.add_pool(12'(vrf), 1'b1, 128'h2001_0DB8_0000_0001_0000_0000_1000_0001);
+    env.add_pool(12'(vrf), 1'b1, 128'h2001_0DB8_0000_0001_0000_0000_0000_0001);
+    ecmp_pool(9, 4);
+
+    // no share: maintenance runs only in the gaps once the lookups stop
+    env.write(RegCtrl, 32'h0);
+    env.auto_lookups = 3000;
+    env.wait_cycles(20);
+    starved_commands(vrf);
+    settle();
+
+    // a share of one: a maintenance slot is forced ahead of every waiting lookup
+    env.write(RegCtrl, 32'h1);
+    env.auto_lookups = 3000;
+    env.wait_cycles(20);
+    starved_commands(vrf);
+    settle();
+    env.write(RegCtrl, 32'h10);
+    check_counters();
+  endtask
+
+  // parity errors met by lookups in the acl tables
+
+  task acl_parity_lookups(int protocol, int dscp, int count, int parity);
+    for (int i = 0; i < count; i++) begin
+      lookup_item_t item = item_at(3, 1'(i % 2), i % 2 ? 128'h2001_0DB8_0000_0000_0000_0000_0000_0101 : 128'h0A00_0101);
+      item.req.protocol = 8'(protocol);
+      item.req.dscp = 6'(dscp);
+      item.parity = parity;
+      env.lookup(item);
+    end
+  endtask
+
+  task flip_and_count(int mem, int addr, int protocol, int dscp, int parity);
+    int count = 12;
+    port.flip_bit(mem, addr, 0);
+    acl_parity_lookups(protocol, dscp, count, parity);
+    settle();
+    expect_parity_capture(mem, addr, count);
+    port.flip_bit(mem, addr, 0);
+    acl_parity_lookups(protocol, dscp, 4, 0);
+    settle();
+  endtask
+
+  task test_lookup_parity_acl();
+    logic [1023:0] word;
+    int protocol = 17;
+    int dscp = 46;
+    acl_rule_t rule = acl_any(0, 9);
+    start();
+    env.write(RegIrqEnable, 32'h1);
+    add_routes('{route(3, 1'b0, 8, 128'h0A00_0000), route(3, 1'b1, 32, 128'h2001_0DB8 << 96)});
+    settle();
+
+    // no rule yet, so the acl answer is a miss either way and the whole answer is checked
+    flip_and_count(68, protocol, protocol, dscp, 1);
+    flip_and_count(69, dscp, protocol, dscp, 1);
+    void'(port.read_word(68, protocol, word));
+    flip_and_count(74, int'(word[8:0]), protocol, dscp, 1);
+    void'(port.read_word(69, dscp, word));
+    flip_and_count(75, int'(word[8:0]), protocol, dscp, 1);
+
+    // a rule that every lookup matches, and its action word bad
+    load(acl_write(id(), rule));
+    settle();
+    acl_parity_lookups(protocol, dscp, 4, 0);
+    settle();
+    flip_and_count(76, 0, protocol, dscp, 2);
+    void'(port.read_word(68, protocol, word));
+    flip_and_count(74, int'(word[8:0]), protocol, dscp, 2);
+    check_counters();
+  endtask
+
+  // acl parity errors met after the check: in the column pass of a write, and in a release of a delete
+
+  task test_acl_parity_late();
+    acl_rule_t rules[$];
+    acl_rule_t r;
+    int count = 20;
+    int mem;
+    int addr;
+    int vector_class;
+    logic [1023:0] flipped;
+    logic [1023:0] word;
+    longint limit;
+    bit done;
+    acl_start();
+    env.write(RegIrqEnable, 32'h0);
+    for (int k = 0; k < count; k++) begin
+      rules.push_back(acl_ports(100 + k, k + 1, 1000 + 20 * k, 1009 + 20 * k));
+      load(acl_expect(acl_write(id(), rules[$]), StOk));
+    end
+    settle();
+    acl_probes(rules, 100);
+    settle();
+    env.write(RegIrqStatus, 32'hF);
+
+    // a rule below every rank: once the shift has begun, the class vector of rank 21, which no step before the
+    // column pass writes again, goes bad
+    r = acl_ports(10, 200, 10, 19);
+    vector_class = int'(rank_word(3, 21) >> 16) & 511;
+    mem = 73;
+    addr = vector_class;
+    pnj_model_config(819, 0, mem);
+    env.send(acl_expect(acl_write(id(), r), StParity, mem));
+    while (env.sent.size() == 0 && !env.abort) env.wait_cycles(1);
+    done = 1'b0;
+    word = rank_word(3, 2 * count + 1);
+    limit = env.cycle + 400000;
+    while (!done && env.cycle < limit && !env.abort && (env.sent.size() > 0 || env.cmd_active)) begin
+      if (rank_word(3, 2 * count + 1) != word) begin
+        parity_window();
+        port.flip_bit(mem, addr, 0);
+        void'(port.read_word(mem, addr, flipped));
+        done = 1'b1;
+      end else begin
+        env.wait_cycles(1);
+      end
+    end
+    if (!done) env.fail("cannot run: the top rank of the destination port field never moved");
+    acl_parity_traffic(rules);
+    settle();
+    if (done) repair(mem, addr, flipped);
+    pnj_model_config(819, 0, -1);
+    expect_irq_bits(32'hA, 32'h0, "after a parity error in the column pass");
+    acl_probes(rules, 200);
+    settle();
+    rules.push_back(r);
+    env.send(acl_expect(acl_write(id(), r), StOk));
+    acl_traffic(rules);
+    settle();
+
+    // a delete past its commit: whichever edge of rule 101 goes first, rank 5 holds the boundary that the second
+    // release reads once rank 6 has moved
+    rank_place(3, 5, mem, addr);
+    pnj_model_config(819, 0, mem);
+    env.send(acl_expect(acl_delete(id(), 101), StOk));
+    while (env.sent.size() == 0 && !env.abort) env.wait_cycles(1);
+    flip_when_moving(3, 6, rank_word(3, 6), 5, 2 * count + 2, mem, addr, flipped, done);
+    acl_parity_traffic(rules);
+    settle();
+    if (done) repair(mem, addr, flipped);
+    expect_irq_bits(32'h8, 32'h2, "after a parity error in a release");
+    acl_probes(rules, 200);
+    settle();
+    pnj_model_config(819, 0, -1);
+    r = acl_ports(11, 201, 5, 6);
+    rules.push_back(r);
+    env.send(acl_expect(acl_write(id(), r), StOk));
+    acl_traffic(rules);
+    settle();
+    acl_probes(rules, 200);
+    settle();
+  endtask
+
+  task run_corner_test(string name, output bit known);
+    known = 1'b1;
+    case (name)
+      "host_update_parity": test_host_update_parity();
+      "alloc_link_parity": test_alloc_link_parity();
+      "maint_starved": test_maint_starved();
+      "lookup_parity_acl": test_lookup_parity_acl();
+      default: known = 1'b0;
+    endcase
+  endtask
