@@ -308,6 +308,9 @@ root_chunk_full            every root chunk at 64 children and full results,
 sweep_random_init          random RAM contents, reset, first lookups and rule
 update_parity_copy         bad word in an array an update copies, and in an ACL
                            vector a column write reads
+update_parity_walk         bad result word copied by a route add, then a bad
+                           root word and a bad VRF entry read by the walk of
+                           a route add; each add completes PARITY
 alloc_link_parity          bad free-list links in the member RAM, then
                            allocations of that size; ``LOST_WORDS`` grows and
                            later writes are served from other sources

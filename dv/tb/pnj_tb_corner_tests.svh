@@ -373,12 +373,76 @@
     settle();
   endtask
 
+  // parity errors met by a route update: a result word it copies, the root word and the vrf entry
+
+  task test_update_parity_walk();
+    int vrf = 9;
+    int root;
+    int result_index;
+    logic [1023:0] word;
+    pnj_command c;
+    start();
+    add_routes('{route(vrf, 1'b0, 7, 128'h0A00_0000), route(vrf, 1'b0, 8, 128'h0A00_0000), route(vrf, 1'b0, 16, 128'h0A01_0000),
+                 route(vrf, 1'b0, 24, 128'h0A01_0200)});
+    settle();
+    if (!backdoor_ready(vrf, 1'b0)) return;
+
+    root = vrf_entry_root(vrf, 1'b0);
+    if (root < 0) begin
+      env.fail($sformatf("backdoor: no root word for vrf %0d", vrf));
+      return;
+    end
+    // the /7 result sits in the result array of root chunk 2, which an add of another /7 copies
+    void'(port.read_word(1, root, word));
+    result_index = int'(word[20*2+:20]) + walker.popcount_range({1'b0, word[486:232]}, 128, 132);
+    port.flip_bit(22, result_index >> 1, 29);
+    pnj_model_config(819, 0, 22);
+    c = route_add(id(), 1'b0, vrf, 7, 128'h1400_0000, 302);
+    c.expect_completion(StParity, 22);
+    env.send(c);
+    settle();
+    port.flip_bit(22, result_index >> 1, 29);
+    pnj_model_config(819, 0, -1);
+    env.expect_reg(RegIrqStatus, 32'hA, "IRQ_STATUS");
+    add_routes('{route(vrf, 1'b0, 20, 128'h0A01_1000), route(vrf, 1'b0, 7, 128'h1400_0000)});
+    look_around(vrf, 1'b0, 20, 128'h0A01_1000);
+    look_around(vrf, 1'b0, 7, 128'h1400_0000);
+    look_around(vrf, 1'b0, 7, 128'h0A00_0000);
+    walk_check("after the result parity error");
+
+    // the root word and the vrf entry
+    root = vrf_entry_root(vrf, 1'b0);
+    port.flip_bit(1, root, 3);
+    pnj_model_config(819, 0, 1);
+    c = route_add(id(), 1'b0, vrf, 20, 128'h0A03_1000, 301);
+    c.expect_completion(StParity, 1);
+    env.send(c);
+    settle();
+    port.flip_bit(1, root, 3);
+
+    port.flip_bit(0, 2 * vrf, 0);
+    pnj_model_config(819, 0, 0);
+    c = route_add(id(), 1'b0, vrf, 20, 128'h0A02_1000, 303);
+    c.expect_completion(StParity, 0);
+    env.send(c);
+    c = route_delete(id(), 1'b0, vrf, 16, 128'h0A01_0000);
+    c.expect_completion(StParity, 0);
+    env.send(c);
+    settle();
+    port.flip_bit(0, 2 * vrf, 0);
+    pnj_model_config(819, 0, -1);
+    look_around(vrf, 1'b0, 16, 128'h0A01_0000);
+    settle();
+    check_counters();
+  endtask
+
   task run_corner_test(string name, output bit known);
     known = 1'b1;
     case (name)
       "host_update_parity": test_host_update_parity();
       "alloc_link_parity": test_alloc_link_parity();
       "maint_starved": test_maint_starved();
+      "update_parity_walk": test_update_parity_walk();
       "lookup_parity_acl": test_lookup_parity_acl();
       default: known = 1'b0;
     endcase
