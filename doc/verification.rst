@@ -247,6 +247,8 @@ hash_worked_example      the worked example of the interface specification
 response_backpressure    long ``rsp_ready_i`` low periods, no loss
 lookup_parity_inject     bad words in every memory a lookup reads, the flag,
                          counters, capture and interrupt
+lookup_parity_node       bad wide and compact node words of S1, the flag,
+                         counters and capture
 lookup_parity_acl        bad protocol and DSCP table words, class vectors and
                          an action word met by lookups, with and without a
                          matching rule

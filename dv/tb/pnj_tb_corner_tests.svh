@@ -436,12 +436,49 @@
     check_counters();
   endtask
 
+  // parity errors met by lookups in the node RAMs of S1: a wide node and a compact one
+
+  task test_lookup_parity_node();
+    int vrf = 3;
+    int found[2] = '{-1, -1};
+    start();
+    env.write(RegIrqEnable, 32'h1);
+    add_routes('{route(vrf, 1'b0, 0, '0), route(vrf, 1'b0, 8, 128'h0A00_0000), route(vrf, 1'b0, 16, 128'h0B01_0000)});
+    for (int i = 0; i < 24; i++) add_routes('{route(vrf, 1'b0, 16, 128'h0A00_0000 | (128'(i) << 16))});
+    settle();
+    void'(walker.walk_tables());
+    foreach (walker.walk_seen[i]) begin
+      pnj_walker::walk_item_t item = walker.walk_seen[i];
+      if (item.vrf == vrf && !item.family && item.depth == 1 && item.path[31:24] == 8'h0A) found[0] = i;
+      if (item.vrf == vrf && !item.family && item.depth == 1 && item.path[31:24] == 8'h0B) found[1] = i;
+    end
+    foreach (found[k]) begin
+      pnj_walker::walk_item_t item;
+      logic [127:0] addr = k == 0 ? 128'h0A03_0405 : 128'h0B01_0203;
+      if (found[k] < 0) begin
+        env.fail($sformatf("backdoor: no depth-1 node under %0d.0.0.0/8 in vrf %0d", k == 0 ? 10 : 11, vrf));
+        continue;
+      end
+      item = walker.walk_seen[found[k]];
+      env.note($sformatf("depth-1 node of %0d.0.0.0/8 in memory %0d word %0d", k == 0 ? 10 : 11, item.mem, item.addr));
+      port.flip_bit(item.mem, item.addr, 0);
+      parity_lookups(vrf, 1'b0, addr, 12, 1, 8);
+      settle();
+      expect_parity_capture(item.mem, item.addr, 12);
+      port.flip_bit(item.mem, item.addr, 0);
+      parity_lookups(vrf, 1'b0, addr, 4, 0, RouteWhole);
+      settle();
+    end
+    walk_check("after the node parity errors");
+  endtask
+
   task run_corner_test(string name, output bit known);
     known = 1'b1;
     case (name)
       "host_update_parity": test_host_update_parity();
       "alloc_link_parity": test_alloc_link_parity();
       "maint_starved": test_maint_starved();
+      "lookup_parity_node": test_lookup_parity_node();
       "update_parity_walk": test_update_parity_walk();
       "lookup_parity_acl": test_lookup_parity_acl();
       default: known = 1'b0;

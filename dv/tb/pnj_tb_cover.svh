@@ -100,6 +100,7 @@
                    "reset_during_host_delete"};
         "host_update_parity": list = '{"status_PARITY", "update_parity_host", "lookup_parity_host"};
         "alloc_link_parity": list = '{"lost_words"};
+        "lookup_parity_node": list = '{"lookup_parity_wide_node", "lookup_parity_compact_node"};
         "update_parity_walk": list = '{"update_parity_vrf", "update_parity_root", "update_parity_result"};
         "lookup_parity_acl": list = '{"lookup_parity_acl"};
         "acl_parity_late": list = '{"status_PARITY", "update_parity_acl"};

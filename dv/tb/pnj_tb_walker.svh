@@ -40,6 +40,7 @@ class pnj_walker;
   int walk_errors;
   bit walk_claimed[longint];
   walk_item_t walk_queue[$];
+  walk_item_t walk_seen[$];
   walk_node_t walk_tree[$];
   logic [1023:0] walk_bad_words[$];
 
@@ -237,6 +238,7 @@ class pnj_walker;
     string what = $sformatf("depth %0d node %0d of memory %0d", item.depth, item.addr, item.mem);
 
     if (!walk_read(item.mem, item.addr, word)) return;
+    walk_seen.push_back(item);
     if (!is_compact) begin
       logic [63:0] child_map = word[248:185];
       logic [63:0] compact_map = word[184:121];
@@ -350,6 +352,7 @@ class pnj_walker;
     foreach (walk_words[i]) walk_words[i] = 0;
     walk_claimed.delete();
     walk_queue.delete();
+    walk_seen.delete();
     walk_tree.delete();
 
     for (int entry = 0; entry < 2 * 4096; entry++) begin
