@@ -36,6 +36,19 @@ function automatic logic [SizeWidth-1:0] size_field(input ptr_t size);
   return (size > ptr_t'(MaxBlock)) ? LargeMark : SizeWidth'(size);
 endfunction
 
+// memory of each allocator and the bit of its free mark
+function automatic mem_id_t mem_id(input int unsigned alloc);
+  return (alloc == AllocMember) ? MemMember : mem_id_t'(alloc + 1);
+endfunction
+
+function automatic int unsigned mem_width(input int unsigned alloc);
+  if (alloc == AllocRoot) return RootWordWidth;
+  if (alloc < AllocCompactBase) return WideWordWidth;
+  if (alloc < AllocResult) return CompactWordWidth;
+  if (alloc == AllocResult) return ResultWordWidth;
+  return MemberWordWidth;
+endfunction
+
 // next link of a listed block: in the first word of a class block, in word 1 of a large one
 function automatic alloc_slot_t next_write(input ptr_t block, input ptr_t size, input ptr_t link);
   if (size > ptr_t'(MaxBlock)) return tag_write(block + 1'b1, LargeMark, link);

@@ -353,24 +353,24 @@ module tb;
             u_dut.bottom[trace_mem],
             u_dut.top[trace_mem]
         );
-      if (u_dut.plan_valid_q && u_dut.req_q.mem == alloc_id_t'(trace_mem))
+      if (u_dut.u_serve.plan_valid_q && u_dut.u_serve.req_q.mem == alloc_id_t'(trace_mem))
         $display(
             "trace %0d: allocate %0d ok %b at %0d bottom %0d top %0d",
             cycle,
-            u_dut.req_q.size,
-            u_dut.plan_ok_q,
-            u_dut.plan_addr_q,
+            u_dut.u_serve.req_q.size,
+            u_dut.u_serve.plan_ok_q,
+            u_dut.u_serve.plan_addr_q,
             u_dut.bottom[trace_mem],
             u_dut.top[trace_mem]
         );
-      if (req_valid && req_ready && u_dut.issue_mem_q == alloc_id_t'(trace_mem))
+      if (req_valid && req_ready && u_dut.u_issue.issue_mem_q == alloc_id_t'(trace_mem))
         $display(
             "trace %0d: slot %s %0d size %0d value %0d",
             cycle,
             req_op.rd_en ? "read" : "write",
             req_op.rd_en ? req_op.rd_addr : req_op.wr_addr,
-            u_dut.issue_head.size,
-            u_dut.issue_head.value
+            u_dut.u_issue.issue_head.size,
+            u_dut.u_issue.issue_head.value
         );
       if (cmd_abort) $display("trace %0d: abort", cycle);
       if (u_dut.relist_release_valid && u_dut.relist_mem == alloc_id_t'(trace_mem))
@@ -410,7 +410,7 @@ module tb;
   // between operations the occupancy counts exactly the words the model has not seen released
   always @(posedge clk) begin
     if (rst_n && checking && u_dut.rel_idle && !u_dut.rel_start && !u_dut.relist_active &&
-        !u_dut.relist_release_valid && !u_dut.plan_valid_q &&
+        !u_dut.relist_release_valid && !u_dut.u_serve.plan_valid_q &&
         !alloc_rsp_valid) begin
       for (int unsigned m = 0; m < NumAlloc; m++) begin
         if (occupancy[m] != words_held(m)) begin
