@@ -31,6 +31,8 @@ pnj_acl_matcher    class vectors, rule-valid mask, first-match encoder, action
 pnj_reorder        trie results by sequence number, joined in order with
                    host and ACL results
 pnj_nexthop        ECMP group and member reads, response output
+pnj_update         decoder, updaters, slot issuer and allocator, with
+                   the allocator shared by the trie and ECMP updaters
 pnj_update_decode  command decode and checks, completions
 pnj_update_trie    route walk, build and commit
 pnj_update_acl     ACL rule write and delete

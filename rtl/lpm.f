@@ -58,4 +58,5 @@ rtl/pnj_alloc_serve.sv
 rtl/pnj_alloc_issue.sv
 rtl/pnj_alloc_lost.sv
 rtl/pnj_alloc.sv
+rtl/pnj_update.sv
 rtl/pnj_lpm.sv
