@@ -111,6 +111,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of the host updater at 575 MHz | 0 or more | +1.8 ps | `make build/synth/pnj_update_host.log` |
 | Setup slack of the ACL rule updater at 575 MHz | 0 or more | +78.8 ps | `make build/synth/pnj_update_acl.log` |
 | Setup slack of the ECMP group updater at 575 MHz | 0 or more | +446.5 ps | `make build/synth/pnj_update_ecmp.log` |
+| Setup slack of the allocator (full size) at 575 MHz | 0 or more | +7.9 ps | `make build/synth/pnj_alloc.log` |
 
 The memory-per-prefix line of every one of the nine IPv4 cases and of the IPv6 cases is printed by the
 same run, at 200 prefixes each. `make figures-full FULL_COUNT=4096` gives the nine IPv4 cases at 4,096
@@ -185,10 +186,15 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
   The largest run made, 32,768 prefixes of the /24-concentrated random-step case, took 127.4 bits per
   prefix. The step of the random value distribution scales with the count, so a smaller table is not a
   scaled copy of the 256k one, and this figure does not predict the 256k one.
-- Three RTL files are over 600 lines of logic: `pnj_alloc.sv` (800), `pnj_update_plan.sv` (720) and
-  `pnj_lpm.sv` (650). The ACL rule updater and the host updater were split into sub-modules. The host
-  split was proven equivalent to the single module by the equivalence checker. For the ACL split the
-  checker gave no answer within its time budget, so only the tests show it unchanged.
+- One RTL file is over 600 lines of logic: `pnj_update_plan.sv` (720). The ACL rule updater, the host
+  updater, the allocator and the top level were split into sub-modules. The equivalence checker proved
+  the host split and the top-level split equivalent to the single modules, the latter with every unit
+  below the top compared at its pins. For the ACL split and the allocator split it gave no answer
+  within its time budget, even with the allocator's unchanged sub-units compared at their pins, so
+  only the tests show them unchanged.
+- The allocator meets 575 MHz by only 7.9 ps when synthesized alone, on the path from the request
+  size through the plan of every memory. The same logic before the split missed by 24.9 ps on that
+  path.
 - The host updater meets 575 MHz by only 1.8 ps when synthesized alone, on its state register.
 - `make test` with `make mutants` takes well over the ten minutes aimed for in CI, mostly in the ACL
   cases and the full-size Verilator build.
