@@ -513,7 +513,7 @@ response              ``pnj_lpm``            ``rsp_order_a``, ``rsp_bound_a``
 write data            every write-data FIFO  ``push_room_a``, ``pop_word_a``
 deferred free         ``pnj_alloc_defer``    ``release_after_retire_a``
 allocator             ``pnj_alloc``          ``owned_once_a``
-allocator sharing     ``pnj_lpm``            ``one_requester_a``,
+allocator sharing     ``pnj_update``         ``one_requester_a``,
                                              ``answer_owner_a``
 ===================== ====================== ==================================
 

@@ -595,9 +595,9 @@ bind pnj_alloc pnj_alloc_checker u_alloc_checker (
     .mretire_i        (mretire_i)
 );
 
-bind pnj_lpm pnj_alloc_share_checker u_alloc_share_checker (
+bind pnj_update pnj_alloc_share_checker u_alloc_share_checker (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (rst_ni),
     .trie_alloc_valid(u_update_trie.alloc_valid_o),
     .ecmp_alloc_valid(u_update_ecmp.alloc_valid_o),
     .alloc_ready     (u_alloc.alloc_ready_o),
