@@ -156,10 +156,6 @@ module pnj_alloc_class
     return ptr_t'(value);
   endfunction
 
-  function automatic list_t list_of(input count_t size);
-    return (size > count_t'(MaxBlock)) ? list_t'(LargeList) : list_t'(size - 1'b1);
-  endfunction
-
   // a list needs its next register unless it holds at most one block; the large list also
   // needs the size of its head
   function automatic logic known_after(input int unsigned list, input count_t count);
