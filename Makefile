@@ -152,7 +152,7 @@ FULL_CASES ?= constant_one_sided constant_constant_step constant_random_step con
   concentrated_constant_step concentrated_random_step random_one_sided random_constant_step random_random_step
 FULL_RUNS := rate_share rate_burst $(addprefix memstats_,$(FULL_CASES))
 full_args = $(if $(filter rate_%,$(1)),+test=$(1) +pattern=$(patsubst rate_%,%,$(1)) +cycles=$(FULL_CYCLES) \
-  +max_cycles=0,+test=memstats +case=$(patsubst memstats_%,%,$(1)) +count=$(FULL_COUNT) +max_cycles=0)
+  +max_cycles=0 +no_mid_reset,+test=memstats +case=$(patsubst memstats_%,%,$(1)) +count=$(FULL_COUNT) +max_cycles=0)
 full_default = $(filter memstats_%,$(1))
 
 figures-full: SEEDS = 1

@@ -571,11 +571,13 @@
       end
     end
 
+    open_reset_window(50000);
     foreach (rules[i]) begin
       env.send(acl_expect(acl_write(id(), rules[i]), StOk));
       pair = '{packet, rules[i]};
       acl_traffic(pair);
     end
+    close_reset_window();
     foreach (misses[i]) begin
       env.send(acl_write(id(), misses[i]));
       pair = '{packet, misses[i]};
@@ -618,6 +620,7 @@
 
     for (int i = 0; i < 1024; i++) order.push_back(i);
     shuffle(order);
+    open_reset_window(60000);
     for (int i = 0; i < count && !env.abort; i++) begin
       acl_rule_t r = acl_any(order[i], env.range(0, 255));
       int a = env.range(0, sources.size() - 1);
@@ -648,12 +651,15 @@
       rules.push_back(r);
       load(acl_write(id(), r));
       if (i % 8 == 0) acl_probes(rules, 4);
+      // a reload of more rules would take longer than the rest of the case
+      if (i == 16) close_reset_window(1'b0);
       if (i % 128 == 127) begin
         logic [31:0] slots;
         env.read(RegLastUpdateSlots, slots);
         env.note($sformatf("%0d rules sent, %0d slots in the last command", i + 1, slots));
       end
     end
+    close_reset_window();
     settle();
     acl_probes(rules, plusarg_int("lookups", 6000));
     settle();
@@ -693,6 +699,7 @@
     env.tokens = 0;
 
     stop = env.cycle + cycles;
+    open_reset_window(cycles);
     while (env.cycle < stop && !env.abort) begin
       if (env.cmd_queue.size() == 0 && !env.cmd_active) begin
         acl_rule_t r = rules[env.range(0, rules.size() - 1)];
@@ -701,6 +708,7 @@
       if (env.lookup_queue.size() < 16) env.lookup(acl_probe(rules[env.range(0, rules.size() - 1)]));
       env.wait_cycles(1);
     end
+    close_reset_window();
     settle();
 
     env.read(RegStallCycles, stalls);

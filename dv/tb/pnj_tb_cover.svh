@@ -11,6 +11,10 @@
   virtual class pnj_observer;
     pure virtual function void response(lookup_record_t record, response_t rsp, longint cycle);
     pure virtual function void completion(history_t entry, int index);
+
+    // tables emptied by a reset in mid-traffic
+    virtual function void restart();
+    endfunction
   endclass
 
   function automatic string status_name(int status);
@@ -168,6 +172,10 @@
       decode(entry.command, group, version.count, version.members);
       version.index = index;
       written[group].push_back(version);
+    endfunction
+
+    virtual function void restart();
+      written.delete();
     endfunction
 
     // members written last before command index, count -1 when never written

@@ -74,12 +74,14 @@
 
     // rewrites under traffic, some back to back
     env.auto_lookups = 1 << 30;
+    open_reset_window(8000);
     for (int round = 0; round < plusarg_int("rounds", 60) && !env.abort; round++) begin
       pnj_command c = fresh_write(groups[env.range(0, groups.size() - 1)], env.range(1, 64));
       c.expect_completion(StOk);
       env.send(c);
       env.wait_cycles(env.range(0, 3) == 0 ? 0 : env.range(20, 300));
     end
+    close_reset_window();
     env.auto_lookups = 0;
     settle();
     foreach (groups[i]) ecmp_look(groups[i], 50);
@@ -235,6 +237,7 @@
     ecmp_pool(5, 64);
     settle();
     env.auto_lookups = 1 << 30;
+    open_reset_window(15000);
     for (int round = 0; round < plusarg_int("rounds", 60) && !env.abort; round++) begin
       c = fresh_write(5, 0);
       c.expect_completion(StOk);
@@ -248,6 +251,7 @@
     c = fresh_write(5, 0);
     c.expect_completion(StOk);
     env.send(c);
+    close_reset_window();
     env.auto_lookups = 0;
     settle();
     ecmp_look(5, 100);

@@ -382,6 +382,20 @@ package pnj_tb_pkg;
     bit reset_armed;
     longint reset_release_cycle = -1;
 
+    // reset in mid-traffic, and the table contents it must rebuild, one command per key in completion order
+    bit mid_reset_on = 1'b1;
+    bit mid_reset_armed;
+    bit mid_reset_due;
+    bit mid_reset_fired;
+    bit restoring;
+    longint mid_reset_cycle = -1;
+    int mid_reset_hold;
+    int reload_completions;
+    semaphore apb_lock = new(1);
+    int state_seq;
+    int state_seq_of[string];
+    pnj_command state_command[int];
+
     longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
     longint first_accept_cycle = -1;
     longint first_beat_cycle = -1;
@@ -430,7 +444,7 @@ package pnj_tb_pkg;
 
     function bit idle();
       return outstanding.size() == 0 && lookup_queue.size() == 0 && auto_lookups == 0 && !req_active &&
-             cmd_queue.size() == 0 && !cmd_active && sent.size() == 0;
+             cmd_queue.size() == 0 && !cmd_active && sent.size() == 0 && !restoring;
     endfunction
 
     function void send(pnj_command c);
@@ -502,6 +516,7 @@ package pnj_tb_pkg;
       responded = 0;
       recirc_accepted = 0;
       seed_now = 32'hFFFF;
+      reload_completions = 0;
       foreach (status_count[i]) status_count[i] = 0;
       first_accept_cycle = -1;
       first_beat_cycle = -1;
@@ -616,6 +631,7 @@ package pnj_tb_pkg;
         status_count[status]++;
         scenarios.hit({"status_", status_name(status)});
         if (status == StMalformed) scenarios.hit($sformatf("malformed_reason_%0d", detail));
+        record_state(s.command, status);
         if (cpl_checked - history_base >= 0 && cpl_checked - history_base < history.size()) begin
           history[cpl_checked-history_base].status = status;
           foreach (observers[i]) observers[i].completion(history[cpl_checked-history_base], cpl_checked);
@@ -625,6 +641,35 @@ package pnj_tb_pkg;
           note($sformatf("command %0d completed %0d: %s (first beat at cycle %0d)", s.index, status, s.command.name,
                          s.first_cycle));
       end
+    endfunction
+
+    function string state_key(pnj_command c);
+      logic [63:0] head = c.beats[0];
+      case (head[63:56])
+        OpRouteAdd, OpRouteDelete:
+          return $sformatf("route %0d %0d %0d %h %h", head[39], head[38:27], head[26:19], c.beats[1],
+                           c.beats.size() > 2 ? c.beats[2] : 64'b0);
+        OpHostAdd, OpHostDelete:
+          return $sformatf("host %0d %0d %h %h", head[39], head[38:27], c.beats[1],
+                           c.beats.size() > 2 ? c.beats[2] : 64'b0);
+        OpAclWrite, OpAclDelete: return $sformatf("acl %0d", head[39:30]);
+        OpEcmpWrite: return $sformatf("ecmp %0d", head[39:30]);
+        default: return "";
+      endcase
+    endfunction
+
+    function void record_state(pnj_command c, int status);
+      string key = state_key(c);
+      logic [7:0] opcode = c.beats[0][63:56];
+      if (status != StOk || key == "") return;
+      if (state_seq_of.exists(key)) begin
+        state_command.delete(state_seq_of[key]);
+        state_seq_of.delete(key);
+      end
+      if (opcode == OpRouteDelete || opcode == OpHostDelete || opcode == OpAclDelete) return;
+      state_seq_of[key] = state_seq;
+      state_command[state_seq] = c;
+      state_seq++;
     endfunction
 
     // scoreboard
@@ -834,7 +879,7 @@ package pnj_tb_pkg;
       tokens += rate;
       if (tokens > burst) tokens = burst;
       if (!req_active && !in_reset) begin
-        if (lookup_queue.size() == 0 && auto_lookups > 0 && pool.size() > 0) begin
+        if (lookup_queue.size() == 0 && auto_lookups > 0 && pool.size() > 0 && cpl_checked >= reload_completions) begin
           lookup_queue.push_back(auto_item());
           auto_lookups--;
         end
@@ -876,10 +921,17 @@ package pnj_tb_pkg;
       vif.cpl_tready <= cpl_ready_percent >= 100 || range(0, 99) < cpl_ready_percent;
     endfunction
 
-    // apb
+    // apb; a reset in mid-traffic holds the lock so that its own accesses are not interleaved with the case's
 
     task apb_transfer(bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
                       output bit slverr, output int waits);
+      apb_lock.get(1);
+      apb_access(write, addr, wdata, rdata, slverr, waits);
+      apb_lock.put(1);
+    endtask
+
+    task apb_access(bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
+                    output bit slverr, output int waits);
       vif.apb_psel <= 1'b1;
       vif.apb_penable <= 1'b0;
       vif.apb_pwrite <= write;
@@ -922,7 +974,7 @@ package pnj_tb_pkg;
     // reset
 
     // asserted between clock edges so that no monitor runs on a half-flushed state
-    task reset_dut(int hold);
+    task reset_dut(int hold, bit keep_case = 1'b0);
       bit asynchronous = vif.rst_n === 1'b1;
       @(negedge vif.clk);
       if (asynchronous) begin
@@ -932,6 +984,9 @@ package pnj_tb_pkg;
       end
       vif.rst_n = 1'b0;
       in_reset = 1'b1;
+      if (keep_case) keep_commands();
+      state_seq_of.delete();
+      state_command.delete();
       flush();
       pnj_model_reset();
       vif.apb_psel <= 1'b0;
@@ -945,6 +1000,132 @@ package pnj_tb_pkg;
       reset_release_cycle = cycle + 1;
       repeat (2) @(posedge vif.clk);
       in_reset = 1'b0;
+    endtask
+
+    // what the case still expects after a reset in mid-traffic: the table contents as completed, then every
+    // command not seen to complete, then the lookups not yet presented
+    pnj_command kept_commands[$];
+    lookup_item_t kept_lookups[$];
+    int kept_auto_lookups;
+
+    function pnj_command reload(pnj_command c);
+      pnj_command r = new();
+      r.beats = c.beats;
+      r.last = c.last;
+      r.name = {"reload of ", c.name};
+      return r;
+    endfunction
+
+    int state_commands;
+
+    function void keep_commands();
+      state_commands = state_command.num();
+      kept_commands.delete();
+      foreach (state_command[seq]) kept_commands.push_back(reload(state_command[seq]));
+      foreach (sent[i]) kept_commands.push_back(sent[i].command);
+      if (cmd_active) kept_commands.push_back(cmd_current);
+      foreach (cmd_queue[i]) kept_commands.push_back(cmd_queue[i]);
+      kept_lookups = lookup_queue;
+      kept_auto_lookups = auto_lookups;
+    endfunction
+
+    function void arm_mid_reset(longint at, int hold);
+      mid_reset_armed = 1'b1;
+      mid_reset_due = 1'b0;
+      mid_reset_fired = 1'b0;
+      mid_reset_cycle = at;
+      mid_reset_hold = hold;
+    endfunction
+
+    // reset at the planned cycle with a register read in its access phase, then a lookup, a command and a
+    // register read in the first cycle after reset, and the case's own traffic behind them
+    task mid_reset();
+      logic [31:0] data;
+      bit slverr;
+      int waits;
+      pnj_command probe;
+      logic [63:0] head;
+      lookup_item_t item;
+      int waited = 0;
+      while (!abort && !mid_reset_due && cycle < mid_reset_cycle) @(posedge vif.clk);
+      if (abort) return;
+
+      // lookups of its own if the case has none in flight, and a little patience for a command
+      if (outstanding.size() == 0 && !req_active)
+        for (int i = 0; i < 8; i++)
+          lookup(pool.size() > 0 ? auto_item() : make_item(12'(range(0, 4095)), 1'(range(0, 1)), random128()));
+      while (!abort && waited < 4000 && (outstanding.size() == 0 || (sent.size() == 0 && !cmd_active && waited < 1000)))
+      begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      apb_lock.get(1);
+      mid_reset_fired = 1'b1;
+      restoring = 1'b1;
+      note($sformatf("reset in mid-traffic: %0d lookups and %0d commands outstanding, held %0d cycles",
+                     outstanding.size(), sent.size() + (cmd_active ? 1 : 0), mid_reset_hold));
+      vif.apb_psel <= 1'b1;
+      vif.apb_penable <= 1'b0;
+      vif.apb_pwrite <= 1'b0;
+      vif.apb_paddr <= RegLookups;
+      @(posedge vif.clk);
+      vif.apb_penable <= 1'b1;
+      reset_dut(mid_reset_hold, 1'b1);
+
+      // a delete of a route held before the reset must find nothing
+      probe = null;
+      for (int i = 0; i < state_commands; i++)
+        if (kept_commands[i].beats[0][63:56] == OpRouteAdd && probe == null) begin
+          probe = new();
+          probe.beats = kept_commands[i].beats;
+          probe.last = kept_commands[i].last;
+          probe.beats[0][63:56] = OpRouteDelete;
+          probe.beats[0][14:0] = '0;
+        end
+      if (probe == null) begin
+        probe = new();
+        probe.add({OpRouteDelete, 16'hFFFF, 1'b0, 12'd0, 8'd24, 4'b0, 15'b0});
+        probe.add({32'b0, 8'd192, 8'd0, 8'd2, 8'd0});
+        probe.close();
+      end
+      head = probe.beats[0];
+      probe.name = $sformatf("route delete after reset, vrf %0d /%0d", head[38:27], head[26:19]);
+      probe.expect_completion(StNotFound);
+      item = pool.size() > 0 ? auto_item() : make_item(12'(range(0, 4095)), 1'(range(0, 1)), random128());
+
+      cmd_queue = {kept_commands, cmd_queue};
+      // no new auto lookups until the tables are back, to keep the case near its own length
+      reload_completions = 1 + state_commands;
+      lookup_queue = {kept_lookups, lookup_queue};
+      if (auto_lookups < kept_auto_lookups) auto_lookups = kept_auto_lookups;
+      cmd_current = probe;
+      cmd_active = 1'b1;
+      cmd_beat = 0;
+      cmd_valid = 1'b1;
+      vif.cmd_tvalid <= 1'b1;
+      vif.cmd_tdata <= probe.beats[0];
+      vif.cmd_tlast <= probe.last[0];
+      req_item = item;
+      req_item.req.tag = next_tag++;
+      req_active = 1'b1;
+      vif.req_valid <= 1'b1;
+      vif.req <= req_item.req;
+      foreach (observers[i]) observers[i].restart();
+      restoring = 1'b0;
+
+      apb_access(1'b0, RegId, '0, data, slverr, waits);
+      if (data !== 32'h504E_4A01 || slverr || waits != 0)
+        fail($sformatf("ID in the first cycle after reset: 0x%08h, pslverr %0d, %0d wait states", data, slverr, waits));
+      apb_lock.put(1);
+      while (!sweep_seen && !abort) @(posedge vif.clk);
+      @(posedge vif.clk);
+      if (first_accept_cycle != sweep_cycle)
+        fail($sformatf("lookup held through the sweep accepted at cycle %0d, ports ready at %0d", first_accept_cycle,
+                       sweep_cycle));
+      if (first_beat_cycle != sweep_cycle)
+        fail($sformatf("command held through the sweep accepted at cycle %0d, ports ready at %0d", first_beat_cycle,
+                       sweep_cycle));
+      note($sformatf("sweep done, %0d commands to send again", kept_commands.size()));
     endtask
 
     task wait_cycles(int n);
@@ -978,6 +1159,25 @@ package pnj_tb_pkg;
       send(c);
       wait_idle();
     endtask
+  endclass
+
+  // reset in mid-traffic at a cycle of the case's traffic window
+  class pnj_reset_plan;
+    pnj_env env;
+    int span;
+    longint at;
+    int hold;
+
+    function new(pnj_env env, int span);
+      this.env = env;
+      this.span = span;
+    endfunction
+
+    // drawn from the case's own generator, so that both simulators reset at the same cycle
+    function void post_randomize();
+      at = env.cycle + longint'(env.range(span / 8, span));
+      hold = env.range(1, 20);
+    endfunction
   endclass
 
   virtual class pnj_backdoor_port;

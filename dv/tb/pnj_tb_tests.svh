@@ -108,6 +108,33 @@ class pnj_tests;
                        walker.walk_prefixes[0], walker.walk_prefixes[1], walker.walk_nodes, walker.walk_wide_for_compact, walker.walk_errors));
   endtask
 
+  // one reset in the traffic between these two calls, at a cycle within span of the first, unless +no_mid_reset
+  task open_reset_window(int span);
+    pnj_reset_plan plan;
+    if ($test$plusargs("no_mid_reset") || env.mid_reset_armed) return;
+    plan = new(env, span);
+    if (plan.randomize() == 0) begin
+      env.fail("the reset plan could not be drawn");
+      return;
+    end
+    env.arm_mid_reset(plan.at, plan.hold);
+    env.note($sformatf("reset planned for cycle %0d", plan.at));
+    env.scenarios.claim("reset_in_traffic");
+    fork
+      env.mid_reset();
+    join_none
+  endtask
+
+  // no more traffic for the window; once what is queued has drained, or at once without drain, a reset not yet
+  // reached comes now
+  task close_reset_window(bit drain = 1'b1);
+    if (!env.mid_reset_armed) return;
+    while (drain && !env.mid_reset_fired && !env.idle() && !env.abort) env.wait_cycles(1);
+    if (!env.mid_reset_fired) env.note("traffic ended before the planned reset");
+    env.mid_reset_due = 1'b1;
+    while ((!env.mid_reset_fired || env.restoring) && !env.abort) env.wait_cycles(1);
+  endtask
+
   task load(pnj_command c);
     env.send(c);
     while (env.cmd_queue.size() > 8 && !env.abort) env.wait_cycles(1);
@@ -300,11 +327,14 @@ class pnj_tests;
     logic [31:0] value;
     start();
     backpressure();
+    open_reset_window(4000);
     for (int i = 0; i < plusarg_int("lookups", 4000); i++)
       look(env.range(0, 4095), 1'(env.range(0, 1)), env.random128());
+    close_reset_window();
     settle();
     check_counters();
-    env.expect_reg(RegIrqStatus, 0, "IRQ_STATUS");
+    // the only command is the route delete after a reset, which fails NOT_FOUND
+    env.expect_reg(RegIrqStatus, env.status_count[StNotFound] > 0 ? 32'h2 : 32'h0, "IRQ_STATUS");
     env.expect_reg(RegErrMem, 0, "ERR_MEM");
     for (int m = 0; m < NumMem; m++) env.expect_reg(RegParityCount + 12'(4 * m), 0, $sformatf("PARITY_COUNT[%0d]", m));
   endtask
@@ -757,6 +787,7 @@ class pnj_tests;
     int result;
     start();
     backpressure();
+    open_reset_window(60000);
     load_case(plusarg_string("case", "concentrated_random_step"), 2 * count, 1'b1);
     settle();
     // the first half stays, the second half churns
@@ -776,6 +807,7 @@ class pnj_tests;
       env.auto_lookups += env.range(0, 40);
       env.wait_cycles(env.range(0, 60));
     end
+    close_reset_window();
     walk_check("after the churn");
     check_counters();
   endtask
@@ -805,6 +837,7 @@ class pnj_tests;
   task test_add_delete_back_to_back();
     start();
     backpressure();
+    open_reset_window(40000);
     for (int round = 0; round < plusarg_int("rounds", 60); round++) begin
       bit family = 1'(env.range(0, 1));
       int len = family ? env.range(1, 127) : env.range(1, 32);
@@ -827,6 +860,7 @@ class pnj_tests;
       for (int i = 0; i < 20; i++) look_around(1, family, len, prefix);
       env.wait_cycles(env.range(0, 100));
     end
+    close_reset_window();
     walk_check("after the adds and deletes");
     check_counters();
   endtask
@@ -846,6 +880,7 @@ class pnj_tests;
       env.add_pool(2, routes[i].family, random_prefix(routes[i].family, 128));
     end
     env.auto_lookups = 1 << 30;
+    open_reset_window(15000);
     for (int round = 0; round < plusarg_int("rounds", 30); round++) begin
       bit family = 1'(round % 2);
       env.send(route_delete(id(), family, 2, 0, '0));
@@ -853,6 +888,7 @@ class pnj_tests;
       env.send(route_add(id(), family, 2, 0, '0, random_result()));
       env.wait_cycles(env.range(30, 400));
     end
+    close_reset_window();
     env.auto_lookups = 0;
     settle();
     check_counters();
@@ -1116,6 +1152,7 @@ class pnj_tests;
     check_recirculations(probes, 300);
 
     env.auto_lookups = 1 << 30;
+    open_reset_window(20000);
     for (int round = 0; round < plusarg_int("rounds", 40); round++) begin
       logic [127:0] prefix = base | ((128'(env.next32()) << 28) & ~(128'hF << 60));
       address_t a;
@@ -1129,6 +1166,7 @@ class pnj_tests;
       env.send(route_delete(id(), 1'b1, 6, 100, prefix));
       env.wait_cycles(env.range(20, 300));
     end
+    close_reset_window();
     env.auto_lookups = 0;
     walk_check("after the updates");
   endtask
@@ -1306,6 +1344,7 @@ class pnj_tests;
     start();
     backpressure();
     add_routes('{route(3, 1'b0, 8, 128'h0A00_0000), route(3, 1'b1, 16, 128'h2001 << 112)});
+    open_reset_window(10000);
     for (int i = 0; i < plusarg_int("count", 200); i++) begin
       bit f = 1'(env.range(0, 1));
       logic [127:0] addr = f ? (128'h2001 << 112) | (env.random128() >> 16) : {96'b0, 8'd10, 24'(env.next32())};
@@ -1315,6 +1354,7 @@ class pnj_tests;
       env.send(c);
       look(3, f, addr);
     end
+    close_reset_window();
     settle();
     foreach (hosts[i]) begin
       look(3, family[i], hosts[i]);
@@ -1336,6 +1376,7 @@ class pnj_tests;
     backpressure();
     add_routes('{route(0, 1'b0, 0, '0), route(0, 1'b1, 0, '0)});
 
+    open_reset_window(100000);
     for (int r = 0; r < plusarg_int("count", 120); r++) begin
       rule = acl_any(env.range(0, 1023), env.range(0, 255));
       rule.family = 1'(env.range(0, 1));
@@ -1356,6 +1397,7 @@ class pnj_tests;
       if (r % 10 == 9) env.send(acl_delete(id(), env.range(0, 1023)));
       for (int j = 0; j < 10; j++) look(0, 1'(env.range(0, 1)), env.range(0, 1) ? env.random128() : {96'b0, 8'd10, 24'(env.next32())});
     end
+    close_reset_window();
 
     // a rule whose ports split an existing class, then probes at every edge
     rule = acl_any(1000, 1);
@@ -1404,6 +1446,7 @@ class pnj_tests;
     // rewrites and empties under traffic
     for (int i = 0; i < 2000; i++) env.add_pool(0, 1'b0, {96'b0, 8'd10, 8'(env.range(0, 16)), 16'(env.next32())});
     env.auto_lookups = 1 << 30;
+    open_reset_window(6000);
     for (int round = 0; round < 40; round++) begin
       int g = env.range(0, 15);
       members.delete();
@@ -1411,6 +1454,7 @@ class pnj_tests;
       env.send(ecmp_write(id(), g, members));
       env.wait_cycles(env.range(20, 200));
     end
+    close_reset_window();
     env.auto_lookups = 0;
     settle();
 
@@ -1512,6 +1556,7 @@ class pnj_tests;
     int members[$];
     start();
     backpressure();
+    open_reset_window(60000);
     load_case(plusarg_string("case", "concentrated_random_step"), plusarg_int("count", 200), 1'b1);
     for (int u = 0; u < plusarg_int("updates", 300) && !env.abort; u++) begin
       int vrf;
@@ -1542,6 +1587,7 @@ class pnj_tests;
       env.auto_lookups += env.range(0, 40);
       env.wait_cycles(env.range(0, 80));
     end
+    close_reset_window();
     settle();
     check_counters();
   endtask
@@ -1748,7 +1794,9 @@ class pnj_tests;
     settle();
     env.rsp_ready_percent = 30;
     env.long_stall_permille = 20;
+    open_reset_window(10000);
     env.auto_lookups = plusarg_int("lookups", 6000);
+    close_reset_window();
     env.wait_idle();
     if (env.stall_cycles == 0) env.fail("response backpressure never reached req_ready_o");
     settle();
@@ -1826,6 +1874,7 @@ class pnj_tests;
     env.auto_lookups = 1 << 30;
 
     stop = env.cycle + cycles;
+    open_reset_window(cycles);
     while (env.cycle < stop && !env.abort) begin
       if (updates) begin
         int k = env.range(0, churn.size() - 1);
@@ -1837,6 +1886,7 @@ class pnj_tests;
         env.wait_cycles(1000);
       end
     end
+    close_reset_window();
     env.auto_lookups = 0;
     settle();
 

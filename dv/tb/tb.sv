@@ -91,8 +91,11 @@ module tb;
 
   task automatic finish_test();
     string missing[$];
+    if (env.mid_reset_armed && !env.mid_reset_fired && !env.abort)
+      env.fail($sformatf("the reset planned for cycle %0d never came", env.mid_reset_cycle));
     env.scenarios.report(missing);
     foreach (missing[i]) env.fail($sformatf("the case claims %s and never reached it", missing[i]));
+    env.note("end of the case");
     $display("lookups %0d accepted, %0d responded, %0d at most outstanding, latency max %0d (recirculated %0d), commands %0d completed",
              env.accepted, env.responded, env.max_outstanding, env.latency_max, env.latency_max_recirc, env.cpl_checked);
     if (env.errors == 0) $display("TEST PASSED");
