@@ -921,7 +921,7 @@ package pnj_tb_pkg;
       vif.cpl_tready <= cpl_ready_percent >= 100 || range(0, 99) < cpl_ready_percent;
     endfunction
 
-    // apb; a reset in mid-traffic holds the lock so that its own accesses are not interleaved with the case's
+    // apb, with a lock that a reset in mid-traffic holds so that the case's accesses never come between its own
 
     task apb_transfer(bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
                       output bit slverr, output int waits);

@@ -125,8 +125,7 @@ class pnj_tests;
     join_none
   endtask
 
-  // no more traffic for the window; once what is queued has drained, or at once without drain, a reset not yet
-  // reached comes now
+  // end of the window: a reset not yet reached comes once the queued traffic has drained, or at once without drain
   task close_reset_window(bit drain = 1'b1);
     if (!env.mid_reset_armed) return;
     while (drain && !env.mid_reset_fired && !env.idle() && !env.abort) env.wait_cycles(1);
