@@ -175,11 +175,21 @@ Top-level testbench
 The top-level testbench has a driver and a monitor on each stream and on
 APB, the model over DPI, the scoreboard and the backdoor walker. Requests
 come at a programmable rate, up to one per cycle, and both output streams
-see random backpressure unless a measurement needs it off. Every top-level
-test also runs with reset asserted at a random point in mid-traffic, then
-checks that no response or completion for earlier traffic appears, that the
-sweep ends with SWEEP_DONE, that every table is empty, and that an APB
-access in the first cycle after reset completes correctly.
+see random backpressure unless a measurement needs it off. The churn cases
+and the other cases of random route, host, ACL and ECMP traffic reset the
+block once in the middle of it, at a cycle drawn from the seed and for 1 to
+20 cycles, with lookups, commands and an APB read in flight. The scoreboard
+drops all of them, fails on any response or completion that arrives for them
+afterwards, and resets the model, because every table is empty after reset.
+A lookup, a route delete and a read of ID are presented in the first cycle
+after reset. The read must complete without wait states, the lookup and the
+delete must be accepted when the sweep ends, and the delete, of a route held
+before the reset where there was one, must complete NOT_FOUND. The testbench
+then rebuilds the tables through the command port with one command per key
+completed before the reset, sends again every command it did not see
+complete, and the case goes on with its own traffic against the model. The
+rate and latency cases run with ``+no_mid_reset``, so that their figures are
+not disturbed.
 
 The cases of ``dv/tb/tests.txt`` run in the reduced configuration
 (``Reduced = 1``), whose small memories let a test fill them in a few
