@@ -175,6 +175,7 @@ package pnj_tb_pkg;
     string name;
     int expect_status = -1;
     int expect_detail = -1;
+    bit resend = 1'b1;
 
     function void add(logic [63:0] beat);
       beats.push_back(beat);
@@ -1022,9 +1023,9 @@ package pnj_tb_pkg;
       state_commands = state_command.num();
       kept_commands.delete();
       foreach (state_command[seq]) kept_commands.push_back(reload(state_command[seq]));
-      foreach (sent[i]) kept_commands.push_back(sent[i].command);
-      if (cmd_active) kept_commands.push_back(cmd_current);
-      foreach (cmd_queue[i]) kept_commands.push_back(cmd_queue[i]);
+      foreach (sent[i]) if (sent[i].command.resend) kept_commands.push_back(sent[i].command);
+      if (cmd_active && cmd_current.resend) kept_commands.push_back(cmd_current);
+      foreach (cmd_queue[i]) if (cmd_queue[i].resend) kept_commands.push_back(cmd_queue[i]);
       kept_lookups = lookup_queue;
       kept_auto_lookups = auto_lookups;
     endfunction
@@ -1050,11 +1051,20 @@ package pnj_tb_pkg;
       while (!abort && !mid_reset_due && cycle < mid_reset_cycle) @(posedge vif.clk);
       if (abort) return;
 
-      // lookups of its own if the case has none in flight, and a little patience for a command
+      // lookups and a command of its own where the case has none in flight, and that command is not sent again
       if (outstanding.size() == 0 && !req_active)
         for (int i = 0; i < 8; i++)
           lookup(pool.size() > 0 ? auto_item() : make_item(12'(range(0, 4095)), 1'(range(0, 1)), random128()));
-      while (!abort && waited < 4000 && (outstanding.size() == 0 || (sent.size() == 0 && !cmd_active && waited < 1000)))
+      if (sent.size() == 0 && !cmd_active && cmd_queue.size() == 0) begin
+        pnj_command filler = new();
+        filler.add({OpRouteDelete, 16'hFFFE, 1'b0, 12'd4095, 8'd24, 4'b0, 15'b0});
+        filler.add({32'b0, 8'd198, 8'd18, 8'(range(0, 255)), 8'd0});
+        filler.close();
+        filler.name = "route delete cut off by the reset";
+        filler.resend = 1'b0;
+        cmd_queue.push_back(filler);
+      end
+      while (!abort && waited < 2000 && (outstanding.size() == 0 || !(sent.size() > 0 || (cmd_active && cmd_beat > 0))))
       begin
         @(posedge vif.clk);
         waited++;
