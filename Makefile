@@ -27,7 +27,7 @@ has_top = $(filter rtl/pnj_lpm.sv,$(call list_files,$(1)))
 list_tops = $(if $(call has_top,$(1)),pnj_lpm,$(call list_modules,$(call list_files,$(1))))
 macro_tops = $(if $(call has_top,rtl/lpm.f),pnj_lpm,pnj_ram_sp pnj_rf_1r1w)
 
-.PHONY: all check-tools lint test elab model mutants figures figures-full host-fill coverage synth-stage synth-units synth FORCE
+.PHONY: all check-tools lint test test-long elab model mutants figures figures-full host-fill coverage synth-stage synth-units synth FORCE
 all: lint test elab
 
 check-tools:
@@ -66,15 +66,40 @@ folder_tests = $(if $(wildcard dv/$(1)/tests.txt),$(addprefix $(1)/,$(shell sed 
 TESTS ?= $(foreach folder,$(TB_FOLDERS),$(call folder_tests,$(folder)))
 SIMULATORS ?= verilator $(SIM_NAME)
 KNOWN_FAILURES := dv/known_failures.txt
+TEST_LIST ?= tests.txt
+VERILATOR_BUILDS ?= $(BUILD)/test
+VERILATOR_JOBS ?= 4
+VERILATOR_OPT ?= -O1
 VERILATOR_TEST := verilator --binary --timing --assert --x-initial unique --x-assign unique \
-  -Wno-fatal --top-module tb --build-jobs 2
+  -Wno-fatal --top-module tb --build-jobs $(VERILATOR_JOBS) \
+  -MAKEFLAGS 'OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(VERILATOR_OPT)'
 test_folder = $(if $(wildcard dv/$(1)/tb.f),$(1),$(patsubst %/,%,$(dir $(1))))
+test_list = $(firstword $(wildcard dv/$(call test_folder,$(1))/$(TEST_LIST)) dv/$(call test_folder,$(1))/tests.txt)
 test_args = $(if $(wildcard dv/$(1)/tb.f),,+test=$(notdir $(1)) $(shell awk -v name=$(notdir $(1)) \
-  '$$1 == name { $$1 = ""; print }' dv/$(call test_folder,$(1))/tests.txt))
+  '$$1 == name { $$1 = ""; print }' $(call test_list,$(1))))
 c_sources = $(if $(wildcard dv/$(1)/c.f),$(call list_files,dv/$(1)/c.f))
 random_start = $(call list_modules,$(filter rtl/% dv/models/%,$(call list_files,dv/$(1)/tb.f)))
-BUILD_STATUS = $(if $(filter verilator,$(SIMULATORS)),$(sort $(foreach test,$(TESTS),\
-  $(BUILD)/test/$(call test_folder,$(test))/verilator/build.status)))
+
+# the slowest runs start first, so that the parallel make does not end on one of them
+LONG_FIRST := tb/acl_random_scan tb/acl_update_slots tb/acl_table_full tb/root_chunk_full tb/acl_rules \
+  tb/reset_random_point_tables tb/exhaustion_delete_all tb/memstats tb/alloc_fill tb/exhaustion_mid_insert \
+  unit/update_acl
+ORDERED_TESTS = $(foreach test,$(LONG_FIRST),$(filter $(test),$(TESTS))) $(filter-out $(LONG_FIRST),$(TESTS))
+
+# the full-size case runs in Verilator only under test-long, because its own build is the longest job
+# of make test
+VERILATOR_SKIP ?= tb/full/full_size
+test_simulators = $(if $(filter $(1),$(VERILATOR_SKIP)),$(filter-out verilator,$(SIMULATORS)),$(SIMULATORS))
+TEST_STATUS = $(foreach test,$(ORDERED_TESTS),$(foreach sim,$(call test_simulators,$(test)),\
+  $(BUILD)/test/$(test)/$(sim).status))
+BUILD_STATUS = $(sort $(foreach test,$(TESTS),$(if $(filter verilator,$(call test_simulators,$(test))),\
+  $(VERILATOR_BUILDS)/$(call test_folder,$(test))/verilator/build.status)))
+
+# the top-level testbench is built with line and branch coverage, and each run writes its own data
+COVERAGE_FOLDERS := tb
+coverage_build = $(if $(filter $(1),$(COVERAGE_FOLDERS)),--coverage-line)
+coverage_file = $(if $(filter $(call test_folder,$(1)),$(COVERAGE_FOLDERS)),\
+  +verilator+coverage+file+$(BUILD)/test/$(1)/verilator-$(2).dat)
 
 # run_one: test, simulator, seed, command; prints one status line. The verilator notice after
 # $$finish is dropped so that the test's own last line is judged.
@@ -87,7 +112,9 @@ elif [ $$rc -eq 124 ]; then echo "FAIL $(1) $(2) seed $(3): time-out after $(TES
 else echo "FAIL $(1) $(2) seed $(3) in $$time: exit $$rc, last line '$$last', see $$log and $$log.err"; fi
 endef
 
-test: $(foreach test,$(TESTS),$(foreach sim,$(SIMULATORS),$(BUILD)/test/$(test)/$(sim).status))
+test: $(filter $(foreach test,$(LONG_FIRST),%/$(call test_folder,$(test))/verilator/build.status),$(BUILD_STATUS)) \
+  $(filter $(foreach test,$(LONG_FIRST),%/$(test)/verilator.status %/$(test)/$(SIM_NAME).status),$(TEST_STATUS)) \
+  $(BUILD_STATUS) $(TEST_STATUS)
 	@passed=0; failed=0; \
 	while read -r verdict name rest; do \
 	  known=$$(grep -s -m 1 "^$$name[[:space:]]" $(KNOWN_FAILURES) || true); \
@@ -100,39 +127,60 @@ test: $(foreach test,$(TESTS),$(foreach sim,$(SIMULATORS),$(BUILD)/test/$(test)/
 	  else \
 	    failed=$$((failed + 1)); echo "FAIL $$name $$rest"; \
 	  fi; \
-	done < <(grep -h -s '^BUILT' $(BUILD_STATUS) /dev/null || true; cat /dev/null $^); \
+	done < <(grep -h -s '^BUILT' $(BUILD_STATUS) /dev/null || true; cat /dev/null $(TEST_STATUS)); \
 	if [ -z "$(strip $(TESTS))" ]; then echo "no tests found"; failed=1; fi; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
+# the long random and load cases at the counts of dv/tb/long.txt, and the full-size case in Verilator,
+# outside CI; the runs share the builds of make test
+LONG_TESTS := $(addprefix tb/,$(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' -e 's/^[[:space:]]*\([^[:space:]]*\).*/\1/' \
+  dv/tb/long.txt)) tb/full/full_size
+LONG_TIMEOUT ?= 7200
+
+test-long:
+	@$(MAKE) test BUILD=$(BUILD)/long VERILATOR_BUILDS=$(BUILD)/test TEST_LIST=long.txt TESTS="$(LONG_TESTS)" \
+	  VERILATOR_SKIP= TEST_TIMEOUT=$(LONG_TIMEOUT)
+
 # one verilator build a folder; a build that fails is reported by every test of the folder
-$(BUILD)/test/%/verilator/build.status: FORCE
+$(VERILATOR_BUILDS)/%/verilator/build.status: FORCE
 	@mkdir -p $(@D)
 	@start=$$SECONDS; \
-	if $(VERILATOR_TEST) -f dv/$*/tb.f $(call c_sources,$*) -Mdir $(@D) > $(@D)/build.log 2>&1; then \
+	if $(VERILATOR_TEST) $(call coverage_build,$*) -f dv/$*/tb.f $(call c_sources,$*) -Mdir $(@D) \
+	    > $(@D)/build.log 2>&1; then \
 	  echo "BUILT $* verilator in $$((SECONDS - start)) s"; \
 	else \
 	  echo "FAILED $* verilator build, see $(@D)/build.log"; \
 	fi > $@
 
-.SECONDEXPANSION:
-$(BUILD)/test/%/verilator.status: $(BUILD)/test/$$(call test_folder,$$*)/verilator/build.status FORCE
-	@mkdir -p $(@D)
-	@for seed in $(SEEDS); do \
-	  if grep -q '^BUILT' $<; then \
-	    $(call run_one,$*,verilator,$$seed,$(<D)/Vtb +seed=$$seed +verilator+seed+$$seed \
-	      +verilator+rand+reset+2 +verilator+quiet $(call test_args,$*)); \
-	  else \
-	    echo "FAIL $* verilator seed $$seed: build failed, see $(<D)/build.log"; \
-	  fi; \
-	done > $@
+# one job a seed, in $(BUILD)/test/CASE/SIMULATOR-SEED.run, gathered per simulator
+run_case = $(patsubst %/,%,$(dir $(1)))
+run_simulator = $(firstword $(subst -, ,$(notdir $(1))))
+run_seed = $(lastword $(subst -, ,$(notdir $(1))))
+run_build = $(strip $(if $(filter verilator,$(call run_simulator,$(1))),\
+  $(VERILATOR_BUILDS)/$(call test_folder,$(call run_case,$(1)))/verilator/build.status))
+verilator_command = $(VERILATOR_BUILDS)/$(call test_folder,$(1))/verilator/Vtb +seed=$(2) +verilator+seed+$(2) \
+  +verilator+rand+reset+2 +verilator+quiet $(call coverage_file,$(1),$(2)) $(call test_args,$(1))
+simulator_command = $(call SIM_RUN,dv/$(call test_folder,$(1))/tb.f,$(call c_sources,$(call test_folder,$(1))),$(2),$(call \
+  random_start,$(call test_folder,$(1)))) $(call test_args,$(1))
+run_command = $(call $(if $(filter verilator,$(call run_simulator,$(1))),verilator,simulator)_command,$(call \
+  run_case,$(1)),$(call run_seed,$(1)))
 
-$(BUILD)/test/%/$(SIM_NAME).status: FORCE
+.SECONDEXPANSION:
+$(BUILD)/test/%/verilator.status: $$(foreach seed,$$(SEEDS),$$(@D)/verilator-$$(seed).run)
+	@cat $^ > $@
+
+$(BUILD)/test/%/$(SIM_NAME).status: $$(foreach seed,$$(SEEDS),$$(@D)/$(SIM_NAME)-$$(seed).run)
+	@cat $^ > $@
+
+$(BUILD)/test/%.run: $$(call run_build,$$*) FORCE
 	@mkdir -p $(@D)
-	@for seed in $(SEEDS); do \
-	  $(call run_one,$*,$(SIM_NAME),$$seed,$(call SIM_RUN,dv/$(call test_folder,$*)/tb.f,$(call c_sources,$(call \
-	    test_folder,$*)),$$seed,$(call random_start,$(call test_folder,$*))) $(call test_args,$*)); \
-	done > $@
+	@rm -f $(basename $@).dat
+	@if [ -z "$(call run_build,$*)" ] || grep -q '^BUILT' $(call run_build,$*); then \
+	  $(call run_one,$(call run_case,$*),$(call run_simulator,$*),$(call run_seed,$*),$(call run_command,$*)); \
+	else \
+	  echo "FAIL $(call run_case,$*) verilator seed $(call run_seed,$*): build failed, see $(<D)/build.log"; \
+	fi > $@
 
 # measured figures: the measurement cases of the top-level testbench, one seed, FIGURE lines collected
 FIGURE_CASES := latency rate_share rate_burst memstats alloc_fill ecmp_groups slots_worst_shape
@@ -200,28 +248,33 @@ host-fill: $(foreach case,$(HOST_FILL_CASES),$(BUILD)/test/$(case)/$(SIM_NAME).s
 	  $(BUILD)/test/$(case)/$(SIM_NAME)-$(seed).log)) | tee $(BUILD)/host_fill.txt
 	@! grep -q '^FAIL' $^
 
-# line and branch coverage of the rtl by the top-level cases, seed 1, outside CI
-COVERAGE_SKIP := latency rate_share rate_burst memstats alloc_fill capacity_single_vrf capacity_spread_vrf
-COVERAGE_CASES := $(filter-out $(COVERAGE_SKIP),$(notdir $(call folder_tests,tb)))
+# line and branch coverage of rtl/ by the Verilator runs of the top-level cases, waivers matched by
+# file and line text, and the cover points of the test plan summed over the same runs
+COVERAGE_LIMIT := 90
+COVERAGE_WAIVERS := dv/coverage_waivers.tsv
+COVER_POINTS := rsp_backpressure cpl_backpressure req_stall lookups_outstanding_152 recirculated_lookup \
+  recirc_in_update commit_between_lookups delete_removes_node reset_in_traffic \
+  $(addprefix status_,OK MALFORMED NOT_FOUND NO_MEMORY TABLE_FULL IN_USE PARITY UNSUPPORTED) \
+  $(addprefix malformed_reason_,1 2 3 4 5 6 7 8) \
+  $(addprefix lookup_parity_,vrf root wide_node compact_node result ecmp host acl) \
+  $(addprefix reset_during_,route_add route_delete host_add host_delete ecmp_write acl_write acl_delete) \
+  $(addprefix ecmp_,inflight_old inflight_new inflight_empty mix_visible count_1 count_64 member_first \
+    member_last every_member_of_64 unwritten_miss empty_miss hit_after_write write_after_no_memory) \
+  $(addprefix host_,hit_way0 hit_way1 hit_stash two_move_chain lookup_during_move stash_delete)
+COVERAGE_TESTS = $(foreach test,$(TESTS),$(if $(filter $(call test_folder,$(test)),$(COVERAGE_FOLDERS)),$(test)))
+COVERAGE_RUNS = $(foreach test,$(COVERAGE_TESTS),$(foreach seed,$(SEEDS),$(BUILD)/test/$(test)/verilator-$(seed)))
 
-coverage: $(foreach case,$(COVERAGE_CASES),$(BUILD)/coverage/$(case).dat)
-	@verilator_coverage --write $(BUILD)/coverage/merged.dat $^ > /dev/null
-	@perl -ne 'next unless /\x01f\x02(rtl\/[^\x01]+)\x01l\x02(\d+)\x01n\x02(\d+)\x01t\x02(\w+).*\x01o\x02([^\x01]*).*\x27 (\d+)$$/; \
-	  $$key = "$$1 $$2 $$3 $$5"; $$file{$$key} = $$1; $$type{$$key} = $$4; $$hit{$$key} ||= $$6 > 0; \
-	  END { for (keys %file) { $$t = "$$file{$$_} $$type{$$_}"; $$all{$$t}++; $$got{$$t} += $$hit{$$_} } \
-	    printf "%-32s %-7s %5d of %5d hit %5.1f%%\n", (split / /), $$got{$$_}, $$all{$$_}, \
-	    100 * $$got{$$_} / $$all{$$_} for sort keys %all }' $(BUILD)/coverage/merged.dat \
-	  | tee $(BUILD)/coverage/summary.txt
-
-$(BUILD)/coverage/build.status: FORCE
-	@mkdir -p $(@D)
-	@$(VERILATOR_TEST) --coverage-line -f dv/tb/tb.f $(call c_sources,tb) -Mdir $(@D)/obj \
-	  > $(@D)/build.log 2>&1 && echo BUILT > $@ || { echo "coverage build failed, see $(@D)/build.log"; exit 1; }
-
-$(BUILD)/coverage/%.dat: $(BUILD)/coverage/build.status
-	@$(BUILD)/coverage/obj/Vtb +seed=1 +verilator+seed+1 +verilator+rand+reset+2 +verilator+quiet \
-	  +verilator+coverage+file+$@ $(call test_args,tb/$*) > $(BUILD)/coverage/$*.log 2>&1; \
-	grep -q '^TEST PASSED' $(BUILD)/coverage/$*.log || echo "coverage: tb/$* did not pass"
+coverage: $(foreach test,$(COVERAGE_TESTS),$(BUILD)/test/$(test)/verilator.status)
+	@mkdir -p $(BUILD)/coverage
+	@data=; for run in $(COVERAGE_RUNS); do \
+	  if [ -s $$run.dat ]; then data="$$data $$run.dat"; else echo "coverage: no data from $$run"; fi; \
+	done; \
+	[ -n "$$data" ] || { echo "coverage: no run wrote coverage data"; exit 1; }; \
+	verilator_coverage --write $(BUILD)/coverage/merged.dat $$data > $(BUILD)/coverage/merge.log 2>&1; \
+	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat \
+	  >> $(BUILD)/coverage/merge.log 2>&1; \
+	perl dv/coverage.pl $(BUILD)/coverage/merged.dat $(COVERAGE_WAIVERS) $(COVERAGE_LIMIT) "$(COVER_POINTS)" \
+	  $(addsuffix .log,$(COVERAGE_RUNS)) | tee $(BUILD)/coverage/summary.txt
 
 # elaboration: no latch, loop, undriven or multiply driven net
 ELAB_RUNS := $(foreach top,$(call list_tops,rtl/lpm.f),lpm/$(top)) $(foreach top,$(call macro_tops),macros/$(top))
