@@ -61,8 +61,8 @@ $(BUILD)/lint/%.log: FORCE
 # unit and top-level tests: a folder with tb.f is one test, or one per line of its tests.txt
 # (the case name, then plusargs), run with +test=NAME
 TB_FOLDERS := $(patsubst dv/%/tb.f,%,$(sort $(wildcard dv/unit/*/tb.f dv/tb/tb.f dv/tb/*/tb.f)))
-folder_tests = $(if $(wildcard dv/$(1)/tests.txt),$(addprefix $(1)/,$(shell sed -e 's/\#.*//' \
-  -e '/^[[:space:]]*$$/d' -e 's/^[[:space:]]*\([^[:space:]]*\).*/\1/' dv/$(1)/tests.txt)),$(1))
+folder_tests = $(if $(wildcard dv/$(1)/$(or $(2),tests.txt)),$(addprefix $(1)/,$(shell sed -e 's/\#.*//' \
+  -e '/^[[:space:]]*$$/d' -e 's/^[[:space:]]*\([^[:space:]]*\).*/\1/' dv/$(1)/$(or $(2),tests.txt))),$(1))
 TESTS ?= $(foreach folder,$(TB_FOLDERS),$(call folder_tests,$(folder)))
 SIMULATORS ?= verilator $(SIM_NAME)
 KNOWN_FAILURES := dv/known_failures.txt
@@ -86,13 +86,8 @@ LONG_FIRST := tb/acl_random_scan tb/acl_update_slots tb/acl_table_full tb/root_c
   unit/update_acl
 ORDERED_TESTS = $(foreach test,$(LONG_FIRST),$(filter $(test),$(TESTS))) $(filter-out $(LONG_FIRST),$(TESTS))
 
-# the full-size case runs in Verilator only under test-long, because its own build is the longest job
-# of make test
-VERILATOR_SKIP ?= tb/full/full_size
-test_simulators = $(if $(filter $(1),$(VERILATOR_SKIP)),$(filter-out verilator,$(SIMULATORS)),$(SIMULATORS))
-TEST_STATUS = $(foreach test,$(ORDERED_TESTS),$(foreach sim,$(call test_simulators,$(test)),\
-  $(BUILD)/test/$(test)/$(sim).status))
-BUILD_STATUS = $(sort $(foreach test,$(TESTS),$(if $(filter verilator,$(call test_simulators,$(test))),\
+TEST_STATUS = $(foreach test,$(ORDERED_TESTS),$(foreach sim,$(SIMULATORS),$(BUILD)/test/$(test)/$(sim).status))
+BUILD_STATUS = $(if $(filter verilator,$(SIMULATORS)),$(sort $(foreach test,$(TESTS),\
   $(VERILATOR_BUILDS)/$(call test_folder,$(test))/verilator/build.status)))
 
 # the top-level testbench is built with line and branch coverage, and each run writes its own data
@@ -132,15 +127,12 @@ test: $(filter $(foreach test,$(LONG_FIRST),%/$(call test_folder,$(test))/verila
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# the long random and load cases at the counts of dv/tb/long.txt, and the full-size case in Verilator,
-# outside CI; the runs share the builds of make test
-LONG_TESTS := $(addprefix tb/,$(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' -e 's/^[[:space:]]*\([^[:space:]]*\).*/\1/' \
-  dv/tb/long.txt)) tb/full/full_size
+# the long random and load cases at the counts of dv/tb/long.txt, outside CI, with the build of make test
 LONG_TIMEOUT ?= 7200
 
 test-long:
-	@$(MAKE) test BUILD=$(BUILD)/long VERILATOR_BUILDS=$(BUILD)/test TEST_LIST=long.txt TESTS="$(LONG_TESTS)" \
-	  VERILATOR_SKIP= TEST_TIMEOUT=$(LONG_TIMEOUT)
+	@$(MAKE) test BUILD=$(BUILD)/long VERILATOR_BUILDS=$(BUILD)/test TEST_LIST=long.txt \
+	  TESTS="$(call folder_tests,tb,long.txt)" TEST_TIMEOUT=$(LONG_TIMEOUT)
 
 # one verilator build a folder; a build that fails is reported by every test of the folder
 $(VERILATOR_BUILDS)/%/verilator/build.status: FORCE
