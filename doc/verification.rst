@@ -363,20 +363,20 @@ bits per prefix, all nine      printed           ``make figures``
 IPv4 cases and IPv6 cases
 occupancy at first allocation  at least 85%      ``make figures``
 failure
-capacity cases A and B         every prefix      ``make capacity``
-                               loaded, every
+capacity cases A and B         every prefix      none yet (``make test``
+                               loaded, every     at 256 prefixes)
                                lookup right
 line and branch coverage       90%               ``make coverage``
 ============================== ================= ===========================
 
+No target loads capacity cases A and B at their full size yet. ``make test``
+loads each at 256 prefixes in the reduced configuration
+(``capacity_single_vrf``, ``capacity_spread_vrf``), and ``full_size`` loads
+case B cut to 512 prefixes in the shipped configuration.
+
 ``make figures-full`` runs the long versions outside CI: both rate runs over
 200,000 cycles, and memory per prefix of the nine IPv4 cases at 262,144
 prefixes each in the default configuration, loaded through the command port.
-
-``make test`` runs the unit and top-level tests, ``make lint`` and ``make
-elab`` the static checks, ``make formal`` the bounded proofs, ``make
-mutants`` the mutation table, ``make synth`` and ``make pnr`` the
-implementation flow.
 
 Formal properties
 -----------------
@@ -454,3 +454,63 @@ host_two_move_chain          an add that moved two keys (10 slots or more)
 host_lookup_during_move      a lookup of a chain key while its chain moves
 host_stash_delete            a stash entry deleted
 ============================ ================================================
+
+Regression runs
+---------------
+
+CI runs ``make lint test elab mutants coverage`` on a fresh clone. ``make
+test`` runs the unit and top-level tests, ``make lint`` and ``make elab`` the
+static checks, ``make mutants`` the mutation table and ``make coverage`` the
+coverage check below. ``make formal`` runs the bounded proofs. ``make synth``
+synthesizes the whole block outside CI. Place and route has no make target
+yet.
+
+Within ``make test`` the longest random and load cases run with smaller
+counts. ``make test-long`` runs the same cases outside CI at the counts of
+``dv/tb/long.txt``, in both simulators:
+
+================== ======================== ==============================
+Case               ``make test``            ``make test-long``
+================== ======================== ==============================
+acl_random_scan    256 rules, 20 updates    1,024 rules, 20 updates
+acl_update_slots   64 rules (130 boundaries 254 rules (508 boundaries per
+                   per field)               field), slots against the
+                                            derived worst case
+================== ======================== ==============================
+
+Every seed of a case is a job of its own, and the slowest cases are started
+first. The Verilator build of the top-level testbench is shared by all its
+cases and by the coverage check.
+
+Coverage
+--------
+
+The top-level testbench is built for Verilator with line coverage, which
+gives both line and branch points, and each Verilator run of a case of
+``dv/tb/tests.txt`` in ``make test`` writes its own coverage data. ``make
+coverage`` merges the data of every case and seed, counts each point of
+``rtl/`` once per source position over all instances, and fails when fewer
+than 90% of the line points or of the branch points are hit. It also sums the
+``COVER`` counts of the same runs and fails on any count of the list above
+that stays at 0. The families of that list are taken in full: every status,
+the malformed reasons 1 to 8, the memory classes ``vrf``, ``root``,
+``wide_node``, ``compact_node``, ``result``, ``ecmp``, ``host`` and ``acl``,
+and the seven command kinds. The full-size case is not measured.
+
+Exclusions are listed in ``dv/coverage_waivers.tsv``, one per line after a
+header line, in three columns separated by tabs:
+
+======== ================================================================
+Column   Content
+======== ================================================================
+file     the source file (``rtl/pnj_NAME.sv``), or ``cover`` for a count
+line     the text of the source line with its leading blanks removed, or
+         the name of the count
+reason   why the line is never reached, or why the count stays at 0
+======== ================================================================
+
+A waiver excludes every point whose own line, or a line of whose block, has
+that text, so an edit elsewhere in the file does not move it. The summary
+prints every waiver with the number of points it excluded and its reason.
+A waiver whose line is no longer in the file, or whose count is reached,
+fails the check.

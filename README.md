@@ -59,15 +59,16 @@ Built and tested at the top level:
 ## Build and test
 
 ```
-.ci/run                  # what CI runs: make lint test elab mutants
+.ci/run                  # what CI runs: make lint test elab mutants coverage
 make lint                # Verilator -Wall and slang on every shipped file list
 make test                # unit and top-level tests, two seeds, in Verilator and the team simulator
 make elab                # synthesis lint: no latch, loop, undriven or multiply driven net
 make mutants             # the mutation table in dv/mutants/mutants.tsv
+make coverage            # line and branch coverage of rtl/ and the cover points, from the runs of make test
+make test-long           # the long ACL cases at their full counts, both simulators (outside CI)
 make figures             # the measurement cases of the top-level testbench, FIGURE lines
 make figures-full        # the 200,000-cycle rate runs and the memory runs at 262,144 prefixes (outside CI)
 make host-fill           # the host table filled at full size, four seeds (outside CI)
-make coverage            # line and branch coverage of the RTL by the top-level cases (outside CI)
 make model               # Murphi models of the slot protocol (outside CI)
 make synth-stage         # one trie stage and the root, alone, at 575 MHz
 make synth-units         # the scheduler and the next-hop resolver, each alone, at 575 MHz
@@ -75,8 +76,15 @@ make synth               # the whole block at full size, with its macros per RAM
 ```
 
 The top-level cases run in the reduced configuration, except `tb/full/full_size`, which runs the
-shipped one. Tests listed in `dv/known_failures.txt` are run and reported but do not fail `make test`.
-Each top-level case prints a count of every scenario it claims to reach and fails when one stays at 0.
+shipped one. `make test` runs `tb/acl_random_scan` with 256 rules and `tb/acl_update_slots` with 64,
+and `make test-long` runs them at the counts of `dv/tb/long.txt` (1,024 and 254 rules). Tests listed
+in `dv/known_failures.txt` are run and reported but do not fail `make test`. Each top-level case prints
+a count of every scenario it claims to reach and fails when one stays at 0.
+
+`make coverage` reads the coverage data that the Verilator runs of the top-level cases write in
+`make test`, and fails under 90% of the line or of the branch points of `rtl/`, on a cover point of the
+test plan that no case reaches, and on a waiver of `dv/coverage_waivers.tsv` whose line is gone. The
+table's format is given in the verification plan (Coverage).
 
 ## Measured results
 
@@ -96,7 +104,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 (40 under the burst) | `make figures-full` (rate_share, rate_burst) |
 | Maintenance slots of the worst route update shape (122 derived) | at most 128 | 94 | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
-| Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 12,254) | 17,279 and 12,230 | `make test` (tb/acl_update_slots) |
+| Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 12,254) | 17,279 and 12,230 | `make test-long` (tb/acl_update_slots) |
 | Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 84.9% (missed; seed 2 of `make test`: 85.7%) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
@@ -170,10 +178,11 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
   recirculating burst of the envelope, with no margin.
 - The whole block meets 575 MHz by only 1.9 ps by the layout estimate, and the run predates the
   current next-hop resolver. Placement has not been run to confirm it.
-- `tb/acl_random_scan` (1,024 random rules) ran past the 1,200 s test time-out in Verilator with seed 1
-  on a loaded machine. An ACL rule write takes about 10,000 cycles at 100 to 250 boundaries per field,
-  because its column pass is paced by the four-entry write-data FIFOs, and the ACL cases are the
-  longest of `make test`.
+- An ACL rule write takes about 10,000 cycles at 100 to 250 boundaries per field, because its column
+  pass is paced by the four-entry write-data FIFOs, and the ACL cases are the longest of `make test`.
+  With 1,024 rules `tb/acl_random_scan` took up to 1,100 s in Verilator and once ran past the 1,200 s
+  test time-out, so `make test` runs it with 256 rules. The 1,024-rule run is left to `make test-long`,
+  whose time-out is two hours.
 - An ACL rule delete leaves the rule's column in the class vectors, masked by its clear valid bit, and
   the next write to that index rewrites the whole column. A second parity error met while a failed ACL
   write is being undone completes PARITY but may leave the tables changed; no test covers it.
