@@ -81,9 +81,9 @@ c_sources = $(if $(wildcard dv/$(1)/c.f),$(call list_files,dv/$(1)/c.f))
 random_start = $(call list_modules,$(filter rtl/% dv/models/%,$(call list_files,dv/$(1)/tb.f)))
 
 # the slowest runs start first, so that the parallel make does not end on one of them
-LONG_FIRST := tb/acl_random_scan tb/acl_update_slots tb/acl_table_full tb/root_chunk_full tb/acl_rules \
-  tb/reset_random_point_tables tb/exhaustion_delete_all tb/memstats tb/alloc_fill tb/exhaustion_mid_insert \
-  unit/update_acl
+LONG_FIRST := tb/acl_table_full tb/acl_random_scan tb/root_chunk_full tb/acl_rules tb/reset_random_point_tables \
+  tb/exhaustion_delete_all tb/memstats tb/alloc_fill tb/exhaustion_mid_insert tb/acl_update_slots tb/full/full_size \
+  unit/update_acl unit/acl
 ORDERED_TESTS = $(foreach test,$(LONG_FIRST),$(filter $(test),$(TESTS))) $(filter-out $(LONG_FIRST),$(TESTS))
 
 TEST_STATUS = $(foreach test,$(ORDERED_TESTS),$(foreach sim,$(SIMULATORS),$(BUILD)/test/$(test)/$(sim).status))
@@ -107,7 +107,7 @@ elif [ $$rc -eq 124 ]; then echo "FAIL $(1) $(2) seed $(3): time-out after $(TES
 else echo "FAIL $(1) $(2) seed $(3) in $$time: exit $$rc, last line '$$last', see $$log and $$log.err"; fi
 endef
 
-test: $(filter $(foreach test,$(LONG_FIRST),%/$(call test_folder,$(test))/verilator/build.status),$(BUILD_STATUS)) \
+test: $(foreach test,$(LONG_FIRST),$(filter %/$(call test_folder,$(test))/verilator/build.status,$(BUILD_STATUS))) \
   $(filter $(foreach test,$(LONG_FIRST),%/$(test)/verilator.status %/$(test)/$(SIM_NAME).status),$(TEST_STATUS)) \
   $(BUILD_STATUS) $(TEST_STATUS)
 	@passed=0; failed=0; \
