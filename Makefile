@@ -289,7 +289,9 @@ model:
 # mutants
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_SIMULATOR ?= $(SIM_NAME)
-MUTANT_TIMEOUT ?= 300
+# mutants get the time-out of the tests, because the ACL updater's unit test ran past 300 s on a
+# loaded machine and a time-out counts as a survivor even after the test has printed errors
+MUTANT_TIMEOUT ?= $(TEST_TIMEOUT)
 MUTANT_ROWS := $(shell awk 'NR > 1 && NF' $(MUTANT_TABLE) | wc -l)
 
 mutants: $(foreach row,$(shell seq 1 $(MUTANT_ROWS)),$(BUILD)/mutants/$(row).status)
