@@ -199,8 +199,15 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
   split was proven equivalent to the single module by the equivalence checker. For the ACL split the
   checker gave no answer within its time budget, so only the tests show it unchanged.
 - The host updater meets 575 MHz by only 1.8 ps when synthesized alone, on its state register.
-- `make test` with `make mutants` takes well over the ten minutes aimed for in CI, mostly in the ACL
-  cases and the full-size Verilator build.
+- CI aims at half an hour, which has not been shown. The last timed run before the present settings
+  took 58.6 minutes for lint, test, elab and mutants, ending on the Verilator build of the top-level
+  testbench followed by both seeds of the 1,024-rule ACL scan one after the other. The run with the
+  present settings and coverage was made on a machine shared with other work, at a load average of 40
+  to 80, and had not finished after 50 minutes, when the top-level Verilator runs had just started.
+- Line coverage in Verilator adds about 64% to the run time of a top-level case (measured on a short
+  ACL case), which still costs less than a second build with its own runs of the cases.
+- In `make mutants` the rows of the ACL rule updater take longest, because their build check
+  elaborates that unit's testbench in Verilator.
 - Not run on the final RTL: line and branch coverage (`make coverage`), formal proofs, place and route,
   equivalence checking of the netlist and a gate-level test. The testbench repeats some scaffolding
   between the unit testbenches that a shared package would remove.
