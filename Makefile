@@ -107,9 +107,11 @@ elif [ $$rc -eq 124 ]; then echo "FAIL $(1) $(2) seed $(3): time-out after $(TES
 else echo "FAIL $(1) $(2) seed $(3) in $$time: exit $$rc, last line '$$last', see $$log and $$log.err"; fi
 endef
 
+# make passes over a run whose build is still going and starts every other ready job first, so the
+# slowest runs of the team simulator fill the first builds and the rest waits for both
 test: $(foreach test,$(LONG_FIRST),$(filter %/$(call test_folder,$(test))/verilator/build.status,$(BUILD_STATUS))) \
-  $(filter $(foreach test,$(LONG_FIRST),%/$(test)/verilator.status %/$(test)/$(SIM_NAME).status),$(TEST_STATUS)) \
-  $(BUILD_STATUS) $(TEST_STATUS)
+  $(filter $(foreach test,$(LONG_FIRST),%/$(test)/$(SIM_NAME).status),$(TEST_STATUS)) .WAIT \
+  $(filter $(foreach test,$(LONG_FIRST),%/$(test)/verilator.status),$(TEST_STATUS)) $(BUILD_STATUS) $(TEST_STATUS)
 	@passed=0; failed=0; \
 	while read -r verdict name rest; do \
 	  known=$$(grep -s -m 1 "^$$name[[:space:]]" $(KNOWN_FAILURES) || true); \
