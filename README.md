@@ -203,7 +203,10 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
   took 58.6 minutes for lint, test, elab and mutants, ending on the Verilator build of the top-level
   testbench followed by both seeds of the 1,024-rule ACL scan one after the other. The run with the
   present settings and coverage was made on a machine shared with other work, at a load average of 40
-  to 80, and had not finished after 50 minutes, when the top-level Verilator runs had just started.
+  to 80, and had not finished after an hour. In that run make started no top-level Verilator run until
+  it had started every other job that was ready, because it passes over a run whose build is still
+  going. `make test` now holds the other runs back until the first builds and the slowest runs of the
+  team simulator are done. That order has not yet been timed in a full run.
 - Line coverage in Verilator adds about 64% to the run time of a top-level case (measured on a short
   ACL case), which still costs less than a second build with its own runs of the cases.
 - In `make mutants` the rows of the ACL rule updater take longest, because their build check
