@@ -584,22 +584,44 @@ A rule write runs these steps:
 
 A read with bad parity after step 3 ends the step it is in. A move that ends
 early is moved back, the class taken for it is freed, and the edges already
-placed are released in reverse order before the command completes PARITY. The
-rule's column may then differ in some classes, which no lookup sees while the
-rule is invalid.
+placed are released in reverse order. When the column pass was the step that
+ended, the column is then cleared as a delete clears it, up to the class whose
+read failed, which the column pass had not written. The command completes
+PARITY with the tables as they were.
 
-A rule delete reads the rule-valid bit (NOT_FOUND when it is clear) and scans
-the four range fields as a write does. The rule's edges are the ranks where
-its bit in the class vectors turns on and off. A parity error in the scan
-completes PARITY with nothing written. Otherwise the rule-valid bit is
-cleared, which is the commit, and each edge is released. Its boundary is
-read, and either its ``refcount`` is lowered, or at 1 the ranks above it move
-down by one from the bottom up, the top rank is written unused and the class
-is freed. The classes on either side of a released boundary then agree in the
-bit of every valid rule, so they merge without a lookup seeing a change. The
-deleted rule's column is left as it is, because a write rewrites every class
-of the column. A parity error in a release moves back what was moved, ends the
-releases and completes OK with ``IRQ_STATUS.UPDATE_PARITY`` raised.
+A rule delete reads the rule-valid bit (NOT_FOUND when it is clear), scans
+the four range fields as a write does and reads the protocol and DSCP
+vectors. The rule's edges are the ranks where its bit in the class vectors
+turns on and off. A parity error in these reads completes PARITY with nothing
+written. Otherwise the rule-valid bit is cleared, which is the commit, and
+each edge is released. Its boundary is read, and either its ``refcount`` is
+lowered, or at 1 the ranks above it move down by one from the bottom up, the
+top rank is written unused and the class is freed. The classes on either side
+of a released boundary then agree in the bit of every valid rule, so they
+merge without a lookup seeing a change. Last, the column is cleared: every
+class vector in use is read and written back with the rule's bit clear. A
+parity error in a release moves back what was moved and ends the releases,
+and one in the column clear ends it. Either way the column clear still runs
+after the releases, and the command completes OK with
+``IRQ_STATUS.UPDATE_PARITY`` raised.
+
+A second parity error during an undo cannot be moved past, so it ends the
+undo where it stands:
+
+* In the move back of a failed insert, the ranks above the bad word stay one
+  rank up. The word below it is then held in two adjacent ranks, which
+  classifies as before, and the field counts one boundary more.
+* In the move back of a failed release, the released boundary stays out and
+  the word beside the stop is held in two ranks. The released boundary's
+  class is freed.
+* A bad boundary read in a release leaves that edge and the edges after it in
+  place.
+
+A write completes PARITY with the memory id of the first error and skips the
+column clear, and a delete completes OK. A release whose move finds the word above it holding its own
+class keeps that class in use, because the copy takes its place. The delete's
+scan finds its edges at the lower rank of such a pair, since the rule's bit
+does not change between the two.
 
 Slot costs, with ``n`` the boundaries of the field before the step:
 
@@ -618,13 +640,16 @@ action and commit            2
 release, ``refcount`` over 1 2
 release of rank ``k``        2(n - k) + 2
 delete commit                1
+clear of a range field       2 per class in use
+protocol and DSCP clear      640
 ============================ ==========================================
 
 The worst write finds 509 boundaries in each range field and both of the
 rule's edges new and below all of them. It costs 4 x (1,019 + 1,021 + 1,023 +
 1,024) + 1,283 = 17,631 slots, or 17,311 after the first write. The worst
 delete finds 511 boundaries in each field and the rule's edges at ranks 1 and
-2, and costs 1 + 4 x 1,023 + 1 + 4 x 2,040 = 12,254 slots. The unit testbench
+2. It costs 1 + 4 x 1,023 + 320 + 1 + 4 x 2,040 + 4 x 1,020 + 640 = 17,294
+slots, below the write's figure. The unit testbench
 of the updater prints the largest counts it meets as a ``FIGURE`` line.
 
 Next-hop resolver

@@ -385,7 +385,8 @@ Val Name         Meaning
 === ============ ===========================================================
 
 Every status other than OK leaves every table exactly as it was before the
-command. The one exception is the ACL rule delete described below.
+command. The exceptions are an ACL rule write that meets a second parity error
+and the ACL rule delete, both described below.
 
 Malformed commands
 ~~~~~~~~~~~~~~~~~~
@@ -444,15 +445,23 @@ ACL rule write
     Writes an invalid rule and makes it valid, OK. A valid index completes
     IN_USE, so a replacement is a delete followed by a write. A write that
     would take any field past 512 classes completes TABLE_FULL. May fail
-    PARITY.
+    PARITY. A second parity error met while a failed write is being undone
+    ends the undo, and the write completes PARITY with the memory id of the
+    first error. The field being undone may then keep some of the rule's
+    boundaries, hold one boundary in two adjacent ranks, and keep the rule's
+    bit in some class vectors. None of these changes a lookup answer, but each
+    kept boundary counts against the 511 of its field until reset.
 
 ACL rule delete
-    Makes the rule invalid, OK, or NOT_FOUND for an invalid rule. Every ACL
-    word the delete uses is read and checked before the rule is made invalid,
-    so a parity error found then completes PARITY with nothing changed. A
-    parity error met after that point leaves the unused class boundary in
-    place (it does not change any lookup answer), completes OK and raises
-    ``IRQ_STATUS.UPDATE_PARITY``.
+    Makes the rule invalid and clears its bit in every class vector in use,
+    OK, or NOT_FOUND for an invalid rule. Every ACL word the delete uses is
+    read and checked before the rule is made invalid, so a parity error found
+    then completes PARITY with nothing changed. The rule-valid bit is cleared
+    first and the class vectors are written after it, so a lookup sees the
+    rule wholly or not at all. A parity error met after the rule-valid bit is
+    cleared leaves the unused class boundary in place, or the rule's bit in
+    the class vectors not yet written, completes OK and raises
+    ``IRQ_STATUS.UPDATE_PARITY``. Neither changes any lookup answer.
 
 ECMP write
     Replaces the members of the group, or empties it for a count of 0, OK.
@@ -731,7 +740,7 @@ host add or delete    71 (an add that moves four keys), in at most
                       cycles after it is issued, ``R`` up to 12
 ECMP write            46 for 64 members
 ACL write             17,631 (17,311 except for the first write after reset)
-ACL delete            12,254
+ACL delete            17,294
 ===================== ===================================================
 
 ACL writes are not meant to run at the route update rate.

@@ -36,6 +36,8 @@ module pnj_update_acl
   logic                              checked_q;
   logic                              rollback_q;
   logic                              late_perr_q;
+  logic                              column_dirty_q;
+  logic                              clearing_q;
   logic                              setup_q;
   rank_t      [  NumRangeFields-1:0] count_q;
 
@@ -79,6 +81,7 @@ module pnj_update_acl
   stack_ptr_t                        stack_ptr;
   logic                              field_start;
   logic                              stack_pop;
+  logic                              dup_seen_q;
 
   // stream
   logic                              ret_mine;
@@ -120,6 +123,7 @@ module pnj_update_acl
       .cmd_i         (cmd_q),
       .field_i       (field_q),
       .column_i      (column_q),
+      .clear_i       (clearing_q),
       .item_i        (item_q),
       .items_left_i  (items_left_q),
       .stream_fail_i (stream_fail_q),
@@ -214,7 +218,11 @@ module pnj_update_acl
       free_class = 1'b1;
       free_class_id = edge_class_q;
     end else if (state_q == StRelease && edge_q == EdUndoEnd && !move_fail_q && final_load
-                 && edge_word_q.unused) begin
+                 && edge_word_q.unused && !dup_seen_q) begin
+      free_class = 1'b1;
+      free_class_id = edge_class_q;
+    end else if (state_q == StRelease && edge_q == EdUndo && idle && stream_fail_q
+                 && !dup_seen_q) begin
       free_class = 1'b1;
       free_class_id = edge_class_q;
     end
@@ -233,6 +241,9 @@ module pnj_update_acl
       columns_done_q <= 1'b0;
       rollback_q <= 1'b0;
       late_perr_q <= 1'b0;
+      column_dirty_q <= 1'b0;
+      clearing_q <= 1'b0;
+      dup_seen_q <= 1'b0;
       setup_q <= 1'b0;
       count_q <= '0;
       field_q <= '0;
@@ -285,6 +296,8 @@ module pnj_update_acl
             columns_done_q <= 1'b0;
             rollback_q <= 1'b0;
             late_perr_q <= 1'b0;
+            column_dirty_q <= 1'b0;
+            clearing_q <= 1'b0;
           end
         end
 
@@ -314,10 +327,10 @@ module pnj_update_acl
         StScan: begin
           if (idle) begin
             if (stream_fail_q || field_q == field_t'(NumRangeFields - 1)) begin
-              state_q <= cmd_q.remove || stream_fail_q ? StDecide : StTables;
+              state_q <= stream_fail_q ? StDecide : StTables;
               item_q <= '0;
               item_last_q <= rank_t'(TableItems - 1);
-              items_left_q <= !stream_fail_q && !cmd_q.remove;
+              items_left_q <= !stream_fail_q;
             end else begin
               field_q <= field_q + 1'b1;
               item_q <= '0;
@@ -462,8 +475,17 @@ module pnj_update_acl
             end
 
             EdUndo: begin
+              // a second bad word stops the move back with one boundary in two ranks, which
+              // classifies as before, so the top rank stays in use
               if (idle) begin
-                edge_q <= EdUndoEnd;
+                if (stream_fail_q) begin
+                  late_perr_q <= 1'b1;
+                  count_q[edge_field] <= count_q[edge_field] + 1'b1;
+                  items_left_q <= 1'b0;
+                  edge_q <= EdDrop;
+                end else begin
+                  edge_q <= EdUndoEnd;
+                end
               end
             end
 
@@ -493,13 +515,20 @@ module pnj_update_acl
 
         StColumn: begin
           if (idle) begin
-            if (stream_fail_q) begin
+            if (stream_fail_q && !clearing_q) begin
               rollback_q <= 1'b1;
+              column_dirty_q <= 1'b1;
               state_q <= StRelease;
               edge_q <= EdBegin;
-            end else if (column_q == 3'(NumFields - 1)) begin
-              columns_done_q <= 1'b1;
-              state_q <= StAction;
+            end else if (stream_fail_q || column_q == 3'(NumFields - 1)) begin
+              columns_done_q <= !clearing_q;
+              state_q <= clearing_q ? StFinish : StAction;
+              if (rollback_q) begin
+                status_q <= StatusParity;
+                detail_q <= 8'(perr_mem_q);
+              end else begin
+                update_parity_q <= clearing_q && (late_perr_q || stream_fail_q);
+              end
             end else begin
               column_q <= column_q + 1'b1;
               field_q <= field_t'(column_q + 1'b1);
@@ -529,13 +558,22 @@ module pnj_update_acl
               move_up_q <= 1'b0;
               move_fail_q <= 1'b0;
               stream_fail_q <= 1'b0;
+              dup_seen_q <= 1'b0;
               if (stack_ptr == '0 || late_perr_q) begin
-                state_q <= StFinish;
-                if (rollback_q) begin
+                if (cmd_q.remove || (column_dirty_q && !late_perr_q)) begin
+                  // the column is cleared last, the delete's after its commit
+                  state_q <= StColumn;
+                  clearing_q <= 1'b1;
+                  column_q <= '0;
+                  field_q <= '0;
+                  item_q <= '0;
+                  item_last_q <= rank_t'(ClassDepth - 1);
+                  items_left_q <= 1'b1;
+                end else begin
+                  state_q <= StFinish;
+                  items_left_q <= 1'b0;
                   status_q <= StatusParity;
                   detail_q <= 8'(perr_mem_q);
-                end else begin
-                  update_parity_q <= late_perr_q;
                 end
               end else begin
                 field_q <= stack_top.field;
@@ -568,6 +606,11 @@ module pnj_update_acl
             end
 
             EdMove: begin
+              // a copy of the released boundary above it keeps its class in use
+              if (pop && !head.perr && !stream_fail_q
+                  && head_word.class_id == edge_word_q.class_id) begin
+                dup_seen_q <= 1'b1;
+              end
               if (idle) begin
                 if (stream_fail_q) begin
                   // move back up what was moved down, then put the boundary back
@@ -590,8 +633,11 @@ module pnj_update_acl
             end
 
             EdUndo: begin
+              // a second bad word leaves the released boundary out and the one beside the
+              // stop in two ranks, so the count holds and its class is freed
               if (idle) begin
-                edge_q <= EdUndoEnd;
+                edge_q <= stream_fail_q ? EdBegin : EdUndoEnd;
+                items_left_q <= 1'b0;
               end
             end
 

@@ -15,6 +15,7 @@ module pnj_update_acl_stream
     input  acl_cmd_t                    cmd_i,
     input  field_t                      field_i,
     input  logic       [           2:0] column_i,
+    input  logic                        clear_i,
     input  rank_t                       item_i,
     input  logic                        items_left_i,
     input  logic                        stream_fail_i,
@@ -124,6 +125,9 @@ module pnj_update_acl_stream
       3'(FieldDscp): column_bit = cmd_i.dscp_any || (column_class == class_t'(cmd_i.dscp));
       default: column_bit = query_inside_i;
     endcase
+    if (clear_i) begin
+      column_bit = 1'b0;
+    end
   end
 
   // slot generation: a pop that produces a slot comes first, then the next read of the stream

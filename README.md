@@ -51,7 +51,8 @@ Built and tested at the top level:
 - ACL of 1,024 rules: classifier by binary search on ranges per address and port field, protocol and
   DSCP tables, class vectors ANDed with the rule-valid vector, first match by lowest index. Rules are
   written and deleted by boundary insert and release with duplicate moves, with the rule-valid bit as
-  the commit. A write that fails leaves the tables as they were.
+  the commit, and a delete clears the rule's column after it. A write that fails leaves the tables as
+  they were.
 - Per-word parity on every RAM, a parity flag per response, per-memory error counters, first-error
   capture and an interrupt. A sweep after reset clears every RAM word that can be read before it is
   written.
@@ -174,9 +175,6 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
   on a loaded machine. An ACL rule write takes about 10,000 cycles at 100 to 250 boundaries per field,
   because its column pass is paced by the four-entry write-data FIFOs, and the ACL cases are the
   longest of `make test`.
-- An ACL rule delete leaves the rule's column in the class vectors, masked by its clear valid bit, and
-  the next write to that index rewrites the whole column. A second parity error met while a failed ACL
-  write is being undone completes PARITY but may leave the tables changed; no test covers it.
 - The ECMP member RAM is built as two banks of 5,120 words, three 2048x39 macros each, where the macro
   map has one bank of five macros. The reorder buffer's side RAM has a word wider than 64 bits and takes
   two 128x64 register files, where the map has one.
