@@ -687,16 +687,15 @@ module tb;
           return;
         end
       end
-      // every class in use has the right bit of every valid rule
+      // every class in use has the right bit of every valid rule, and none of an invalid one
       for (int i = 0; i < classes.size(); i++) begin
         logic [127:0] start = (i == 0) ? '0 : list[i-1].value;
         for (int j = 0; j < i; j++) begin
           if (classes[j] == classes[i]) fail($sformatf("%s: field %0d class %0d used twice", when, field, classes[i]));
         end
         for (int r = 0; r < NumRules; r++) begin
-          if (!rules[r].valid) continue;
           field_range(rules[r], field, lo, hi);
-          if (vectors[field][classes[i]][r] != (start >= lo && start <= hi)) begin
+          if (vectors[field][classes[i]][r] != (rules[r].valid && start >= lo && start <= hi)) begin
             fail($sformatf("%s: field %0d class %0d from %h has bit %0d of rule %0d", when, field,
                            classes[i], start, vectors[field][classes[i]][r], r));
             return;
@@ -708,14 +707,13 @@ module tb;
       for (int value = 0; value < (field == 4 ? 256 : 64); value++) begin
         for (int r = 0; r < NumRules; r++) begin
           bit expected;
-          if (!rules[r].valid) continue;
-          if (table_class[field-4][value] != value) begin
+          if (rules[r].valid && table_class[field-4][value] != value) begin
             fail($sformatf("%s: field %0d value %0d maps to class %0d", when, field, value,
                            table_class[field-4][value]));
             return;
           end
-          expected = (field == 4) ? (rules[r].proto_any || rules[r].protocol == value)
-              : (rules[r].dscp_any || rules[r].dscp == value);
+          expected = rules[r].valid && ((field == 4) ? (rules[r].proto_any || rules[r].protocol == value)
+              : (rules[r].dscp_any || rules[r].dscp == value));
           if (vectors[field][value][r] != expected) begin
             fail($sformatf("%s: field %0d class %0d has bit %0d of rule %0d", when, field, value,
                            vectors[field][value][r], r));
@@ -955,6 +953,104 @@ module tb;
     if (mem >= 0) flip(mem, addr);
   endtask
 
+  // ranks of a field in order with exactly one word in two ranks, as a second parity error leaves them
+  task automatic audit_repeat(int field, string when);
+    int pairs = 0;
+    backdoor();
+    for (int rank = 2; rank < 512 && !image[field][rank].unused; rank++) begin
+      if (image[field][rank].value < image[field][rank-1].value) begin
+        fail($sformatf("%s: field %0d ranks %0d and %0d out of order", when, field, rank - 1, rank));
+      end
+      if (image[field][rank].value == image[field][rank-1].value) begin
+        pairs++;
+        if (image[field][rank].class_id != image[field][rank-1].class_id
+            || image[field][rank].refcount != image[field][rank-1].refcount) begin
+          fail($sformatf("%s: field %0d ranks %0d and %0d repeat a value with another word", when, field,
+                         rank - 1, rank));
+        end
+      end
+    end
+    if (pairs != 1) fail($sformatf("%s: field %0d holds %0d repeated ranks, 1 expected", when, field, pairs));
+  endtask
+
+  // a second word goes bad while the first failure is being moved back: a write's insert or a delete's release
+  task automatic parity_in_undo(bit in_delete);
+    rule_t rule = random_rule();
+    acl_cmd_t cmd;
+    int index = free_index();
+    int mem[2] = '{-1, -1};
+    int addr[2];
+    int waited = 0;
+    logic [127:0] loaded[512];
+    rule.src_port_lo = 1;
+    rule.src_port_hi = in_delete ? 2 : 1;
+    if (in_delete) begin
+      write_rule(index, rule);
+      cmd = '0;
+      cmd.remove = 1'b1;
+      cmd.rule = 10'(index);
+      in_flight_after = '{valid: 1'b0, default: '0};
+    end else begin
+      cmd = write_cmd(index, rule);
+      in_flight_after = rules[index];
+    end
+    backdoor();
+    foreach (loaded[rank]) loaded[rank] = image[2][rank].value;
+    acl_cmd = cmd;
+    acl_valid = 1'b1;
+    in_flight = 1'b1;
+    in_flight_rule = index;
+    parity_seen = 1'b0;
+    refresh_candidates();
+    handshake();
+    while (acl_done !== 1'b1) begin
+      bit moving = u_dut.edge_q == 4'd3 && u_dut.field_q == 2 && u_dut.items_left_q
+          && u_dut.state_q == (in_delete ? 4'd11 : 4'd7);
+      bit undoing = u_dut.edge_q == 4'd7 && u_dut.field_q == 2 && u_dut.items_left_q
+          && u_dut.state_q == (in_delete ? 4'd11 : 4'd7);
+      int ahead = in_delete ? int'(u_dut.item_last_q) - int'(u_dut.item_q) : int'(u_dut.item_q) - int'(u_dut.item_last_q);
+      if (mem[0] < 0 && moving && ahead > 2) begin
+        mem[0] = 32 + 9 * 2 + level_of(int'(u_dut.item_last_q));
+        addr[0] = addr_of(int'(u_dut.item_last_q));
+        flip(mem[0], addr[0]);
+      end
+      // the second word is flipped only once the first move's write to it has landed
+      if (mem[0] >= 0 && mem[1] < 0 && undoing && ahead < -2) begin
+        int rank = int'(u_dut.item_last_q);
+        backdoor();
+        if (in_delete ? image[2][rank].value == loaded[rank+1] : !image[2][rank].unused) begin
+          mem[1] = 32 + 9 * 2 + level_of(rank);
+          addr[1] = addr_of(rank);
+          flip(mem[1], addr[1]);
+        end
+      end
+      step();
+      if (++waited > 2_000_000) break;
+    end
+    if (in_delete && acl_status != StatusOk) begin
+      fail($sformatf("delete with a second parity error in its undo completed %s", acl_status.name()));
+    end
+    if (!in_delete && (acl_status != StatusParity || acl_detail != 8'(mem[0]))) begin
+      fail($sformatf("write with a second parity error in its undo completed %s detail %0d", acl_status.name(),
+                     acl_detail));
+    end
+    while (maint_valid) step();
+    repeat (Latency) step();
+    in_flight = 1'b0;
+    if (in_delete) rules[index].valid = 1'b0;
+    refresh_candidates();
+    if (mem[1] < 0) fail($sformatf("no second parity error injected in the undo of a %s", in_delete ? "delete" : "write"));
+    if (in_delete && !parity_seen) fail("no update parity pulse for the delete");
+    for (int i = 0; i < 2; i++) if (mem[i] >= 0) flip(mem[i], addr[i]);
+    audit_repeat(2, in_delete ? "after a second parity error in a release" : "after a second parity error in an insert");
+
+    // the field still takes writes and deletes
+    for (int c = 0; c < 6; c++) begin
+      if (c % 2 == 0) write_rule(free_index(), random_rule());
+      else delete_rule(valid_index());
+    end
+  endtask
+
   // fill the source port field to 511 boundaries, then one past it
   task automatic table_full();
     rule_t rule;
@@ -1016,6 +1112,14 @@ module tb;
     parity_after_check(1'b0);
     churn(commands / 4);
     parity_in_delete();
+
+    // each leaves a repeated rank, which the audit does not take, so the unit is reset after it
+    reset_unit();
+    churn(commands / 4);
+    parity_in_undo(1'b0);
+    reset_unit();
+    churn(commands / 4);
+    parity_in_undo(1'b1);
 
     reset_unit();
     table_full();
