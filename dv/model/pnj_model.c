@@ -140,6 +140,7 @@ typedef struct {
   acl_rule_t rules[NUM_RULES];
   u128_t acl_kept[4][2 * NUM_RULES];
   int acl_kept_count[4];
+  int acl_repeats[4];
   group_t groups[NUM_GROUPS];
   cmd_t *log;
   int log_base;
@@ -606,8 +607,9 @@ static int cmp_u128_qsort(const void *a, const void *b) { return u128_cmp(*(cons
 /*
  * A boundary is where a class interval starts: the low end of a range unless it
  * is the bottom of the field, and the value after the high end unless that is
- * past the top of the field. With kept set, the boundaries that a delete may
- * have left behind after a parity error are counted too.
+ * past the top of the field. With kept set, the boundaries that a delete or a
+ * failed write may have left behind after a parity error are counted too, and
+ * a boundary that a second parity error may have left in two ranks counts twice.
  */
 static int acl_edges(const acl_rule_t *rule, int field, u128_t *values) {
   u128_t top;
@@ -646,10 +648,10 @@ static int acl_boundaries(const acl_rule_t *extra, int field, int kept) {
       distinct++;
     }
   }
-  return distinct;
+  return distinct + (kept ? cur->acl_repeats[field] : 0);
 }
 
-static void acl_keep_edges(const acl_rule_t *rule) {
+static void acl_keep_edges(const acl_rule_t *rule, int repeats) {
   u128_t values[2];
   int field;
   int i;
@@ -658,6 +660,7 @@ static void acl_keep_edges(const acl_rule_t *rule) {
     for (i = 0; i < n && cur->acl_kept_count[field] < 2 * NUM_RULES; i++) {
       cur->acl_kept[field][cur->acl_kept_count[field]++] = values[i];
     }
+    cur->acl_repeats[field] += repeats;
   }
 }
 
@@ -1170,7 +1173,7 @@ int pnj_model_cmd_complete(int index, int opcode, int cmd_id, int status, int de
     }
     if (status == ST_OK && c->opcode == OP_ACL_DELETE && cur->parity_mem >= ACL_FIRST_MEM &&
         cur->parity_mem <= ACL_LAST_MEM) {
-      acl_keep_edges(&c->change.old_rule);
+      acl_keep_edges(&c->change.old_rule, 1);
     }
     return 1;
   }
@@ -1189,6 +1192,10 @@ int pnj_model_cmd_complete(int index, int opcode, int cmd_id, int status, int de
       snprintf(message, sizeof(message), "command %d opcode 0x%02x: %s with detail %d not allowed", index, c->opcode,
                status_name(status), detail);
       return 0;
+    }
+    if (status == ST_PARITY && c->opcode == OP_ACL_WRITE && cur->parity_mem >= ACL_FIRST_MEM &&
+        cur->parity_mem <= ACL_LAST_MEM) {
+      acl_keep_edges(&c->change.new_rule, 1);
     }
     for (i = cur->log_base + cur->log_count - 1; i > index; i--) {
       change_apply(&cmd_at(i)->change, 0);

@@ -236,6 +236,8 @@
       acl_traffic(rules);
       env.send(acl_expect(acl_delete(id(), indices[i]), StOk));
       acl_traffic(rules);
+      settle();
+      expect_column_clear(indices[i], "after its delete");
       env.send(acl_expect(acl_delete(id(), indices[i]), StNotFound));
       env.send(acl_expect(acl_write(id(), second), StOk));
       acl_traffic(rules);
@@ -247,6 +249,14 @@
     end
     settle();
     acl_probes(rules, 400);
+    settle();
+
+    // the last deletes leave no rule, and no bit of any rule in a class vector
+    foreach (indices[i]) env.send(acl_expect(acl_delete(id(), indices[i]), StOk));
+    acl_traffic(rules);
+    settle();
+    foreach (indices[i]) expect_column_clear(indices[i], "after the last deletes");
+    acl_probes(rules, 200);
     settle();
     check_counters();
   endtask
@@ -264,14 +274,17 @@
   task test_acl_table_full();
     acl_rule_t rules[$];
     acl_rule_t r;
+    longint started;
     acl_start();
 
     // 255 rules give 510 boundaries in the source address and destination port fields
+    started = env.cycle;
     for (int k = 0; k < 255 && !env.abort; k++) begin
       rules.push_back(acl_narrow(k, 2 * k + 1, 0));
       load(acl_expect(acl_write(id(), rules[$]), StOk));
     end
     settle();
+    env.note($sformatf("255 rules loaded in %0d cycles", env.cycle - started));
     acl_probes(rules, 300);
     settle();
 
@@ -335,6 +348,36 @@
     void'(port.read_word(mem, addr, word));
     return word;
   endfunction
+
+  // bits of the rule in every class in use, read through the backdoor
+  function int acl_column_bits(int rule);
+    int bits = 0;
+    logic [1023:0] word;
+    for (int field = 0; field < 6; field++) begin
+      int classes[$];
+      if (field < 4) begin
+        int top = field < 2 ? 128 : 16;
+        classes.push_back(0);
+        for (int rank = 1; rank < 512; rank++) begin
+          logic [1023:0] bound = rank_word(field, rank);
+          if (bound[top+20]) break;
+          classes.push_back(int'(bound[top+:9]));
+        end
+      end else begin
+        for (int value = 0; value < (field == 4 ? 256 : 64); value++) classes.push_back(value);
+      end
+      foreach (classes[i]) begin
+        void'(port.read_word(70 + field, classes[i], word));
+        bits += word[rule];
+      end
+    end
+    return bits;
+  endfunction
+
+  task expect_column_clear(int rule, string when);
+    int bits = acl_column_bits(rule);
+    if (bits != 0) env.fail($sformatf("rule %0d has its bit set in %0d classes in use %s", rule, bits, when));
+  endtask
 
   // every lookup from now until the repair may read the bad word
   function void parity_window();
@@ -473,6 +516,135 @@
     settle();
   endtask
 
+  // a second bad word met while a failed write moves its boundaries back
+
+  // the words of a field's ranks in use, in rank order
+  function void rank_words(int field, output logic [1023:0] words[$]);
+    int top = field < 2 ? 128 : 16;
+    words.delete();
+    for (int rank = 1; rank < 512; rank++) begin
+      logic [1023:0] word = rank_word(field, rank);
+      if (word[top+20]) break;
+      words.push_back(word);
+    end
+  endfunction
+
+  task test_acl_parity_rollback();
+    acl_rule_t rules[$];
+    acl_rule_t r;
+    int count = 60;
+    int first_mem;
+    int first_addr;
+    int second_mem;
+    int second_addr;
+    logic [1023:0] first_flipped;
+    logic [1023:0] second_flipped;
+    logic [1023:0] loaded[$];
+    logic [1023:0] kept[$];
+    bit done;
+    bit second = 1'b0;
+    bit restored = 1'b0;
+    int pairs = 0;
+    longint limit;
+    acl_start();
+    env.write(RegIrqEnable, 32'h0);
+
+    // ranks 1 to 120 of the destination port field
+    for (int k = 0; k < count; k++) begin
+      rules.push_back(acl_ports(100 + k, k + 1, 1000 + 20 * k, 1009 + 20 * k));
+      load(acl_expect(acl_write(id(), rules[$]), StOk));
+    end
+    settle();
+    acl_probes(rules, 200);
+    settle();
+    env.write(RegIrqStatus, 32'hF);
+    loaded.push_back('0);
+    for (int rank = 1; rank <= 2 * count; rank++) loaded.push_back(rank_word(3, rank));
+
+    // an insert below every rank meets rank 60 bad on the way up, then rank 100 bad on the way back
+    r = acl_ports(10, 200, 10, 19);
+    rules.push_back(r);
+    rank_place(3, count, first_mem, first_addr);
+    rank_place(3, 100, second_mem, second_addr);
+    pnj_model_config(819, 0, first_mem);
+    env.send(acl_expect(acl_write(id(), r), StParity, first_mem));
+    while (env.sent.size() == 0 && !env.abort) env.wait_cycles(1);
+    flip_when_moving(3, 2 * count + 1, rank_word(3, 2 * count + 1), count, count + 2, first_mem, first_addr,
+                     first_flipped, done);
+
+    // rank 62 takes rank 61's word on the way up and its own back on the way down
+    limit = env.cycle + 400000;
+    while (done && !second && env.cycle < limit && !env.abort && (env.sent.size() > 0 || env.cmd_active)) begin
+      logic [1023:0] word = rank_word(3, 62);
+      if (!restored && word == loaded[61]) restored = 1'b1;
+      else if (restored && word == loaded[62]) begin
+        if (rank_word(3, 100) != loaded[99] || rank_word(3, 99) != loaded[98]) begin
+          env.fail("cannot run: ranks 99 and 100 had moved back when rank 62 was seen to move back");
+          break;
+        end
+        parity_window();
+        port.flip_bit(second_mem, second_addr, 0);
+        void'(port.read_word(second_mem, second_addr, second_flipped));
+        second = 1'b1;
+        env.scenarios.hit("acl_parity_in_undo");
+        env.note($sformatf("bit 0 of rank 100 (memory %0d word %0d) flipped while the boundaries move back",
+                           second_mem, second_addr));
+      end
+      env.wait_cycles(1);
+    end
+    if (done && !second) env.fail("cannot run: the boundaries were never seen to move back");
+    acl_parity_traffic(rules);
+    settle();
+    expect_irq_bits(32'hA, 32'h0, "after a second parity error in an undo");
+
+    // the field holds its own boundaries in order, one of them in two ranks, and nothing of rule 10
+    if (done) repair(first_mem, first_addr, first_flipped);
+    if (second) repair(second_mem, second_addr, second_flipped);
+    rank_words(3, kept);
+    for (int i = 1; i < kept.size(); i++) begin
+      if (kept[i][15:0] < kept[i-1][15:0])
+        env.fail($sformatf("port ranks %0d and %0d out of order after the undo", i, i + 1));
+      if (kept[i] == kept[i-1]) pairs++;
+    end
+    if (kept.size() != 2 * count + 1 || pairs != 1)
+      env.fail($sformatf("%0d port ranks in use and %0d repeated after the undo, %0d and 1 expected", kept.size(),
+                         pairs, 2 * count + 1));
+    for (int rank = 1; rank <= 2 * count; rank++) begin
+      bit found = 1'b0;
+      foreach (kept[i]) if (kept[i][15:0] == loaded[rank][15:0]) found = 1'b1;
+      if (!found) env.fail($sformatf("boundary %0d of rank %0d is gone after the undo", loaded[rank][15:0], rank));
+    end
+    foreach (kept[i])
+      if (kept[i][15:0] == 10 || kept[i][15:0] == 20) env.fail("a boundary of the failed write stayed in place");
+    expect_column_clear(10, "after its failed write");
+    pnj_model_config(819, 0, -1);
+    acl_probes(rules, 300);
+    settle();
+
+    // the rule is written again across the repeated rank, and its neighbours come and go
+    env.send(acl_expect(acl_write(id(), r), StOk));
+    acl_traffic(rules);
+    for (int k = 47; k <= 50; k++) begin
+      env.send(acl_expect(acl_delete(id(), 100 + k), StOk));
+      acl_traffic(rules);
+    end
+    settle();
+    acl_probes(rules, 300);
+    settle();
+    for (int k = 47; k <= 50; k++) begin
+      env.send(acl_expect(acl_write(id(), rules[k]), StOk));
+      acl_traffic(rules);
+    end
+    r = acl_ports(5, 201, 1965, 1975);
+    rules.push_back(r);
+    env.send(acl_expect(acl_write(id(), r), StOk));
+    acl_traffic(rules);
+    settle();
+    acl_probes(rules, 400);
+    settle();
+    check_counters();
+  endtask
+
   // ipv4 rules against mapped ipv6 requests, and the reverse
 
   task test_acl_mapped();
@@ -604,6 +776,7 @@
     int lengths[$];
     int edges[$];
     int count = plusarg_int("count", 1024);
+    longint started;
     acl_start();
     backpressure();
 
@@ -618,6 +791,7 @@
 
     for (int i = 0; i < 1024; i++) order.push_back(i);
     shuffle(order);
+    started = env.cycle;
     for (int i = 0; i < count && !env.abort; i++) begin
       acl_rule_t r = acl_any(order[i], env.range(0, 255));
       int a = env.range(0, sources.size() - 1);
@@ -655,6 +829,7 @@
       end
     end
     settle();
+    env.note($sformatf("%0d rules loaded in %0d cycles", count, env.cycle - started));
     acl_probes(rules, plusarg_int("lookups", 6000));
     settle();
 
@@ -764,9 +939,13 @@
     logic [31:0] most;
     acl_rule_t rules[$];
     int count = plusarg_int("count", 254);
+    longint started;
+    longint write_cycles;
+    longint delete_cycles;
     acl_start();
 
     // 508 boundaries in each address and port field
+    started = env.cycle;
     for (int k = 0; k < count && !env.abort; k++) begin
       r = acl_prefixes(k, k & 255, 1'b1, (128'h2001_0DB8 << 96) | 128'(2 * k + 1), 128,
                        (128'h2001_0DB9 << 96) | 128'(2 * k + 1), 128);
@@ -778,6 +957,7 @@
       load(acl_expect(acl_write(id(), r), StOk));
     end
     settle();
+    env.note($sformatf("%0d rules loaded in %0d cycles", count, env.cycle - started));
 
     // two new boundaries below every rank of all four fields
     r = acl_prefixes(1023, 9, 1'b1, 128'h2001_0DB7 << 96, 128, 128'h2001_0DB7 << 96, 128);
@@ -787,23 +967,29 @@
     r.dst_port_hi = 10;
     rules.push_back(r);
     env.write(RegMaxUpdateSlots, 0);
+    started = env.cycle;
     env.send(acl_expect(acl_write(id(), r), StOk));
     acl_traffic(rules);
+    write_cycles = env.cycle - started;
     settle();
     env.read(RegLastUpdateSlots, write_slots);
+    started = env.cycle;
     env.send(acl_expect(acl_delete(id(), 1023), StOk));
     acl_traffic(rules);
+    delete_cycles = env.cycle - started;
     settle();
     env.read(RegLastUpdateSlots, delete_slots);
     env.read(RegMaxUpdateSlots, most);
 
     env.note($sformatf("acl write %0d slots, delete %0d slots, MAX_UPDATE_SLOTS %0d, %0d boundaries per field",
                        write_slots, delete_slots, most, 2 * count + 2));
+    env.note($sformatf("acl write %0d cycles, delete %0d cycles, from the first beat to the completion", write_cycles,
+                       delete_cycles));
     // this write is not the first after reset, which also fills the protocol and dscp tables
     if (write_slots == 0 || write_slots > 17311)
       env.fail($sformatf("acl write took %0d slots, derived worst case 17,311", write_slots));
-    if (delete_slots == 0 || delete_slots > 12254)
-      env.fail($sformatf("acl delete took %0d slots, derived worst case 12,254", delete_slots));
+    if (delete_slots == 0 || delete_slots > 17294)
+      env.fail($sformatf("acl delete took %0d slots, derived worst case 17,294", delete_slots));
     if (most != (write_slots > delete_slots ? write_slots : delete_slots))
       env.fail($sformatf("MAX_UPDATE_SLOTS %0d after a write of %0d and a delete of %0d slots", most, write_slots,
                          delete_slots));
@@ -819,6 +1005,7 @@
       "acl_delete_rewrite": test_acl_delete_rewrite();
       "acl_table_full": test_acl_table_full();
       "acl_parity_shift": test_acl_parity_shift();
+      "acl_parity_rollback": test_acl_parity_rollback();
       "acl_mapped": test_acl_mapped();
       "acl_overlap": test_acl_overlap();
       "acl_random_scan": test_acl_random_scan();

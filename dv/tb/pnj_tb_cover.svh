@@ -82,6 +82,7 @@
         "lookup_parity_inject": list = '{"lookup_parity_vrf", "lookup_parity_root", "lookup_parity_result"};
         "update_parity_copy": list = '{"status_PARITY"};
         "acl_rules": list = '{"status_IN_USE"};
+        "acl_parity_rollback": list = '{"status_PARITY", "acl_parity_in_undo"};
         "latency", "rate_share", "rate_burst", "rate_share_full", "rate_burst_full": list = '{"recirculated_lookup"};
         "reset_mid_traffic": list = '{"reset_in_traffic"};
         "ecmp_rewrite_inflight": list = '{"ecmp_inflight_old", "ecmp_inflight_new", "ecmp_mix_visible"};
