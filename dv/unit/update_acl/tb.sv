@@ -977,13 +977,22 @@ module tb;
   task automatic parity_in_undo(bit in_delete);
     rule_t rule = random_rule();
     acl_cmd_t cmd;
-    int index = free_index();
+    int index;
     int mem[2] = '{-1, -1};
     int addr[2];
     int waited = 0;
     logic [127:0] loaded[512];
     rule.src_port_lo = 1;
     rule.src_port_hi = in_delete ? 2 : 1;
+
+    // enough ranks above the rule's edges that both flips land inside a move
+    for (int i = 0; i < 8; i++) begin
+      rule_t filler = random_rule();
+      filler.src_port_lo = 100 + 10 * i;
+      filler.src_port_hi = 104 + 10 * i;
+      write_rule(free_index(), filler);
+    end
+    index = free_index();
     if (in_delete) begin
       write_rule(index, rule);
       cmd = '0;
