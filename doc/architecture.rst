@@ -601,8 +601,8 @@ of a released boundary then agree in the bit of every valid rule, so they
 merge without a lookup seeing a change. Last, the column is cleared: every
 class vector in use is read and written back with the rule's bit clear. A
 parity error in a release moves back what was moved and ends the releases,
-and one in the column clear ends it. Either way the column clear still runs
-after the releases, and the command completes OK with
+and the column is still cleared after them. A parity error in the column clear
+ends it. Either way the command completes OK with
 ``IRQ_STATUS.UPDATE_PARITY`` raised.
 
 A second parity error during an undo cannot be moved past, so it ends the
@@ -612,16 +612,16 @@ undo where it stands:
   rank up. The word below it is then held in two adjacent ranks, which
   classifies as before, and the field counts one boundary more.
 * In the move back of a failed release, the released boundary stays out and
-  the word beside the stop is held in two ranks. The released boundary's
-  class is freed.
+  the word just above the bad one is held in two ranks. The released
+  boundary's class is freed.
 * A bad boundary read in a release leaves that edge and the edges after it in
   place.
 
 A write completes PARITY with the memory id of the first error and skips the
-column clear, and a delete completes OK. A release whose move finds the word above it holding its own
-class keeps that class in use, because the copy takes its place. The delete's
-scan finds its edges at the lower rank of such a pair, since the rule's bit
-does not change between the two.
+column clear, and a delete completes OK. A release whose move finds the word
+above it holding its own class keeps that class in use, because the copy takes
+its place. The delete's scan finds its edges at the lower rank of such a pair,
+since the rule's bit does not change between the two.
 
 Slot costs, with ``n`` the boundaries of the field before the step:
 
@@ -651,6 +651,15 @@ delete finds 511 boundaries in each field and the rule's edges at ranks 1 and
 2. It costs 1 + 4 x 1,023 + 320 + 1 + 4 x 2,040 + 4 x 1,020 + 640 = 17,294
 slots, below the write's figure. The unit testbench
 of the updater prints the largest counts it meets as a ``FIGURE`` line.
+
+The updater is built as a sequencer (``pnj_update_acl``) with its scan and
+class maps (``pnj_update_acl_scan``, ``pnj_update_acl_classes``) and its
+request stream (``pnj_update_acl_stream``), split out of what was one module.
+The split has not been proven equivalent to that module. The equivalence
+checker ended without an answer (Team tools, section Equivalence), and so did
+a sequential equivalence check by ABC (``dsec`` on both versions flattened to
+AIGER by Yosys, from the all-zero state), stopped after 40 minutes on a shared
+machine. Only the tests show the split unchanged.
 
 Next-hop resolver
 -----------------

@@ -172,9 +172,13 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
 - The whole block meets 575 MHz by only 1.9 ps by the layout estimate, and the run predates the
   current next-hop resolver. Placement has not been run to confirm it.
 - `tb/acl_random_scan` (1,024 random rules) ran past the 1,200 s test time-out in Verilator with seed 1
-  on a loaded machine. An ACL rule write takes about 10,000 cycles at 100 to 250 boundaries per field,
-  because its column pass is paced by the four-entry write-data FIFOs, and the ACL cases are the
-  longest of `make test`.
+  on a loaded machine, and the ACL cases are the longest of `make test`. Loading takes 10.1 million
+  cycles for the 1,024 rules of `tb/acl_random_scan` (about 9,900 a rule, at about 2,000 slots each) and
+  3.6 million for the 255 rules of `tb/acl_table_full`. A write stays within its slot figure but takes
+  about five cycles a slot, because the updater keeps at most eight reads, and four class vectors, in
+  flight against the round trip of a read through the pipeline. By that pacing the protocol and DSCP
+  columns, 320 classes that every write reads and writes back, are the largest part of a write to a
+  small table.
 - The ECMP member RAM is built as two banks of 5,120 words, three 2048x39 macros each, where the macro
   map has one bank of five macros. The reorder buffer's side RAM has a word wider than 64 bits and takes
   two 128x64 register files, where the map has one.
@@ -186,7 +190,8 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
 - Three RTL files are over 600 lines of logic: `pnj_alloc.sv` (800), `pnj_update_plan.sv` (720) and
   `pnj_lpm.sv` (650). The ACL rule updater and the host updater were split into sub-modules. The host
   split was proven equivalent to the single module by the equivalence checker. For the ACL split the
-  checker gave no answer within its time budget, so only the tests show it unchanged.
+  checker again gave no answer, after an hour's budget on a shared machine, and nor did a sequential
+  check by ABC, so only the tests show it unchanged.
 - The host updater meets 575 MHz by only 1.8 ps when synthesized alone, on its state register.
 - `make test` with `make mutants` takes well over the ten minutes aimed for in CI, mostly in the ACL
   cases and the full-size Verilator build.
