@@ -97,7 +97,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 (40 under the burst) | `make figures-full` (rate_share, rate_burst) |
 | Maintenance slots of the worst route update shape (122 derived) | at most 128 | 94 | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
-| Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 12,254) | 17,279 and 12,230 | `make test` (tb/acl_update_slots) |
+| Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test` (tb/acl_update_slots) |
 | Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 84.9% (missed; seed 2 of `make test`: 85.7%) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
@@ -175,7 +175,8 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
   on a loaded machine, and the ACL cases are the longest of `make test`. Loading takes 10.1 million
   cycles for the 1,024 rules of `tb/acl_random_scan` (about 9,900 a rule, at about 2,000 slots each) and
   3.6 million for the 255 rules of `tb/acl_table_full`. A write stays within its slot figure but takes
-  about five cycles a slot, because the updater keeps at most eight reads, and four class vectors, in
+  three to five cycles a slot (17,279 slots in 53,056 cycles at 510 boundaries per field in
+  `tb/acl_update_slots`), because the updater keeps at most eight reads, and four class vectors, in
   flight against the round trip of a read through the pipeline. By that pacing the protocol and DSCP
   columns, 320 classes that every write reads and writes back, are the largest part of a write to a
   small table.
