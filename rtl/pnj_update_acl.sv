@@ -561,7 +561,7 @@ module pnj_update_acl
               dup_seen_q <= 1'b0;
               if (stack_ptr == '0 || late_perr_q) begin
                 if (cmd_q.remove || (column_dirty_q && !late_perr_q)) begin
-                  // the column is cleared last, the delete's after its commit
+                  // the column is cleared after the releases
                   state_q <= StColumn;
                   clearing_q <= 1'b1;
                   column_q <= '0;
@@ -633,8 +633,8 @@ module pnj_update_acl
             end
 
             EdUndo: begin
-              // a second bad word leaves the released boundary out and the one beside the
-              // stop in two ranks, so the count holds and its class is freed
+              // a second bad word leaves the released boundary out and the word above the bad
+              // one in two ranks, so the count holds and its class is freed
               if (idle) begin
                 edge_q <= stream_fail_q ? EdBegin : EdUndoEnd;
                 items_left_q <= 1'b0;
