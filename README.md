@@ -51,7 +51,8 @@ Built and tested at the top level:
 - ACL of 1,024 rules: classifier by binary search on ranges per address and port field, protocol and
   DSCP tables, class vectors ANDed with the rule-valid vector, first match by lowest index. Rules are
   written and deleted by boundary insert and release with duplicate moves, with the rule-valid bit as
-  the commit. A write that fails leaves the tables as they were.
+  the commit, and a delete clears the rule's column after it. A write that fails leaves the tables as
+  they were.
 - Per-word parity on every RAM, a parity flag per response, per-memory error counters, first-error
   capture and an interrupt. A sweep after reset clears every RAM word that can be read before it is
   written.
@@ -105,7 +106,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 (40 under the burst) | `make figures-full` (rate_share, rate_burst) |
 | Maintenance slots of the worst route update shape (122 derived) | at most 128 | 94 | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
-| Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 12,254) | 17,279 and 12,230 | `make test-long` (tb/acl_update_slots) |
+| Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
 | Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 84.9% (missed; seed 2 of `make test`: 85.7%) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
@@ -174,14 +175,15 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
   85.7%, and seeds 3 to 6, run by hand, gave 89.9%, 84.7%, 84.4% and 86.3%.
 - The whole block meets 575 MHz by only 1.9 ps by the layout estimate. Placement has not been run to
   confirm it.
-- An ACL rule write takes about 10,000 cycles at 100 to 250 boundaries per field, because its column
-  pass is paced by the four-entry write-data FIFOs, and the ACL cases are the longest of `make test`.
-  With 1,024 rules `tb/acl_random_scan` took up to 1,100 s in Verilator and once ran past the 1,200 s
-  test time-out, so `make test` runs it with 256 rules. The 1,024-rule run is left to `make test-long`,
-  whose time-out is two hours.
-- An ACL rule delete leaves the rule's column in the class vectors, masked by its clear valid bit, and
-  the next write to that index rewrites the whole column. A second parity error met while a failed ACL
-  write is being undone completes PARITY but may leave the tables changed; no test covers it.
+- The ACL cases are the longest of `make test`. Loading takes 10.1 million cycles for the 1,024 rules
+  of `tb/acl_random_scan` (about 9,900 a rule, at about 2,000 slots each) and 3.6 million for the 255
+  rules of `tb/acl_table_full`. A write stays within its slot figure but takes three to five cycles a
+  slot (17,279 slots in 53,056 cycles at 510 boundaries per field in `tb/acl_update_slots`), because
+  the updater keeps at most eight reads, and four class vectors, in flight against the round trip of a
+  read through the pipeline. With 1,024 rules `tb/acl_random_scan` took up to 1,100 s in Verilator and
+  once ran past the 1,200 s test time-out, so `make test` runs it with 256 rules and
+  `tb/acl_update_slots` with 64. The full counts are left to `make test-long`, whose time-out is two
+  hours.
 - The ECMP member RAM is built as two banks of 5,120 words, three 2048x39 macros each, where the macro
   map has one bank of five macros. The reorder buffer's side RAM has a word wider than 64 bits and takes
   two 128x64 register files, where the map has one.
@@ -195,8 +197,9 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
   proved the host split and the top-level split equivalent to the single modules, the latter with every
   unit below the top compared at its pins. The planner was synthesized alone before and after its split,
   and the two netlists were proven equivalent register by register, while a check of the new netlist
-  against the old RTL gave no answer within 15 minutes. For the ACL split and the allocator split the
-  checker gave no answer within its time budget, so only the tests show them unchanged.
+  against the old RTL gave no answer within 15 minutes. For the ACL split the checker gave no answer
+  after an hour's budget on a shared machine, nor did a sequential check by ABC, and for the allocator
+  split it gave no answer within its budget, so only the tests show these two unchanged.
 - The allocator meets 575 MHz by only 7.9 ps when synthesized alone, on the path from the request
   size through the plan of every memory. The same logic before the split missed by 24.9 ps on that
   path.
