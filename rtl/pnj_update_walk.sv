@@ -57,8 +57,8 @@ module pnj_update_walk
   logic       [          NumRet-1:0] walk_match;
   logic       [          NumRet-1:0] read_match;
   logic       [ReturnCountWidth-1:0] read_count;
-  logic                              walk_hit;
-  mret_t                             walk_ret;
+  logic                              walk_pick;
+  mret_t                             walk_pick_ret;
   logic                              read_hit;
   mret_t                             read_ret;
   logic                              perr_hit;
@@ -66,22 +66,22 @@ module pnj_update_walk
 
   always_comb begin
     read_count = '0;
-    walk_hit = 1'b0;
-    walk_ret = '0;
+    walk_pick = 1'b0;
+    walk_pick_ret = '0;
     read_hit = 1'b0;
     read_ret = '0;
     perr_hit = 1'b0;
     perr_hit_mem = '0;
     for (int unsigned i = 0; i < NumRet; i++) begin
       walk_match[i] = ret_i[i].valid && ret_i[i].walk && walk_busy_q && (ret_i[i].mtag == walk_mtag_q);
-      read_match[i] = ret_i[i].valid && !ret_i[i].walk
-                      && (mtag_requester(ret_i[i].mtag) == RequesterWidth'(ReqTrie));
+      read_match[i] = ret_i[i].valid && !ret_i[i].walk &&
+          (mtag_requester(ret_i[i].mtag) == RequesterWidth'(ReqTrie));
       read_count = read_count + ReturnCountWidth'(read_match[i]);
     end
     for (int i = NumRet - 1; i >= 0; i--) begin
       if (walk_match[i]) begin
-        walk_hit = 1'b1;
-        walk_ret = ret_i[i];
+        walk_pick = 1'b1;
+        walk_pick_ret = ret_i[i];
       end
       if (read_match[i] && (ret_i[i].mem != MemResult)) begin
         read_hit = 1'b1;
@@ -93,6 +93,31 @@ module pnj_update_walk
       end
     end
   end
+
+  // The walk's return is taken a cycle after it arrives to keep the tag compare off the child-map
+  // test. It still needs the walk busy then, because a clear or the walk's last word may come
+  // in between.
+  logic  walk_hit_q;
+  mret_t walk_ret_q;
+  logic  walk_hit;
+  mret_t walk_ret;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_hit_q <= 1'b0;
+    end else begin
+      walk_hit_q <= walk_pick;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_pick) begin
+      walk_ret_q <= walk_pick_ret;
+    end
+  end
+
+  assign walk_hit = walk_hit_q && walk_busy_q;
+  assign walk_ret = walk_ret_q;
 
   // depth of a walk return
   logic   ret_is_vrf;
