@@ -32,7 +32,14 @@ module pnj_update_host
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [StashIndexWidth-1:0] stash_index_t;
 
+  localparam int unsigned NumStates = int'(StWrite) + 1;
+
   state_e                                               state_q;
+  state_e                                               state_d;
+  // one flag per state, though the data registers test only some of them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [    NumStates-1:0]                    at_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                 done_q;
   status_e                                              status_q;
   logic          [              7:0]                    detail_q;
@@ -41,8 +48,9 @@ module pnj_update_host
   key_t                                                 key_q;
   host_entry_t                                          new_entry;
 
-  // hashes: the command key, then both entries of every word returned, in the polynomial of the
-  // way their other buckets are in
+  // hashes: the command key in both ways, and both entries of every word returned in the
+  // polynomial of the way their other buckets are in
+  crc_t          [      NumWays-1:0]                    key_crc;
   key_t          [BucketEntries-1:0]                    crc_key;
   crc_t          [BucketEntries-1:0][      NumWays-1:0] crc;
   crc_t          [      NumWays-1:0]                    key_crc_q;
@@ -152,7 +160,7 @@ module pnj_update_host
   endfunction
 
   // command
-  assign host_ready_o = (state_q == StIdle) && !done_q;
+  assign host_ready_o = at_q[StIdle] && !done_q;
   assign unused_cmd = ^{host_i.cmd_id, host_i.length};
   assign new_entry = '{
           valid: 1'b1,
@@ -166,12 +174,28 @@ module pnj_update_host
 
   assign ret_way = (ret_read < read_t'(NumProbes)) ? ret_read[0] : CandWays[ret_cand];
 
+  // The command key is hashed apart from the returned entries to keep a select with a large
+  // fanout out of the entry hashes, whose way select and store are already long.
+  pnj_crc16 #(
+      .DataWidth(HashDataWidth),
+      .Poly     (Way0Poly)
+  ) u_key_crc_way0 (
+      .seed_i(HashSeed),
+      .data_i(hash_data(key_q)),
+      .crc_o (key_crc[0])
+  );
+
+  pnj_crc16 #(
+      .DataWidth(HashDataWidth),
+      .Poly     (Way1Poly)
+  ) u_key_crc_way1 (
+      .seed_i(HashSeed),
+      .data_i(hash_data(key_q)),
+      .crc_o (key_crc[1])
+  );
+
   for (genvar e = 0; e < BucketEntries; e++) begin : gen_entry_crc
-    if (e == 0) begin : gen_key
-      assign crc_key[e] = (state_q == StHash) ? key_q : entry_key(ret_word[e]);
-    end else begin : gen_entry
-      assign crc_key[e] = entry_key(ret_word[e]);
-    end
+    assign crc_key[e] = entry_key(ret_word[e]);
 
     pnj_crc16 #(
         .DataWidth(HashDataWidth),
@@ -246,8 +270,8 @@ module pnj_update_host
   ) u_search (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .start_i        (state_q == StIdle && host_valid_i && host_ready_o),
-      .searching_i    (state_q == StSearch),
+      .start_i        (at_q[StIdle] && host_valid_i && host_ready_o),
+      .searching_i    (at_q[StSearch]),
       .stop_i         (search_stop),
       .out_free_i     (out_free),
       .out_idle_i     (!out_valid && pending_q == '0),
@@ -354,11 +378,67 @@ module pnj_update_host
 
   assign req_key_o = key_q;
 
-  // sequencing
+  // next state
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      StIdle: begin
+        if (host_valid_i && host_ready_o) state_d = StHash;
+      end
+      StHash:  state_d = StHome;
+      StHome:  state_d = StProbe;
+      StProbe: begin
+        if (probe_q == read_t'(NumProbes) && !out_valid && pending_q == '0) state_d = StDecide;
+      end
+      StDecide: begin
+        if (perr_q) state_d = StIdle;
+        else if (home_hit || stash_hit || (home_free && !delete_q)) state_d = StWrite;
+        else if (delete_q) state_d = StIdle;
+        else state_d = StSearch;
+      end
+      StSearch: begin
+        if (search_over) state_d = StPlan;
+      end
+      StPlan: begin
+        if (perr_q || (!found_q && !stash_free)) state_d = StIdle;
+        else if (found_q) state_d = StPath;
+        else state_d = StWrite;
+      end
+      StPath:  state_d = StReread;
+      StReread: begin
+        if (reread_q == path_reads_q && !out_valid && pending_q == '0) begin
+          state_d = perr_q ? StIdle : StTrace;
+        end
+      end
+      StTrace: begin
+        if (trace_home) state_d = StWrite;
+      end
+      StWrite: begin
+        if (out_fire && step_q == plan_count_q) state_d = StIdle;
+      end
+      default: state_d = StIdle;
+    endcase
+  end
+
+  // The data registers test a one-hot copy of the state. The decode of the encoded state would
+  // otherwise sit in front of the selects of every stored word, which load it heavily.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= StIdle;
+      at_q <= NumStates'(1) << StIdle;
       done_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      for (int unsigned st = 0; st < NumStates; st++) begin
+        at_q[st] <= (state_d == state_e'(st));
+      end
+      done_q <= (state_q != StIdle) && (state_d == StIdle);
+    end
+  end
+
+  // sequencing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       pending_q <= '0;
       perr_q <= 1'b0;
       probe_q <= '0;
@@ -366,7 +446,6 @@ module pnj_update_host
       plan_count_q <= '0;
       step_q <= '0;
     end else begin
-      done_q <= 1'b0;
       pending_q <= (pending_q | pending_set) & ~pending_clear;
       if (ret_mine && ret.perr) begin
         perr_q <= 1'b1;
@@ -378,7 +457,6 @@ module pnj_update_host
       case (state_q)
         StIdle: begin
           if (host_valid_i && host_ready_o) begin
-            state_q <= StHash;
             perr_q <= 1'b0;
             probe_q <= '0;
             found_q <= 1'b0;
@@ -386,100 +464,48 @@ module pnj_update_host
             step_q <= '0;
           end
         end
-        StHash: begin
-          state_q <= StHome;
-        end
-        StHome: begin
-          state_q <= StProbe;
-        end
         StProbe: begin
           if (out_load) begin
             probe_q <= probe_q + read_t'(1);
           end
-          if (probe_q == read_t'(NumProbes) && !out_valid && pending_q == '0) begin
-            state_q <= StDecide;
-          end
         end
-        StDecide: begin
-          if (perr_q) begin
-            state_q <= StIdle;
-            done_q  <= 1'b1;
-          end else if (home_hit || stash_hit || (home_free && !delete_q)) begin
-            state_q <= StWrite;
-            plan_count_q <= step_t'(1);
-          end else if (delete_q) begin
-            state_q <= StIdle;
-            done_q  <= 1'b1;
-          end else begin
-            state_q <= StSearch;
-          end
-        end
-        StSearch: begin
-          if (search_over) begin
-            state_q <= StPlan;
-          end
-        end
-        StPlan: begin
-          if (perr_q || (!found_q && !stash_free)) begin
-            state_q <= StIdle;
-            done_q  <= 1'b1;
-          end else if (found_q) begin
-            state_q <= StPath;
-          end else begin
-            state_q <= StWrite;
+        StDecide, StPlan: begin
+          if (state_d == StWrite) begin
             plan_count_q <= step_t'(1);
           end
         end
         StPath: begin
-          state_q  <= StReread;
           reread_q <= '0;
         end
         StReread: begin
           if (out_load) begin
             reread_q <= reread_q + level_t'(1);
           end
-          if (reread_q == path_reads_q && !out_valid && pending_q == '0) begin
-            if (perr_q) begin
-              state_q <= StIdle;
-              done_q  <= 1'b1;
-            end else begin
-              state_q <= StTrace;
-            end
-          end
         end
         StTrace: begin
           plan_count_q <= plan_count_q + (trace_home ? step_t'(2) : step_t'(1));
-          if (trace_home) begin
-            state_q <= StWrite;
-          end
         end
         StWrite: begin
           if (out_load) begin
             step_q <= step_q + step_t'(1);
           end
-          if (out_fire && step_q == plan_count_q) begin
-            state_q <= StIdle;
-            done_q  <= 1'b1;
-          end
         end
-        default: begin
-          state_q <= StIdle;
-        end
+        default: ;
       endcase
     end
   end
 
   // data
   always_ff @(posedge clk_i) begin
-    if (state_q == StIdle && host_valid_i && host_ready_o) begin
+    if (at_q[StIdle] && host_valid_i && host_ready_o) begin
       delete_q <= (host_i.opcode == OpHostDelete);
       result_q <= host_i.result;
       key_q <= host_key(host_i.vrf, host_i.family, host_i.prefix);
     end
-    if (state_q == StHash) begin
-      key_crc_q <= crc[0];
+    if (at_q[StHash]) begin
+      key_crc_q <= key_crc;
     end
-    if (state_q == StHome) begin
+    if (at_q[StHome]) begin
       for (int unsigned w = 0; w < NumWays; w++) begin
         home_q[w] <= index_t'(bucket_index(key_crc_q[w], Buckets));
       end
@@ -499,7 +525,7 @@ module pnj_update_host
       end else if (ret_read == read_t'(ProbeStash)) begin
         stash_valid_q <= ret_stash.valid;
         stash_match_q <= ret_stash.match;
-      end else if (state_q == StReread) begin
+      end else if (at_q[StReread]) begin
         words_q[word_t'(WordPath)+word_t'(level_of(ret_cand))] <= ret_word;
       end else if (ret_cand < cand_t'(NumParents)) begin
         for (int unsigned s = 0; s < BucketEntries; s++) begin
@@ -514,7 +540,7 @@ module pnj_update_host
     end
 
     // the single write of a replace, a delete or an insert into a home or the stash
-    if (state_q == StDecide) begin
+    if (at_q[StDecide]) begin
       if (home_hit) begin
         words_q[word_t'(home_hit_way)][home_hit_slot] <= delete_q ? '0 : new_entry;
         plan_q[0] <= '{
@@ -536,11 +562,11 @@ module pnj_update_host
     end
 
     // no path: the new key goes into the stash
-    if (state_q == StPlan && !found_q) begin
+    if (at_q[StPlan] && !found_q) begin
       words_q[Target] <= {HostEntryWidth'(0), new_entry};
       plan_q[0] <= '{way: 1'b0, addr: StashBase + ptr_t'(stash_free_index), word: Target};
     end
-    if (state_q == StPlan) begin
+    if (at_q[StPlan]) begin
       for (int unsigned l = 0; l < Levels - 1; l++) begin
         path_cand_q[l] <= path_cand[level_of(found_cand_q)-level_t'(l)];
       end
@@ -551,7 +577,7 @@ module pnj_update_host
     end
 
     // moves from the free end of the path back to the home bucket, which is the commit
-    if (state_q == StTrace) begin
+    if (at_q[StTrace]) begin
       words_q[trace_word_q][trace_slot_q] <= trace_source_word[trace_entry];
       plan_q[plan_count_q] <= '{
           way: CandWays[trace_cand_q],
@@ -572,14 +598,14 @@ module pnj_update_host
     end
 
     // completion
-    if (state_q == StDecide) begin
+    if (at_q[StDecide]) begin
       status_q <= perr_q ? StatusParity : (!home_hit && !stash_hit && delete_q) ? StatusNotFound
           : StatusOk;
     end
-    if (state_q == StReread) begin
+    if (at_q[StReread]) begin
       status_q <= perr_q ? StatusParity : StatusOk;
     end
-    if (state_q == StPlan) begin
+    if (at_q[StPlan]) begin
       status_q <= perr_q ? StatusParity : (!found_q && !stash_free) ? StatusTableFull : StatusOk;
     end
     detail_q <= (perr_q) ? 8'(perr_mem_q) : '0;
