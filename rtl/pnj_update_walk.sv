@@ -94,13 +94,42 @@ module pnj_update_walk
     end
   end
 
-  // The walk's return is taken a cycle after it arrives to keep the tag compare off the child-map
-  // test. It still needs the walk busy then, because a clear or the walk's last word may come
-  // in between.
-  logic  walk_hit_q;
-  mret_t walk_ret_q;
-  logic  walk_hit;
-  mret_t walk_ret;
+  // kind and depth of the walk return
+  logic   pick_is_vrf;
+  logic   pick_is_root;
+  logic   pick_is_wide;
+  logic   pick_is_compact;
+  depth_t pick_depth;
+
+  always_comb begin
+    pick_is_vrf = (walk_pick_ret.mem == MemVrf);
+    pick_is_root = (walk_pick_ret.mem == MemRoot);
+    pick_is_wide = (walk_pick_ret.mem >= MemWideBase) && (walk_pick_ret.mem < MemCompactBase);
+    pick_is_compact = (walk_pick_ret.mem >= MemCompactBase) && (walk_pick_ret.mem < MemResult);
+    pick_depth = '0;
+    if (pick_is_wide) begin
+      pick_depth = depth_t'(walk_pick_ret.mem - MemWideBase) + 1'b1;
+    end else if (pick_is_compact) begin
+      pick_depth = depth_t'(walk_pick_ret.mem - MemCompactBase) + 1'b1;
+    end
+    if (walk_pick_ret.pass2) begin
+      pick_depth = pick_depth + depth_t'(StagesPerPass);
+    end
+  end
+
+  // The walk's return is taken, decoded, a cycle after it arrives to keep the tag compare off the
+  // child-map test. It still needs the walk busy then, because a clear or the walk's last word may
+  // come in between.
+  logic   walk_hit_q;
+  mret_t  walk_ret_q;
+  logic   ret_is_vrf_q;
+  logic   ret_is_root_q;
+  logic   ret_is_wide_q;
+  logic   ret_is_compact_q;
+  depth_t ret_depth_q;
+  logic   walk_hit;
+  mret_t  walk_ret;
+  logic   ret_expected;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,41 +142,22 @@ module pnj_update_walk
   always_ff @(posedge clk_i) begin
     if (walk_pick) begin
       walk_ret_q <= walk_pick_ret;
+      ret_is_vrf_q <= pick_is_vrf;
+      ret_is_root_q <= pick_is_root;
+      ret_is_wide_q <= pick_is_wide;
+      ret_is_compact_q <= pick_is_compact;
+      ret_depth_q <= pick_depth;
     end
   end
 
   assign walk_hit = walk_hit_q && walk_busy_q;
   assign walk_ret = walk_ret_q;
+  assign ret_expected = ret_is_vrf_q ? expect_vrf_q :
+      !expect_vrf_q && (ret_is_root_q || ret_is_wide_q || ret_is_compact_q) &&
+      (ret_depth_q == expect_depth_q);
 
-  // depth of a walk return
-  logic   ret_is_vrf;
-  logic   ret_is_root;
-  logic   ret_is_wide;
-  logic   ret_is_compact;
-  depth_t ret_depth;
-  logic   ret_expected;
-
-  always_comb begin
-    ret_is_vrf = (walk_ret.mem == MemVrf);
-    ret_is_root = (walk_ret.mem == MemRoot);
-    ret_is_wide = (walk_ret.mem >= MemWideBase) && (walk_ret.mem < MemCompactBase);
-    ret_is_compact = (walk_ret.mem >= MemCompactBase) && (walk_ret.mem < MemResult);
-    ret_depth = '0;
-    if (ret_is_wide) begin
-      ret_depth = depth_t'(walk_ret.mem - MemWideBase) + 1'b1;
-    end else if (ret_is_compact) begin
-      ret_depth = depth_t'(walk_ret.mem - MemCompactBase) + 1'b1;
-    end
-    if (walk_ret.pass2) begin
-      ret_depth = ret_depth + depth_t'(StagesPerPass);
-    end
-    ret_expected = ret_is_vrf ? expect_vrf_q :
-        !expect_vrf_q && (ret_is_root || ret_is_wide || ret_is_compact) &&
-        (ret_depth == expect_depth_q);
-  end
-
-
-  // does the walk go on below the returned word
+  // Does the walk go on below the returned word. The depth tested is the one expected, which an
+  // accepted return has, so the key chunk is ready before the word arrives.
   logic           walk_continues;
   wide_node_t     ret_wide;
   compact_chain_t ret_chain;
@@ -161,17 +171,17 @@ module pnj_update_walk
     ret_root = root_node_t'(walk_ret.data[RootWordWidth-1:0]);
     ret_vrf = vrf_entry_t'(walk_ret.data[VrfWordWidth-1:0]);
     last_depth = (family_i == FamIpv4) ? depth_t'(LastDepthIpv4) : depth_t'(LastDepthIpv6);
-    if (ret_is_vrf) begin
+    if (ret_is_vrf_q) begin
       walk_continues = ret_vrf.root_valid;
-    end else if (ret_is_root) begin
+    end else if (ret_is_root_q) begin
       walk_continues = ret_root.child_map[key_bits_i[AddrWidth-1-:RootStride]];
-    end else if (ret_depth == last_depth) begin
+    end else if (expect_depth_q == last_depth) begin
       walk_continues = 1'b0;
-    end else if (ret_is_wide) begin
-      walk_continues = ret_wide.child_map[key_chunk(key_bits_i, ret_depth)];
+    end else if (ret_is_wide_q) begin
+      walk_continues = ret_wide.child_map[key_chunk(key_bits_i, expect_depth_q)];
     end else begin
       walk_continues = (ret_chain.kind == CompactChain) &&
-          (ret_chain.child_pos == key_chunk(key_bits_i, ret_depth));
+          (ret_chain.child_pos == key_chunk(key_bits_i, expect_depth_q));
     end
   end
 
@@ -196,11 +206,11 @@ module pnj_update_walk
       expect_depth_q <= '0;
     end else if (walk_hit && ret_expected) begin
       expect_vrf_q <= 1'b0;
-      expect_depth_q <= ret_is_vrf ? '0 : ret_depth + 1'b1;
+      expect_depth_q <= ret_is_vrf_q ? '0 : ret_depth_q + 1'b1;
       // the pipeline ends a walk slot at a word with bad parity, so no deeper return comes
       walk_busy_q <= walk_continues && !walk_ret.perr;
-      if (!ret_is_vrf) begin
-        node_valid_q[ret_depth] <= 1'b1;
+      if (!ret_is_vrf_q) begin
+        node_valid_q[ret_depth_q] <= 1'b1;
       end
     end
   end
@@ -208,16 +218,16 @@ module pnj_update_walk
   // path buffer; the planner overwrites a word with its new contents
   always_ff @(posedge clk_i) begin
     if (walk_hit && ret_expected) begin
-      if (ret_is_vrf) begin
+      if (ret_is_vrf_q) begin
         vrf_q <= ret_vrf;
-      end else if (ret_is_root) begin
+      end else if (ret_is_root_q) begin
         root_q <= ret_root;
         node_fmt_q[0] <= FmtWide;
         node_addr_q[0] <= walk_ret.addr;
       end else begin
-        node_word_q[ret_depth] <= walk_ret.data[WideWordWidth-1:0];
-        node_fmt_q[ret_depth]  <= ret_is_wide ? FmtWide : FmtCompact;
-        node_addr_q[ret_depth] <= walk_ret.addr;
+        node_word_q[ret_depth_q] <= walk_ret.data[WideWordWidth-1:0];
+        node_fmt_q[ret_depth_q]  <= ret_is_wide_q ? FmtWide : FmtCompact;
+        node_addr_q[ret_depth_q] <= walk_ret.addr;
       end
     end
     if (root_write_i) begin
