@@ -94,26 +94,47 @@ module pnj_update_walk
     end
   end
 
-  // kind and depth of the walk return
-  logic   pick_is_vrf;
-  logic   pick_is_root;
-  logic   pick_is_wide;
-  logic   pick_is_compact;
-  depth_t pick_depth;
+  // kind and depth of every return, decoded ahead of the pick
+  logic   [NumRet-1:0] each_vrf;
+  logic   [NumRet-1:0] each_root;
+  logic   [NumRet-1:0] each_wide;
+  logic   [NumRet-1:0] each_compact;
+  depth_t              each_depth      [NumRet];
+  logic                pick_is_vrf;
+  logic                pick_is_root;
+  logic                pick_is_wide;
+  logic                pick_is_compact;
+  depth_t              pick_depth;
 
   always_comb begin
-    pick_is_vrf = (walk_pick_ret.mem == MemVrf);
-    pick_is_root = (walk_pick_ret.mem == MemRoot);
-    pick_is_wide = (walk_pick_ret.mem >= MemWideBase) && (walk_pick_ret.mem < MemCompactBase);
-    pick_is_compact = (walk_pick_ret.mem >= MemCompactBase) && (walk_pick_ret.mem < MemResult);
-    pick_depth = '0;
-    if (pick_is_wide) begin
-      pick_depth = depth_t'(walk_pick_ret.mem - MemWideBase) + 1'b1;
-    end else if (pick_is_compact) begin
-      pick_depth = depth_t'(walk_pick_ret.mem - MemCompactBase) + 1'b1;
+    for (int unsigned i = 0; i < NumRet; i++) begin
+      each_vrf[i] = (ret_i[i].mem == MemVrf);
+      each_root[i] = (ret_i[i].mem == MemRoot);
+      each_wide[i] = (ret_i[i].mem >= MemWideBase) && (ret_i[i].mem < MemCompactBase);
+      each_compact[i] = (ret_i[i].mem >= MemCompactBase) && (ret_i[i].mem < MemResult);
+      each_depth[i] = '0;
+      if (each_wide[i]) begin
+        each_depth[i] = depth_t'(ret_i[i].mem - MemWideBase) + 1'b1;
+      end else if (each_compact[i]) begin
+        each_depth[i] = depth_t'(ret_i[i].mem - MemCompactBase) + 1'b1;
+      end
+      if (ret_i[i].pass2) begin
+        each_depth[i] = each_depth[i] + depth_t'(StagesPerPass);
+      end
     end
-    if (walk_pick_ret.pass2) begin
-      pick_depth = pick_depth + depth_t'(StagesPerPass);
+    pick_is_vrf = 1'b0;
+    pick_is_root = 1'b0;
+    pick_is_wide = 1'b0;
+    pick_is_compact = 1'b0;
+    pick_depth = '0;
+    for (int i = NumRet - 1; i >= 0; i--) begin
+      if (walk_match[i]) begin
+        pick_is_vrf = each_vrf[i];
+        pick_is_root = each_root[i];
+        pick_is_wide = each_wide[i];
+        pick_is_compact = each_compact[i];
+        pick_depth = each_depth[i];
+      end
     end
   end
 
