@@ -453,7 +453,7 @@ smaller depth.
 
 The words of the candidates are not kept. When a word returns, the CRCs of
 both its entries in the other way are taken at once and kept for its two
-children, 16 bits each. Candidates then leave a three-stage pipeline one per
+children, 16 bits each. The command key is hashed by CRC units of its own. Candidates then leave a three-stage pipeline one per
 cycle: the CRC of the candidate taken from that store, the bucket index (the
 multiply), and the compare with the buckets already read. Each read is issued
 as soon as its parent's word has returned, so the reads of a level run back to
@@ -767,6 +767,11 @@ walks the table the previous one left. A route update runs in five steps:
 #. Barrier and commit: the commit once every read has returned with good
    parity.
 #. Free: the unlinked blocks go to the deferred-free queue.
+
+The walk return is registered with its kind and depth before the updater
+tests whether the walk goes on, so the walk ends one cycle after its last
+word returns. That test uses the key chunk of the depth expected next, which
+is known before the word arrives.
 
 Only one node on the path changes format in an add (the deepest existing one,
 ``Nk``). The nodes below it are new and those above it change only pointers.
