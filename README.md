@@ -109,7 +109,8 @@ layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +34.4 ps | `make synth-stage` |
 | Setup slack of the scheduler at 575 MHz | 0 or more | +4.9 ps | `make synth-units` |
 | Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +6.9 ps | `make synth-units` |
-| Setup slack of the host updater at 575 MHz | 0 or more | +1.8 ps | `make build/synth/pnj_update_host.log` |
+| Setup slack of the trie updater at 575 MHz | 0 or more | +19.5 ps | `make build/synth/pnj_update_trie.log` |
+| Setup slack of the host updater at 575 MHz | 0 or more | +13.3 ps | `make build/synth/pnj_update_host.log` |
 | Setup slack of the ACL rule updater at 575 MHz | 0 or more | +78.8 ps | `make build/synth/pnj_update_acl.log` |
 | Setup slack of the ECMP group updater at 575 MHz | 0 or more | +446.5 ps | `make build/synth/pnj_update_ecmp.log` |
 
@@ -152,19 +153,22 @@ and no equivalence check was run.
 | Worst setup slack, layout estimate | +1.9 ps |
 | Worst setup slack, netlist before buffer repair | -8,005.8 ps |
 
-The worst path by the layout estimate runs in the trie updater's walk, from the tag register of the
-walk to its busy flag through the tag compare of every return register (42 cells deep). The next
-is the wide RAM read path of S2, from the row select register of the read mux through the bitmap
-count and the child address add into the stage output register. On the netlist before repair the
-worst paths run over nets that fan out to the macro rows of a bank, which placement buffers.
+In that run the worst path by the layout estimate ran in the trie updater's walk, from the tag
+register of the walk to its busy flag through the tag compare of every return register (42 cells
+deep). The walk now registers the return it takes, with its kind and depth, and tests the child map
+from that register, so the path is split in two. The next path of that run is the wide RAM read path
+of S2, from the row select register of the read mux through the bitmap count and the child address
+add into the stage output register. On the netlist before repair the worst paths run over nets that
+fan out to the macro rows of a bank, which placement buffers. The whole block has not been
+synthesized again since the walk and the host updater were changed.
 
 ## Known issues
 
 - Under insert and delete churn the first NO_MEMORY came at 84.9% occupancy with seed 1 of
   `tb/alloc_fill`, under the 85% target, after two attempts at the allocator's placement. Seed 2 gives
   85.7%, and seeds 3 to 6, run by hand, gave 89.9%, 84.7%, 84.4% and 86.3%.
-- The whole block meets 575 MHz by only 1.9 ps by the layout estimate. Placement has not been run to
-  confirm it.
+- The whole block met 575 MHz by only 1.9 ps by the layout estimate in its last synthesis, which
+  predates the split of the walk path. Placement has not been run to confirm it.
 - `tb/acl_random_scan` (1,024 random rules) ran past the 1,200 s test time-out in Verilator with seed 1
   on a loaded machine. An ACL rule write takes about 10,000 cycles at 100 to 250 boundaries per field,
   because its column pass is paced by the four-entry write-data FIFOs, and the ACL cases are the
@@ -186,7 +190,6 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
   before and after its split, and the two netlists were proven equivalent register by register. A check
   of the new netlist against the old RTL gave no answer within 15 minutes. For the ACL split the checker
   gave no answer within its time budget, so only the tests show it unchanged.
-- The host updater meets 575 MHz by only 1.8 ps when synthesized alone, on its state register.
 - `make test` with `make mutants` takes well over the ten minutes aimed for in CI, mostly in the ACL
   cases and the full-size Verilator build.
 - Not run on the final RTL: line and branch coverage (`make coverage`), place and route, equivalence
