@@ -118,7 +118,8 @@ layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +34.4 ps | `make synth-stage` |
 | Setup slack of the scheduler at 575 MHz | 0 or more | +4.9 ps | `make synth-units` |
 | Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +6.9 ps | `make synth-units` |
-| Setup slack of the host updater at 575 MHz | 0 or more | +1.8 ps | `make build/synth/pnj_update_host.log` |
+| Setup slack of the trie updater at 575 MHz | 0 or more | +19.5 ps | `make build/synth/pnj_update_trie.log` |
+| Setup slack of the host updater at 575 MHz | 0 or more | +13.3 ps | `make build/synth/pnj_update_host.log` |
 | Setup slack of the ACL rule updater at 575 MHz | 0 or more | +78.8 ps | `make build/synth/pnj_update_acl.log` |
 | Setup slack of the ECMP group updater at 575 MHz | 0 or more | +446.5 ps | `make build/synth/pnj_update_ecmp.log` |
 | Setup slack of the allocator (full size) at 575 MHz | 0 or more | +7.9 ps | `make build/synth/pnj_alloc.log` |
@@ -162,18 +163,22 @@ and no equivalence check was run.
 | Worst setup slack, layout estimate | +1.9 ps |
 | Worst setup slack, netlist before buffer repair | -8,005.8 ps |
 
-The worst path by the layout estimate runs in the trie updater's walk, from the tag register of the
-walk to its busy flag through the tag compare of every return register (42 cells deep). The next
-is the wide RAM read path of S2, from the row select register of the read mux through the bitmap
-count and the child address add into the stage output register. On the netlist before repair the
-worst paths run over nets that fan out to the macro rows of a bank, which placement buffers.
+In that run the worst path by the layout estimate ran in the trie updater's walk, from the tag
+register of the walk to its busy flag through the tag compare of every return register (42 cells
+deep). The walk now registers the return it takes, with its kind and depth, and tests the child map
+from that register, so the path is split in two. The next path of that run is the wide RAM read path
+of S2, from the row select register of the read mux through the bitmap count and the child address
+add into the stage output register. On the netlist before repair the worst paths run over nets that
+fan out to the macro rows of a bank, which placement buffers. The whole block has not been
+synthesized again since the walk and the host updater were changed.
 
 ## Known issues
 
 - Under insert and delete churn the first NO_MEMORY came at 84.9% occupancy with seed 1 of
   `tb/alloc_fill`, under the 85% target, after two attempts at the allocator's placement. Seed 2 gives
   85.7%, and seeds 3 to 6, run by hand, gave 89.9%, 84.7%, 84.4% and 86.3%.
-- The whole block meets 575 MHz by only 1.9 ps by the layout estimate. Placement has not been run to
+- The whole block met 575 MHz by only 1.9 ps by the layout estimate in its last synthesis, which
+  predates the splits and the shorter walk and host updater paths. Placement has not been run to
   confirm it.
 - The ACL cases are the longest of `make test`. Loading takes 10.1 million cycles for the 1,024 rules
   of `tb/acl_random_scan` (about 9,900 a rule, at about 2,000 slots each) and 3.6 million for the 255
@@ -203,7 +208,6 @@ worst paths run over nets that fan out to the macro rows of a bank, which placem
 - The allocator meets 575 MHz by only 7.9 ps when synthesized alone, on the path from the request
   size through the plan of every memory. The same logic before the split missed by 24.9 ps on that
   path.
-- The host updater meets 575 MHz by only 1.8 ps when synthesized alone, on its state register.
 - CI aims at half an hour, which has not been shown. The last timed run before the present settings
   took 58.6 minutes for lint, test, elab and mutants, ending on the Verilator build of the top-level
   testbench followed by both seeds of the 1,024-rule ACL scan one after the other.
