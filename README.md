@@ -60,7 +60,7 @@ Built and tested at the top level:
 ## Build and test
 
 ```
-.ci/run                  # what CI runs: make lint test elab mutants coverage
+.ci/run                  # what CI runs: make lint test elab formal mutants coverage
 make lint                # Verilator -Wall and slang on every shipped file list
 make test                # unit and top-level tests, two seeds, in Verilator and the team simulator
 make elab                # synthesis lint: no latch, loop, undriven or multiply driven net
@@ -81,7 +81,9 @@ The top-level cases run in the reduced configuration, except `tb/full/full_size`
 shipped one. `make test` runs `tb/acl_random_scan` with 256 rules and `tb/acl_update_slots` with 64,
 and `make test-long` runs them at the counts of `dv/tb/long.txt` (1,024 and 254 rules). Tests listed
 in `dv/known_failures.txt` are run and reported but do not fail `make test`. Each top-level case prints
-a count of every scenario it claims to reach and fails when one stays at 0.
+a count of every scenario it claims to reach and fails when one stays at 0. Every random top-level case
+resets the block once in the middle of its traffic, rebuilds its tables and carries on against the
+reference model.
 
 `make coverage` reads the coverage data that the Verilator runs of the top-level cases write in
 `make test`, and fails under 90% of the line or of the branch points of `rtl/`, on a cover point of the
