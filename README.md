@@ -115,7 +115,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
 | Maintenance slots of one host update, most seen at full size | none set (derived: 71) | 71 | `make host-fill` |
 | Cycles of one host update, every slot taken at once (read latency 6 cycles) | none set (derived: 116) | 116 | `make host-fill` (every_slot) |
-| Setup slack of the whole block (full size) at 575 MHz | 0 or more | +1.9 ps (see Synthesis) | `make synth` |
+| Setup slack of the whole block (full size) at 575 MHz | 0 or more | +7.1 ps (see Synthesis) | `make synth` |
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +22.6 ps | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +34.4 ps | `make synth-stage` |
 | Setup slack of the scheduler at 575 MHz | 0 or more | +4.9 ps | `make synth-units` |
@@ -150,37 +150,32 @@ corner with RVT cells and the platform's RAM macros, constrained to 575 MHz by `
 lists the macros of every RAM (`syn/macro_table.py`). It is not part of CI, because the run takes over
 half an hour and about 8 GB. The commands and the run's own figures are in `tools/`.
 
-The last run was made on the RTL with every updater in place, before the ACL and host updaters were
-split into sub-modules. The synthesis tool's own self-check of that netlist ended open, not as a proof,
-and no equivalence check was run.
+The last run was made on the RTL of this version. The synthesis tool's own self-check of the netlist
+ended open, not as a proof, and no equivalence check of the whole netlist was run.
 
 | Figure | Value |
 |---|---|
-| Cells | 1,293,061, of which 248,397 are registers |
-| Standard-cell area | 192,925 um2 |
+| Cells | 1,298,692, of which 249,436 are registers |
+| Standard-cell area | 193,858 um2 |
 | Macros | 1,414 (944 x 2048x39, 462 x 256x256, 8 x 128x64 register file) |
-| Macro area | 4,439,612 um2 |
-| Total cell area | 4,632,537 um2 |
+| Macro area | 4,439,613 um2 |
+| Total cell area | 4,633,470 um2 |
 | Macro bits | 105.7 Mbit, which hold the 78.3 Mbit of stored words of the macro map |
-| Worst setup slack, layout estimate | +1.9 ps |
-| Worst setup slack, netlist before buffer repair | -8,005.8 ps |
+| Worst setup slack, layout estimate | +7.1 ps |
+| Worst setup slack, netlist before buffer repair | -3,400.3 ps |
 
-In that run the worst path by the layout estimate ran in the trie updater's walk, from the tag
-register of the walk to its busy flag through the tag compare of every return register (42 cells
-deep). The walk now registers the return it takes, with its kind and depth, and tests the child map
-from that register, so the path is split in two. The next path of that run is the wide RAM read path
-of S2, from the row select register of the read mux through the bitmap count and the child address
-add into the stage output register. On the netlist before repair the worst paths run over nets that
-fan out to the macro rows of a bank, which placement buffers. The whole block has not been
-synthesized again since the walk and the host updater were changed.
+The worst path by the layout estimate runs in the allocator, from the address register of the release
+unit to the known flag of one size class's list. The next is the wide RAM read path of S1, from the
+row select register of the read mux through the bitmap count and the child address add into the stage
+output register (+12.0 ps). On the netlist before repair the worst paths run over nets that fan out to
+the macro rows of a bank, which placement buffers.
 
 ## Known issues
 
 - Under insert and delete churn the first NO_MEMORY came at 84.9% occupancy with seed 1 of
   `tb/alloc_fill`, under the 85% target, after two attempts at the allocator's placement. Seed 2 gives
   85.7%, and seeds 3 to 6, run by hand, gave 89.9%, 84.7%, 84.4% and 86.3%.
-- The whole block met 575 MHz by only 1.9 ps by the layout estimate in its last synthesis, which
-  predates the splits and the shorter walk and host updater paths. Placement has not been run to
+- The whole block meets 575 MHz by only 7.1 ps by the layout estimate. Placement has not been run to
   confirm it.
 - The ACL cases are the longest of `make test`. Loading takes 10.1 million cycles for the 1,024 rules
   of `tb/acl_random_scan` (about 9,900 a rule, at about 2,000 slots each) and 3.6 million for the 255
