@@ -901,9 +901,9 @@ class pnj_tests;
       c = route_add(id(), family, 1, len, prefix, random_result());
       c.expect_completion(StOk);
       env.send(c);
-      // lookups spread over the add, so that its commit falls between two of them
+      // lookups spread over the add until it completes, so that its commit falls between two of them
       for (int i = 0; i < env.range(0, 3); i++) look(1, family, prefix);
-      for (int i = 0; i < 12; i++) begin
+      for (int i = 0; (i < 12 || env.sent.size() + env.cmd_queue.size() > 0) && !env.abort; i++) begin
         look(1, family, prefix);
         env.wait_cycles(env.range(0, 30));
       end
