@@ -656,7 +656,10 @@
     env.cmd_gap_percent = 0;
     move_chain(first, observer, 2000, cycles);
 
-    for (int round = 0; round < plusarg_int("rounds", 3) && !env.abort; round++) begin
+    // the point is drawn from the first chain's add time, so rounds go on until one reset lands inside
+    // the add, at most twelve
+    for (int round = 0; (round < plusarg_int("rounds", 3) || env.scenarios.count("reset_during_host_add") == 0)
+         && round < 12 && !env.abort; round++) begin
       load_chain(second, observer, 20);
       env.auto_lookups = 1 << 30;
       env.wait_cycles(env.range(0, 50));
