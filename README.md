@@ -205,9 +205,15 @@ the macro rows of a bank, which placement buffers.
 - The allocator meets 575 MHz by only 7.9 ps when synthesized alone, on the path from the request
   size through the plan of every memory. The same logic before the split missed by 24.9 ps on that
   path.
-- CI aims at half an hour, which has not been shown. The last timed run before the present settings
-  took 58.6 minutes for lint, test, elab and mutants, ending on the Verilator build of the top-level
-  testbench followed by both seeds of the 1,024-rule ACL scan one after the other.
+- CI aims at half an hour, which has not been shown. The last full run that finished, before the
+  present settings, took 58.6 minutes for lint, test, elab and mutants. A run of `.ci/run` with the
+  present settings, started on a machine that was also running a whole-block synthesis and a
+  262,144-prefix memory run, had finished lint, elab, the proofs (7 of 7) and the mutants after about
+  40 minutes and was still in `make test` after 55 minutes.
+- The tests `tb/add_delete_back_to_back` and `tb/host_reset_mid_move` each failed one seed in that
+  run, because a scenario they claim depended on chance: a commit landing between two lookups, and a
+  reset landing inside a host add. Both now keep going until the scenario is reached and pass both
+  seeds in both simulators; they were rerun alone, not in a full CI run.
 - Line coverage in Verilator adds about 64% to the run time of a top-level case (measured on a short
   ACL case), which still costs less than a second build with its own runs of the cases.
 - In `make mutants` the rows of the ACL rule updater take longest, because their build check
@@ -216,6 +222,6 @@ the macro rows of a bank, which placement buffers.
   allocator's exclusive ownership, the allocator sharing of the trie and ECMP updaters and the
   response bound at the block's ports are not proved. Each of these is checked by a concurrent
   assertion in every top-level case instead (see the verification plan, section Formal properties).
-- Not run on the final RTL: place and route, equivalence checking of the netlist and a gate-level
-  test. The testbench repeats some scaffolding
-  between the unit testbenches that a shared package would remove.
+- Not run on the final RTL: place and route, equivalence checking of the whole netlist and a
+  gate-level test. The testbench repeats some scaffolding between the unit testbenches that a shared
+  package would remove.
