@@ -205,15 +205,19 @@ the macro rows of a bank, which placement buffers.
 - The allocator meets 575 MHz by only 7.9 ps when synthesized alone, on the path from the request
   size through the plan of every memory. The same logic before the split missed by 24.9 ps on that
   path.
-- CI aims at half an hour, which has not been shown. The last full run that finished, before the
-  present settings, took 58.6 minutes for lint, test, elab and mutants. A run of `.ci/run` with the
-  present settings, started on a machine that was also running a whole-block synthesis and a
-  262,144-prefix memory run, had finished lint, elab, the proofs (7 of 7) and the mutants after about
-  40 minutes and was still in `make test` after 55 minutes.
-- The tests `tb/add_delete_back_to_back` and `tb/host_reset_mid_move` each failed one seed in that
-  run, because a scenario they claim depended on chance: a commit landing between two lookups, and a
-  reset landing inside a host add. Both now keep going until the scenario is reached and pass both
-  seeds in both simulators; they were rerun alone, not in a full CI run.
+- CI aims at half an hour, which has not been shown. The last run of `.ci/run`, on a fresh clone of
+  the commit before the last test, mutation-table and coverage-table fixes, took 57.2 minutes on a
+  machine that was also running a whole-block synthesis and a 262,144-prefix memory run. In it lint
+  and elab were clean, the proofs passed (7 of 7), `make test` gave 358 runs passed and 4 failed, the
+  mutants 56 killed, 2 waived and 6 not killed, and coverage reached 99.1% of lines and 98.1% of
+  branches but failed on an exclusion whose line had gone.
+- The four failed runs were one seed each of `tb/add_delete_back_to_back` and `tb/host_reset_mid_move`
+  in both simulators, because a scenario they claim depended on chance: a commit landing between two
+  lookups, and a reset landing inside a host add. Both cases now keep going until the scenario is
+  reached and pass both seeds in both simulators. The six mutation rows had lines moved or gone after a
+  late timing change; they were realigned or redrawn and each was rerun and killed. The stale exclusion
+  was removed and the coverage check passes on that run's data. These were rerun alone, not in a full
+  CI run.
 - Line coverage in Verilator adds about 64% to the run time of a top-level case (measured on a short
   ACL case), which still costs less than a second build with its own runs of the cases.
 - In `make mutants` the rows of the ACL rule updater take longest, because their build check
