@@ -110,7 +110,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
 | Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 84.9% (missed; seed 2 of `make test`: 85.7%) | `make figures` (alloc_fill) |
-| Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 98.9 at 200 prefixes (the 256k run was not made) | `make figures` (memstats) |
+| Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=memstats_concentrated_random_step` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
 | Maintenance slots of one host update, most seen at full size | none set (derived: 71) | 71 | `make host-fill` |
@@ -189,11 +189,10 @@ the macro rows of a bank, which placement buffers.
 - The ECMP member RAM is built as two banks of 5,120 words, three 2048x39 macros each, where the macro
   map has one bank of five macros. The reorder buffer's side RAM has a word wider than 64 bits and takes
   two 128x64 register files, where the map has one.
-- The 256k-prefix memory run has not been made. Loading through the command port takes about 340
-  cycles a prefix, so a 256k case takes about 88 million cycles, about four hours in the team simulator.
-  The largest run made, 32,768 prefixes of the /24-concentrated random-step case, took 127.4 bits per
-  prefix. The step of the random value distribution scales with the count, so a smaller table is not a
-  scaled copy of the 256k one, and this figure does not predict the 256k one.
+- Of the nine 262,144-prefix memory runs of `make figures-full`, only the /24-concentrated random-step
+  case has been made. It loaded 262,144 prefixes through the command port in 12,481 s in Verilator
+  (about 310 cycles a prefix), on the RTL before the splits, walk and resolver changes of this version,
+  which do not change the trie's shape.
 - The ACL rule updater, the host updater, the route update planner, the allocator and the top level
   were split into sub-modules, so that no RTL file is over 600 lines of logic. The equivalence checker
   proved the host split and the top-level split equivalent to the single modules, the latter with every
