@@ -191,8 +191,8 @@ the macro rows of a bank, which placement buffers.
   two 128x64 register files, where the map has one.
 - Of the nine 262,144-prefix memory runs of `make figures-full`, only the /24-concentrated random-step
   case has been made. It loaded 262,144 prefixes through the command port in 12,481 s in Verilator
-  (about 310 cycles a prefix), on the RTL before the splits, walk and resolver changes of this version,
-  which do not change the trie's shape.
+  (about 310 cycles a prefix), on the RTL as it stood before this version's splits and timing changes,
+  and was not repeated on the final RTL.
 - The ACL rule updater, the host updater, the route update planner, the allocator and the top level
   were split into sub-modules, so that no RTL file is over 600 lines of logic. The equivalence checker
   proved the host split and the top-level split equivalent to the single modules, the latter with every
