@@ -534,7 +534,9 @@ value       127:0         15:0           boundary value
 =========== ============= ============== =====================================
 
 Protocol and DSCP map through direct tables (256 and 64 entries, 9-bit class)
-to a class, one class per value in the default configuration.
+to a class, one class per value in the default configuration. Maintenance
+slots write these tables but never read them, and the classifier has no read
+path for them.
 
 Matcher
 ~~~~~~~
@@ -542,7 +544,8 @@ Matcher
 Each field has a class-vector RAM of 1,024-bit words, bit ``r`` set when rule
 ``r`` matches the class. The six vectors are ANDed with the rule-valid
 vector in flops, and a pipelined encoder picks the lowest set bit. The action
-RAM holds the 8-bit action of each rule.
+RAM holds the 8-bit action of each rule. Like the protocol and DSCP tables, it
+is written by maintenance slots and never read by them.
 
 Rule write and delete
 ~~~~~~~~~~~~~~~~~~~~~

@@ -154,7 +154,6 @@ module pnj_acl_classifier
 
   class_t [1:0] table_class;
   logic   [1:0] table_perr;
-  logic   [1:0] table_read;
 
   for (genvar field = FieldProto; field <= FieldDscp; field++) begin : gen_table
     localparam int unsigned Depth = (field == FieldProto) ? ProtoDepth : DscpDepth;
@@ -167,7 +166,6 @@ module pnj_acl_classifier
     logic        push;
     logic        fifo_valid;
     class_t      fifo_word;
-    logic        read_here;
     logic        write_here;
     logic        ram_req;
     logic        ram_we;
@@ -177,8 +175,6 @@ module pnj_acl_classifier
     table_addr_t lookup_addr;
 
     assign push = wdata_i.valid && (wdata_i.mem == Mem);
-    assign read_here = (table_kind == SlotMaint) && table_carry.op.rd_en
-        && (table_carry.op.rd_mem == Mem);
     assign write_here = (table_kind == SlotMaint) && table_carry.op.wr_en
         && (table_carry.op.wr_mem == Mem);
 
@@ -204,14 +200,12 @@ module pnj_acl_classifier
     assign pop_o[Pop] = write_here;
 
     always_comb begin
-      ram_req = sweep_i || table_lookup || read_here || write_here;
+      ram_req = sweep_i || table_lookup || write_here;
       ram_we  = sweep_i || write_here;
       if (sweep_i) begin
         ram_addr = table_addr_t'(sweep_index_i);
       end else if (write_here) begin
         ram_addr = table_addr_t'(table_carry.op.wr_addr);
-      end else if (read_here) begin
-        ram_addr = table_addr_t'(table_carry.op.rd_addr);
       end else begin
         ram_addr = lookup_addr;
       end
@@ -233,16 +227,13 @@ module pnj_acl_classifier
     );
 
     assign table_class[field-FieldProto] = ram_rdata;
-    assign table_perr[field-FieldProto] = ram_rperr;
+    assign table_perr[field-FieldProto]  = ram_rperr;
 
-    // the read lands with the slot at the output stage
-    assign table_read[field-FieldProto]  = (kind_q[SearchCycles] == SlotMaint)
-        && carry_q[SearchCycles].op.rd_en && (carry_q[SearchCycles].op.rd_mem == Mem);
-
-    `PNJ_ASSERT(one_access_a, !(read_here && write_here))
+    // the tables are written by maintenance slots but never read by them
+    `PNJ_ASSERT(no_read_a,
+                !(table_kind == SlotMaint && table_carry.op.rd_en && table_carry.op.rd_mem == Mem))
     `PNJ_ASSERT(sweep_alone_a, sweep_i |-> table_kind == SlotIdle)
     `PNJ_ASSERT(wdata_present_a, write_here |-> fifo_valid)
-    `PNJ_ASSERT(read_in_range_a, read_here |-> 32'(table_carry.op.rd_addr) < Depth)
     `PNJ_ASSERT(write_in_range_a, write_here |-> 32'(table_carry.op.wr_addr) < Depth)
   end
 
@@ -288,16 +279,9 @@ module pnj_acl_classifier
         ret_word_o  = search_ret_word[field];
       end
     end
-    for (int table_index = 0; table_index < 2; table_index++) begin
-      if (table_read[table_index]) begin
-        ret_valid_o = 1'b1;
-        ret_perr_o  = table_perr[table_index];
-        ret_word_o  = AddrBoundWidth'(table_class[table_index]);
-      end
-    end
   end
 
-  `PNJ_ASSERT(one_return_a, $onehot0({search_ret_valid, table_read}))
+  `PNJ_ASSERT(one_return_a, $onehot0(search_ret_valid))
   `PNJ_ASSERT(search_in_step_a, search_ret_valid != '0 |-> kind_q[SearchCycles] == SlotMaint)
 
 endmodule

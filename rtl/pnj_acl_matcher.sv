@@ -280,7 +280,6 @@ module pnj_acl_matcher
   logic       action_push;
   logic       action_fifo_valid;
   action_t    action_fifo_word;
-  logic       action_read_here;
   logic       action_write_here;
   logic       action_req;
   logic       action_we;
@@ -327,7 +326,6 @@ module pnj_acl_matcher
   assign select_rule = {select_group, select_first_q[select_group]};
   assign action_lookup = (select_kind_q == SlotLookup) && select_any && !select_fault.valid;
   assign action_push = wdata_i.valid && (wdata_i.mem == MemAclAction);
-  assign action_read_here = reads(select_kind_q, select_op_q, MemAclAction);
   assign action_write_here = writes(select_kind_q, select_op_q, MemAclAction);
 
   pnj_acl_wdata #(
@@ -346,14 +344,12 @@ module pnj_acl_matcher
   assign pop_o[PopAction] = action_write_here;
 
   always_comb begin
-    action_req = sweep_i || action_lookup || action_read_here || action_write_here;
+    action_req = sweep_i || action_lookup || action_write_here;
     action_we  = sweep_i || action_write_here;
     if (sweep_i) begin
       action_addr = acl_addr_t'(sweep_index_i);
     end else if (action_write_here) begin
       action_addr = acl_addr_t'(select_op_q.wr_addr);
-    end else if (action_read_here) begin
-      action_addr = acl_addr_t'(select_op_q.rd_addr);
     end else begin
       action_addr = select_rule;
     end
@@ -394,11 +390,8 @@ module pnj_acl_matcher
   end
 
   // action stage
-  logic action_read;
-
-  assign action_read = reads(action_kind_q, action_op_q, MemAclAction);
   assign kind_o = action_kind_q;
-  assign op_o = action_op_q;
+  assign op_o   = action_op_q;
 
   always_comb begin
     fault_o = action_fault_q;
@@ -411,10 +404,6 @@ module pnj_acl_matcher
 
     ret_perr_o = action_ret_perr_q;
     ret_data_o = RetDataWidth'(action_ret_data_q);
-    if (action_read) begin
-      ret_perr_o = action_rperr;
-      ret_data_o = RetDataWidth'(action_rdata);
-    end
   end
 
   `PNJ_ASSERT(sweep_alone_a, sweep_i |-> kind_i == SlotIdle)
@@ -423,10 +412,9 @@ module pnj_acl_matcher
   `PNJ_ASSERT(valid_present_a, valid_write |-> valid_fifo_valid)
   `PNJ_ASSERT(valid_read_range_a, valid_read |-> 32'(match_op_q.rd_addr) < NumAclRules)
   `PNJ_ASSERT(valid_write_range_a, valid_write |-> 32'(match_op_q.wr_addr) < NumAclRules)
-  `PNJ_ASSERT(action_access_a, !(action_read_here && action_write_here))
+  `PNJ_ASSERT(action_no_read_a, !reads(select_kind_q, select_op_q, MemAclAction))
   `PNJ_ASSERT(action_present_a, action_write_here |-> action_fifo_valid)
-  `PNJ_ASSERT(action_read_range_a, action_read_here |-> 32'(select_op_q.rd_addr) < ActionDepth)
   `PNJ_ASSERT(action_write_range_a, action_write_here |-> 32'(select_op_q.wr_addr) < ActionDepth)
-  `PNJ_ASSERT(action_alone_a, !(action_lookup && (action_read_here || action_write_here)))
+  `PNJ_ASSERT(action_alone_a, !(action_lookup && action_write_here))
 
 endmodule

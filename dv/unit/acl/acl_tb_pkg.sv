@@ -232,6 +232,17 @@ package acl_tb_pkg;
       return NumRules;
     endfunction
 
+    // the protocol, dscp and action tables are written by maintenance slots but never read
+    function bit readable(int unsigned mem);
+      return mem != ProtoMem && mem != DscpMem && mem != ActionMem;
+    endfunction
+
+    function int unsigned random_readable();
+      int unsigned mem;
+      do mem = pick(FirstMem, ValidMem); while (!readable(mem));
+      return mem;
+    endfunction
+
     function int unsigned level_mem(int unsigned field, int unsigned level);
       return FirstMem + NumLevels * field + level;
     endfunction
@@ -705,7 +716,7 @@ package acl_tb_pkg;
     function void random_read(inout maint_op_t op, input int unsigned avoid);
       int unsigned mem;
       do begin
-        mem = pick(FirstMem, ValidMem);
+        mem = random_readable();
       end while (mem == avoid);
       op.rd_en   = 1'b1;
       op.rd_mem  = mem_id_t'(mem);

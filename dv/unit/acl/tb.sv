@@ -219,6 +219,7 @@ module tb;
   // every word of every memory by a maintenance read, with lookups in between
   task automatic read_back(int unsigned lookup_percent);
     for (int unsigned mem = FirstMem; mem <= ValidMem; mem++) begin
+      if (!bench.readable(mem)) continue;
       for (int unsigned a = 0; a < bench.mem_depth(mem); a++) bench.queue_read(mem, a);
     end
     finish_queue(lookup_percent);
@@ -243,7 +244,9 @@ module tb;
       idle(Latency + 2);
       bench.plan_flips(flipped);
       backdoor();
-      foreach (flipped[i]) bench.queue_read(flipped[i].mem, flipped[i].addr);
+      foreach (flipped[i]) begin
+        if (bench.readable(flipped[i].mem)) bench.queue_read(flipped[i].mem, flipped[i].addr);
+      end
       for (int unsigned i = 0; i < 400; i++) begin
         flip = flipped[bench.rand32()%flipped.size()];
         if (bench.chance(50) && bench.word_probe(flip.mem, flip.addr, probe)) begin
@@ -323,7 +326,7 @@ module tb;
 
     // reset among lookups and returns
     bench.stage = "reset in lookups";
-    for (int i = 0; i < 200; i++) bench.queue_read(bench.pick(FirstMem, ValidMem), 0);
+    for (int i = 0; i < 200; i++) bench.queue_read(bench.random_readable(), 0);
     run(bench.pick(50, 400), 60, 30);
     reset_unit();
     bench.stage = "after second reset";
