@@ -547,6 +547,9 @@ vector in flops, and a pipelined encoder picks the lowest set bit. The action
 RAM holds the 8-bit action of each rule. Like the protocol and DSCP tables, it
 is written by maintenance slots and never read by them.
 
+A class-vector RAM is written only from its copy register (see `Copy
+register`_) and by the sweep, and has no write-data FIFO.
+
 Rule write and delete
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -554,10 +557,17 @@ Rule write and delete
 Per address and port field it keeps the number of boundaries in use, a
 512-bit map of the classes in use and a 512-bit map of the classes that lie
 inside the range of the rule being written. A free class is found by a search
-over the map, 64 classes per step. Reads are issued up to eight ahead of their
-returns, which wait in an eight-entry buffer of boundary words. A class vector
-is kept whole only by the steps that write it back, a class copy and the
-column pass, which keep up to four in flight.
+over the map, 64 classes per step. Reads are issued up to 32 ahead of their
+returns, which wait in a 32-entry buffer that keeps the boundary word, or the
+rule's bit of a class vector, of each return. A read takes 27 cycles from the
+updater's slot register through the slot issuer, the scheduler and the ACL
+back to the updater's buffer, so a step that streams reads, or writes made
+from the returns of its reads, issues one slot a cycle whenever the slot
+issuer grants one. No class vector comes back to the updater whole. The class
+copy and the column pass are done at the class-vector RAM by its copy
+register, which saves a buffer of 1,024-bit words in the updater and a deep
+write-data FIFO at each class-vector RAM, both of which a stream at one slot a
+cycle would need.
 
 A rule's range in a field starts at a boundary on its low end unless that is
 0, and ends at a boundary on the value after its high end unless that is the
@@ -580,19 +590,31 @@ A rule write runs these steps:
    An existing boundary has its ``refcount`` raised. A new boundary takes a
    free class, the vector of the class it splits is copied into that class,
    the ranks from the top down to the insert rank move up by one, and the new
-   word is written last. Every intermediate state holds one duplicate
+   word is written last. The copy is a copy read of the split class and,
+   once that read has returned with good parity, a write of the newest copy
+   word into the new class. Every intermediate state holds one duplicate
    boundary and classifies exactly as before.
-#. Per field, every class vector in use is read and written back with the
-   rule's bit set for the classes inside the range. For protocol and DSCP the
-   bit is set in the class of the rule's value, or in every class for any.
+#. The column pass gives every class vector in use the rule's bit: set for
+   the classes inside the range and clear for the others. For protocol and
+   DSCP the bit is set in the class of the rule's value, or in every class
+   for any. Each class takes a copy read and a bit write. The pass is one
+   stream over the six fields in order, in which the bit write of a class
+   follows the copy read of the next class, so that no copy read is the slot
+   directly ahead of its own write. The last bit write follows the one before
+   it, or, when the stream holds a single class, waits until its read has
+   returned. Unused classes of a range field are skipped by a search of the
+   map of classes in use, which finds the next class in use in the cycle it
+   is needed.
 #. The action is written, then the rule-valid bit, which is the commit.
 
 A read with bad parity after step 3 ends the step it is in. A move that ends
 early is moved back, the class taken for it is freed, and the edges already
-placed are released in reverse order. When the column pass was the step that
-ended, the column is then cleared as a delete clears it, up to the class whose
-read failed, which the column pass had not written. The command completes
-PARITY with the tables as they were.
+placed are released in reverse order. The column pass issues no further slot
+once a return has bad parity, but its bit writes run ahead of its returns, so
+it has written the bad class and may have written some classes after it. A
+bit write keeps a bad word bad. After the releases the whole column is
+cleared as a delete clears it. The command completes PARITY with the tables
+as they were.
 
 A rule delete reads the rule-valid bit (NOT_FOUND when it is clear), scans
 the four range fields as a write does and reads the protocol and DSCP
@@ -603,11 +625,12 @@ each edge is released. Its boundary is read, and either its ``refcount`` is
 lowered, or at 1 the ranks above it move down by one from the bottom up, the
 top rank is written unused and the class is freed. The classes on either side
 of a released boundary then agree in the bit of every valid rule, so they
-merge without a lookup seeing a change. Last, the column is cleared: every
-class vector in use is read and written back with the rule's bit clear. A
+merge without a lookup seeing a change. Last, the column is cleared by the
+stream of the column pass with the rule's bit clear in every class in use. A
 parity error in a release moves back what was moved and ends the releases,
 and the column is still cleared after them. A parity error in the column clear
-ends it. Either way the command completes OK with
+does not end it, because the bit write clears the rule's bit in the bad word
+as well and keeps its parity bad. Either way the command completes OK with
 ``IRQ_STATUS.UPDATE_PARITY`` raised.
 
 A second parity error during an undo cannot be moved past, so it ends the
@@ -730,17 +753,21 @@ walk        57      follow ``key`` as a lookup and return every word read
 rd_en       56      read
 rd_copy     55      the read also loads the copy register
 rd_mem      54:48   memory id of the read
-rd_addr     47:29   word address of the read
+rd_addr     47:29   word address of the read, or in a bit write the bit
+                    (38:29) and its new value (39)
 wr_en       28      write
 wr_mem      27:21   memory id of the write
 wr_addr     20:2    word address of the write
-wr_src      1:0     0 FIFO, 1 newest copy word, 2 second newest copy word
+wr_src      1:0     0 FIFO, 1 newest copy word, 2 second newest copy word,
+                    3 bit write
 =========== ======= =========================================================
 
 A walk follows its key exactly as a lookup does, recirculation
 included, and every memory it reads returns the word. A unit acts only on
 ops that name its own memories. A two-bank memory reads one bank and writes
 the other in the same slot, and never reads and writes one bank in a slot.
+A bit write carries no read (``rd_en = 0``), and only the ACL class-vector
+RAMs take it.
 
 Write data
 ~~~~~~~~~~
@@ -750,7 +777,22 @@ the broadcast write-data bus when it issues the slot, into the FIFO of the
 named memory, and the write slot pops that FIFO as it passes the memory.
 Slots reach every memory in issue order, so data and slot pair up without
 the engine knowing when the slot arrives. The engine holds one credit per FIFO
-entry. FIFOs are four entries deep except the result RAM's.
+entry, and a credit comes back when its write slot has passed the memory. FIFOs
+are four entries deep except those below, whose memories take streams of
+writes:
+
+============================== ===== ==========================================
+Memory                         Depth Stream
+============================== ===== ==========================================
+result RAM                     16    every word of a shifted copy
+ACL boundary level 8, each     8     every fourth slot of an ACL boundary move,
+field                                with a credit back 22 cycles after issue
+ACL protocol and DSCP tables   32    every slot of the table fill of the first
+                                     ACL write after reset, with a credit back
+                                     23 cycles after issue
+============================== ===== ==========================================
+
+The ACL class-vector RAMs have no FIFO and take no FIFO write.
 
 Copy register
 ~~~~~~~~~~~~~
@@ -763,6 +805,21 @@ parity of the old one. Before an inserted or removed entry the read runs one
 word ahead of the write, after it two words, and the inserted word comes from
 the FIFO in the slot that opens the gap. Banks then alternate throughout, and
 a copy into an ``n``-word array takes at most ``n + 2`` slots.
+
+Each ACL class-vector RAM keeps the words of its last two copy reads, with
+their classes and parity state, and is written only from them.
+``WsrcCopyLast`` writes the newest. A bit write writes the word of the latest
+copy read of its own class, with the bit named in ``rd_addr`` set to the value
+given there. A bad word stays bad in both. The RAM takes no ``WsrcCopyPrev``.
+The word to write is built in a register in the cycle before the write slot
+reaches the RAM, because the parity tree of a 1,025-bit word leaves no time to
+build it from a word just read in the write's own cycle. Two rules follow,
+which the updater keeps and the RAM checks with assertions:
+
+* The copy read that a write takes its word from must not be the slot
+  directly ahead of the write.
+* For a bit write, that read must be one of the two latest copy reads of the
+  RAM ahead of the write.
 
 Returns
 ~~~~~~~

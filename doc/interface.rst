@@ -459,9 +459,11 @@ ACL rule delete
     then completes PARITY with nothing changed. The rule-valid bit is cleared
     first and the class vectors are written after it, so a lookup sees the
     rule wholly or not at all. A parity error met after the rule-valid bit is
-    cleared leaves the unused class boundary in place, or the rule's bit in
-    the class vectors not yet written, completes OK and raises
-    ``IRQ_STATUS.UPDATE_PARITY``. Neither changes any lookup answer.
+    cleared completes OK and raises ``IRQ_STATUS.UPDATE_PARITY``. Met in the
+    release of a boundary, it leaves that boundary in place, unused. The
+    rule's bit is still cleared in every class vector in use, in a word with
+    bad parity as well, which keeps its bad parity. Neither changes any lookup
+    answer.
 
 ECMP write
     Replaces the members of the group, or empties it for a count of 0, OK.
