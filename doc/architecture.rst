@@ -535,8 +535,8 @@ value       127:0         15:0           boundary value
 
 Protocol and DSCP map through direct tables (256 and 64 entries, 9-bit class)
 to a class, one class per value in the default configuration. Maintenance
-slots write these tables but never read them, and the classifier has no read
-path for them.
+slots write these tables but never read them, and the classifier has no
+maintenance read path for them.
 
 Matcher
 ~~~~~~~
@@ -563,7 +563,9 @@ rule's bit of a class vector, of each return. A read takes 27 cycles from the
 updater's slot register through the slot issuer, the scheduler and the ACL
 back to the updater's buffer, so a step that streams reads, or writes made
 from the returns of its reads, issues one slot a cycle whenever the slot
-issuer grants one. No class vector comes back to the updater whole. The class
+issuer grants one. A command completes, and the updater takes the next one,
+only once every read it issued has returned, so that no return of one command
+is taken by the next. No class vector comes back to the updater whole. The class
 copy and the column pass are done at the class-vector RAM by its copy
 register, which saves a buffer of 1,024-bit words in the updater and a deep
 write-data FIFO at each class-vector RAM, both of which a stream at one slot a
@@ -611,10 +613,9 @@ A read with bad parity after step 3 ends the step it is in. A move that ends
 early is moved back, the class taken for it is freed, and the edges already
 placed are released in reverse order. The column pass issues no further slot
 once a return has bad parity, but its bit writes run ahead of its returns, so
-it has written the bad class and may have written some classes after it. A
-bit write keeps a bad word bad. After the releases the whole column is
-cleared as a delete clears it. The command completes PARITY with the tables
-as they were.
+it may have written the bad class and some classes after it. A bit write
+keeps a bad word bad. After the releases the whole column is cleared as a
+delete clears it. The command completes PARITY with the tables as they were.
 
 A rule delete reads the rule-valid bit (NOT_FOUND when it is clear), scans
 the four range fields as a write does and reads the protocol and DSCP
@@ -633,8 +634,9 @@ does not end it, because the bit write clears the rule's bit in the bad word
 as well and keeps its parity bad. Either way the command completes OK with
 ``IRQ_STATUS.UPDATE_PARITY`` raised.
 
-A second parity error during an undo cannot be moved past, so it ends the
-undo where it stands:
+No parity error ends a column clear, the second read of the class whose read
+failed in the column pass included. A second parity error in a move or a
+release of an undo cannot be moved past, so it ends the undo where it stands:
 
 * In the move back of a failed insert, the ranks above the bad word stay one
   rank up. The word below it is then held in two adjacent ranks, which
@@ -785,8 +787,11 @@ writes:
 Memory                         Depth Stream
 ============================== ===== ==========================================
 result RAM                     16    every word of a shifted copy
-ACL boundary level 8, each     8     every fourth slot of an ACL boundary move,
-field                                with a credit back 22 cycles after issue
+ACL boundary level 8, each     12    every second slot of the writes that end
+field                                an ACL boundary move, with a credit back 22
+                                     cycles after issue
+ACL boundary level 7, each     6     every fourth slot of those writes, with a
+field                                credit back 20 cycles after issue
 ACL protocol and DSCP tables   32    every slot of the table fill of the first
                                      ACL write after reset, with a credit back
                                      23 cycles after issue
@@ -812,8 +817,10 @@ their classes and parity state, and is written only from them.
 copy read of its own class, with the bit named in ``rd_addr`` set to the value
 given there. A bad word stays bad in both. The RAM takes no ``WsrcCopyPrev``.
 The word to write is built in a register in the cycle before the write slot
-reaches the RAM, because the parity tree of a 1,025-bit word leaves no time to
-build it from a word just read in the write's own cycle. Two rules follow,
+reaches the RAM, because a word read leaves the RAM late in its cycle, and the
+write data must still pass the parity tree of the RAM wrapper before the
+macros. A word read leaves the RAM in the cycle after its read slot passes it
+and is held in a copy register from the end of that cycle. Two rules follow,
 which the updater keeps and the RAM checks with assertions:
 
 * The copy read that a write takes its word from must not be the slot

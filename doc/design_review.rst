@@ -4,8 +4,11 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and who reported faults they could show with a
 concrete case. DR-1 to DR-12 come from the first review, DR-13 to DR-18
-from a second review of the revised plan. Each fault was fixed in the plan
-as stated, except where the table says otherwise.
+from a second review of the revised plan. DR-19 to DR-26 come from a review,
+on the specification and a description of the change alone, of the change
+that lets the ACL rule updater issue one slot a cycle (bit writes at the
+class-vector RAMs and a 32-read window). Each fault was fixed in the plan as
+stated, except where the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -159,3 +162,65 @@ as stated, except where the table says otherwise.
        cycles shorter. Queueing after acceptance must stay within 9 cycles
        inside the envelope, and the queue depths follow from that.
      - ``tb/latency``, ``tb/rate_burst``
+   * - DR-19
+     - An ACL boundary move ends in a run of writes made from returns that
+       have waited, every second one to level 8 and every fourth to level 7
+       of the field. With 8 and 4 credits against credit loops of 22 and 20
+       cycles the run stalls, about 10 cycles a move.
+     - medium
+     - The level 8 write-data FIFOs are 12 deep and the level 7 ones 6.
+     - ``tb/acl_update_slots`` (cycles per slot of moves across every rank)
+   * - DR-20
+     - With bit writes that need no return, a delete could complete with the
+       column clear's last reads in flight, and the next ACL command would
+       take their returns as its own.
+     - low (the failure it allows is high)
+     - A command completes, and the updater takes the next one, only once
+       every read it issued has returned. The updater already waited for
+       this, and the specification now says so.
+     - ``unit/update_acl`` (commands back to back), assertion
+       ``done_idle_a``
+   * - DR-21
+     - The column clear after a failed column pass reads the bad class again.
+       The interface let that second error end the undo and keep the rule's
+       bit in later classes, while the architecture let the clear go on.
+     - low
+     - No parity error ends a column clear. The second-error rule covers
+       boundary moves and releases only, in both documents.
+     - ``tb/acl_parity_late``, ``unit/update_acl``
+   * - DR-22
+     - The classifier was said to have no read path for the protocol and DSCP
+       tables, which lookups read.
+     - low
+     - It has no maintenance read path for them.
+     - none needed (wording)
+   * - DR-23
+     - The verification plan named neither assertion of the copy-register
+       rules nor a case for bit writes past a bad return or for a column
+       clear that meets a bad word.
+     - low
+     - The plan names both assertions and the cases, in the ACL unit
+       testbenches and ``acl_parity_late``.
+     - ``unit/acl``, ``unit/update_acl``, ``tb/acl_parity_late``
+   * - DR-24
+     - The specification text of the change was missing from the documents
+       the review read.
+     - low
+     - None needed. The text is in the specification of the change.
+     - none
+   * - DR-25
+     - A write that fails near the end of its column pass costs about 30,500
+       slots (the pass, the releases of eight new boundaries and the clear),
+       above the 17,631 of the interface figures.
+     - low
+     - None. The figures are for writes that complete OK, and the design
+       before this change had the same case.
+     - none
+   * - DR-26
+     - A class-vector word with bad parity makes every later ACL write and
+       delete fail PARITY at its scan until reset, because only a column pass
+       would rewrite it and no command reaches one.
+     - medium
+     - None in this change, which does not cause it. It is listed in the
+       known issues of the README.
+     - none

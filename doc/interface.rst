@@ -445,12 +445,13 @@ ACL rule write
     Writes an invalid rule and makes it valid, OK. A valid index completes
     IN_USE, so a replacement is a delete followed by a write. A write that
     would take any field past 512 classes completes TABLE_FULL. May fail
-    PARITY. A second parity error met while a failed write is being undone
-    ends the undo, and the write completes PARITY with the memory id of the
-    first error. The field being undone may then keep some of the rule's
-    boundaries, hold one boundary in two adjacent ranks, and keep the rule's
-    bit in some class vectors. None of these changes a lookup answer, but each
-    kept boundary counts against the 511 of its field until reset.
+    PARITY. A second parity error met in a boundary move or release while a
+    failed write is being undone ends the undo, and the write completes
+    PARITY with the memory id of the first error. The field being undone may
+    then keep some of the rule's boundaries, hold one boundary in two adjacent
+    ranks, and keep the rule's bit in some class vectors. None of these
+    changes a lookup answer, but each kept boundary counts against the 511 of
+    its field until reset.
 
 ACL rule delete
     Makes the rule invalid and clears its bit in every class vector in use,

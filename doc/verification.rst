@@ -160,6 +160,18 @@ host fill      the updater, slot issuer and host table with a stand-in
                come after 80% of the bucket entries are held, with lookups
                of every key written while its chain moves and of every key
                held at the end
+ACL            lookups against a model of every table and against a first-
+               match scan of the rules, maintenance reads and writes of every
+               memory that takes them, copy reads and copy and bit writes of
+               the class vectors with the copy read two or more slots ahead
+               of its write and lookups between, poisoned copies, parity on every read,
+               the sweep from random contents
+ACL updater    the updater, slot issuer and ACL with a stand-in scheduler:
+               random writes and deletes against a model of the boundaries,
+               classes and columns, TABLE_FULL, and parity errors before the
+               check, in a boundary move, in a column pass, in a delete's
+               release and in a delete's column clear, and a second error in
+               an undo
 ============== ==============================================================
 
 The host fill testbench runs in the reduced configuration in ``make test``,
@@ -324,8 +336,15 @@ Test                       Case
 root_chunk_full            every root chunk at 64 children and full results,
                            add and delete under traffic, slots per update
 sweep_random_init          random RAM contents, reset, first lookups and rule
-update_parity_copy         bad word in an array an update copies, and in an ACL
-                           vector a column write reads
+update_parity_copy         bad word in an array a route add copies
+acl_parity_late            a class vector gone bad after the check of a write,
+                           met by its column pass: the write completes PARITY
+                           and the rule's bit is clear in every class in use;
+                           a boundary gone bad in a delete's release, and a
+                           class vector gone bad before a delete's column
+                           clear, which goes on past it: the delete completes
+                           OK with ``UPDATE_PARITY`` raised and the rule's bit
+                           clear in every class in use
 update_parity_walk         bad result word copied by a route add, then a bad
                            root word and a bad VRF entry read by the walk of
                            a route add; each add completes PARITY
@@ -504,6 +523,11 @@ properties are not proved:
 * A maintenance slot reading and writing one bank. The banks are chosen by
   the update planner, which is in no proof, and the stage memory's own
   assertion ``one_bank_access_a`` checks the rule in every simulation.
+* The two rules of the ACL class-vector copy registers (the copy read not
+  directly ahead of its write, and for a bit write one of the two latest copy
+  reads). The order comes from the ACL updater's column stream, which is in
+  no proof, and the matcher's own assertions ``copy_ahead_a`` and
+  ``copy_found_a`` check the rules in every simulation.
 
 Every property is also a concurrent assertion in ``dv/checkers``, bound into
 the unit by ``bind`` and compiled into the top-level testbench, so it runs in
