@@ -186,6 +186,7 @@ module pnj_acl_classifier
 
     pnj_acl_wdata #(
         .Width    ($bits(class_t)),
+        .Depth    (AclTableFifoDepth),
         .SweepWord(BaseClass)
     ) u_wdata_fifo (
         .clk_i      (clk_i),

@@ -15,7 +15,7 @@ package pnj_acl_pkg;
   localparam int unsigned FieldDscp = 5;
 
   // boundary search tree
-  localparam int unsigned NumLevels = 9;
+  localparam int unsigned NumLevels = AclLevels;
   localparam int unsigned LevelWidth = 4;
   localparam int unsigned IndexWidth = NumLevels - 1;
   localparam int unsigned ClassWidth = 9;

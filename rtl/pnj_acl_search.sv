@@ -165,6 +165,7 @@ module pnj_acl_search
 
     pnj_acl_wdata #(
         .Width    ($bits(word_t)),
+        .Depth    (acl_level_fifo_depth(level, WdataDepth)),
         .SweepWord(word_t'(SweepWord))
     ) u_wdata_fifo (
         .clk_i      (clk_i),

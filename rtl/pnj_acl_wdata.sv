@@ -4,6 +4,7 @@ module pnj_acl_wdata
   import pnj_acl_pkg::*;
 #(
     parameter int unsigned Width = 32,
+    parameter int unsigned Depth = WdataDepth,
     parameter logic [Width-1:0] SweepWord = '0
 ) (
     input  logic             clk_i,
@@ -15,7 +16,7 @@ module pnj_acl_wdata
     output logic [Width-1:0] word_o
 );
 
-  localparam int unsigned CountWidth = $clog2(WdataDepth + 1);
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
 
   typedef logic [Width-1:0] word_t;
   typedef logic [CountWidth-1:0] count_t;
@@ -23,27 +24,27 @@ module pnj_acl_wdata
   count_t count_q;
   count_t write_position;
   word_t  head_q;
-  word_t  tail_q   [1:WdataDepth-1];
-  word_t  entries  [WdataDepth];
-  word_t  entries_d[WdataDepth];
+  word_t  tail_q   [1:Depth-1];
+  word_t  entries  [Depth];
+  word_t  entries_d[Depth];
 
-  // The RAM takes its write data straight from the head register, because the parity tree of
-  // a 1,025-bit word leaves no room for a read mux or the sweep select in front of it. Entries
-  // therefore shift down on a pop, and the head resets to the word that the sweep writes.
+  // The RAM takes its write data straight from the head register, so that only the parity tree
+  // lies between a register and the RAM. Entries therefore shift down on a pop, and the head
+  // resets to the word that the sweep writes.
   assign write_position = count_q - count_t'(pop_i);
 
   always_comb begin
     entries[0] = head_q;
-    for (int unsigned entry = 1; entry < WdataDepth; entry++) begin
+    for (int unsigned entry = 1; entry < Depth; entry++) begin
       entries[entry] = tail_q[entry];
     end
   end
 
   always_comb begin
-    for (int unsigned entry = 0; entry < WdataDepth; entry++) begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
       if (push_i && (write_position == count_t'(entry))) begin
         entries_d[entry] = push_word_i;
-      end else if (pop_i && (entry + 1 < WdataDepth)) begin
+      end else if (pop_i && (entry + 1 < Depth)) begin
         entries_d[entry] = entries[entry+1];
       end else begin
         entries_d[entry] = entries[entry];
@@ -62,7 +63,7 @@ module pnj_acl_wdata
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned entry = 1; entry < WdataDepth; entry++) begin
+    for (int unsigned entry = 1; entry < Depth; entry++) begin
       tail_q[entry] <= entries_d[entry];
     end
   end
@@ -71,6 +72,6 @@ module pnj_acl_wdata
   assign word_o  = head_q;
 
   `PNJ_ASSERT(pop_present_a, pop_i |-> count_q != '0)
-  `PNJ_ASSERT(push_room_a, push_i |-> count_q < count_t'(WdataDepth))
+  `PNJ_ASSERT(push_room_a, push_i |-> count_q < count_t'(Depth))
 
 endmodule

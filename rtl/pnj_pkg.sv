@@ -78,6 +78,28 @@ package pnj_pkg;
   localparam mem_id_t MemNone = 7'd127;
   localparam int unsigned NumMem = 78;
 
+  // ACL write-data fifos that take a write every slot or every second slot of an updater stream
+  // are deeper than the others, each by its credit loop
+  localparam int unsigned AclLevels = 9;
+  localparam int unsigned AclLastLevelFifoDepth = 12;
+  localparam int unsigned AclNextLevelFifoDepth = 6;
+  localparam int unsigned AclTableFifoDepth = 32;
+
+  function automatic int unsigned acl_level_fifo_depth(input int unsigned level,
+                                                       input int unsigned depth);
+    if (level == AclLevels - 1) return AclLastLevelFifoDepth;
+    if (level == AclLevels - 2) return AclNextLevelFifoDepth;
+    return depth;
+  endfunction
+
+  function automatic int unsigned acl_fifo_depth(input int unsigned mem, input int unsigned depth);
+    if (mem >= 32'(MemAclBoundBase) && mem < 32'(MemAclProto)) begin
+      return acl_level_fifo_depth((mem - 32'(MemAclBoundBase)) % AclLevels, depth);
+    end
+    if (mem == 32'(MemAclProto) || mem == 32'(MemAclDscp)) return AclTableFifoDepth;
+    return depth;
+  endfunction
+
   // return register sources, in the order of the return array
   localparam int unsigned RetVrf = 0;
   localparam int unsigned RetRoot = 1;

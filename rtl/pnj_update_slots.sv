@@ -159,10 +159,12 @@ module pnj_update_slots
     end
   end
 
-  // the result RAM's fifo is deeper than the others; ids past the last memory have no credit
+  // the result RAM's fifo and some of the ACL's are deeper than the others; ids past the last
+  // memory have no credit
   for (genvar m = 0; m < MemSpace; m++) begin : gen_credit
     if (m < NumMem) begin : gen_mem
-      localparam int unsigned Depth = (m == MemResult) ? ResultFifoDepth : FifoDepth;
+      localparam int unsigned OtherDepth = acl_fifo_depth(m, FifoDepth);
+      localparam int unsigned Depth = (m == MemResult) ? ResultFifoDepth : OtherDepth;
       localparam int unsigned Width = $clog2(Depth + 1);
       localparam logic [Width-1:0] Full = Width'(Depth);
 

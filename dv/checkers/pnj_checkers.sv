@@ -555,7 +555,7 @@ bind pnj_acl_wdata pnj_wdata_checker u_wdata_checker (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .push  (push_i),
-    .full  (count_q == CountWidth'(WdataDepth) && !pop_i),
+    .full  (count_q == CountWidth'(Depth) && !pop_i),
     .pop   (pop_i),
     .empty (!valid_o)
 );

@@ -127,9 +127,14 @@ module tb #(
     errors++;
   endfunction
 
-  // the result RAM's write-data fifo is deeper than the others
+  // the result RAM's write-data fifo is deeper than the others, and so are those of ACL boundary
+  // levels 7 and 8 (memories 32 + 9f + level) and of the ACL protocol and DSCP tables (68, 69)
   function automatic int unsigned depth(input int unsigned mem);
-    return (mem == 32'(MemResult)) ? ResultFifoDepth : FifoDepth;
+    if (mem == 32'(MemResult)) return ResultFifoDepth;
+    if (mem >= 32 && mem < 68 && (mem - 32) % 9 == 8) return 12;
+    if (mem >= 32 && mem < 68 && (mem - 32) % 9 == 7) return 6;
+    if (mem == 68 || mem == 69) return 32;
+    return FifoDepth;
   endfunction
 
   function automatic bit percent(input int unsigned value);
@@ -158,7 +163,7 @@ module tb #(
     request.op.wr_en = percent(write_percent);
     request.op.wr_mem = pick_mem();
     request.op.wr_addr = ptr_t'($urandom);
-    request.op.wr_src = percent(fifo_percent) ? WsrcFifo : wsrc_e'($urandom_range(1, 2));
+    request.op.wr_src = percent(fifo_percent) ? WsrcFifo : wsrc_e'($urandom_range(1, 3));
     request.key.vrf = vrf_t'($urandom);
     request.key.family = family_e'($urandom_range(0, 1));
     request.key.addr = {$urandom, $urandom, $urandom, $urandom};
