@@ -81,6 +81,8 @@ module pnj_acl
   logic       [NumClassifierMem-1:0] classifier_pop;
   slot_kind_e                        classified_kind;
   maint_op_t                         classified_op;
+  slot_kind_e                        next_kind;
+  maint_op_t                         next_op;
   class_t     [       NumFields-1:0] classified_class;
   acl_fault_t                        classified_fault;
   logic                              classified_ret_valid;
@@ -104,6 +106,8 @@ module pnj_acl
       .sweep_index_i(sweep_index_q),
       .kind_o       (classified_kind),
       .op_o         (classified_op),
+      .next_kind_o  (next_kind),
+      .next_op_o    (next_op),
       .class_o      (classified_class),
       .fault_o      (classified_fault),
       .ret_valid_o  (classified_ret_valid),
@@ -130,6 +134,8 @@ module pnj_acl
       .rst_ni       (rst_ni),
       .kind_i       (classified_kind),
       .op_i         (classified_op),
+      .next_kind_i  (next_kind),
+      .next_op_i    (next_op),
       .class_i      (classified_class),
       .fault_i      (classified_fault),
       .ret_perr_i   (classified_ret_perr),
@@ -229,6 +235,8 @@ module pnj_acl
   logic admit_read;
   logic admit_write;
   logic admit_push;
+  logic admit_vector;
+  logic push_vector;
 
   assign admit_read = (admit_i.kind == SlotMaint) && admit_i.op.rd_en
       && (admit_i.op.rd_mem >= MemAclBoundBase) && (admit_i.op.rd_mem <= MemAclValid);
@@ -236,10 +244,15 @@ module pnj_acl
       && (admit_i.op.wr_mem >= MemAclBoundBase) && (admit_i.op.wr_mem <= MemAclValid);
   assign admit_push = wdata_i.valid && (wdata_i.mem >= MemAclBoundBase)
       && (wdata_i.mem <= MemAclValid);
+  assign admit_vector = (admit_i.op.wr_mem >= MemAclVectorBase) && (admit_i.op.wr_mem < MemAclAction);
+  assign push_vector = (wdata_i.mem >= MemAclVectorBase) && (wdata_i.mem < MemAclAction);
 
   `PNJ_ASSERT(idle_while_sweeping_a, sweeping_q |-> admit_i.kind == SlotIdle)
   `PNJ_ASSERT(no_push_while_sweeping_a, sweeping_q |-> !admit_push)
-  `PNJ_ASSERT(fifo_source_a, admit_write |-> admit_i.op.wr_src == WsrcFifo)
+  `PNJ_ASSERT(fifo_source_a, admit_write && !admit_vector |-> admit_i.op.wr_src == WsrcFifo)
+  `PNJ_ASSERT(bit_write_alone_a,
+              admit_write && admit_i.op.wr_src == WsrcCopyBit |-> admit_vector && !admit_i.op.rd_en)
+  `PNJ_ASSERT(no_vector_push_a, admit_push |-> !push_vector)
   `PNJ_ASSERT(walk_alone_a,
               admit_i.kind == SlotMaint && admit_i.op.walk |-> !admit_read && !admit_write)
   `PNJ_ASSERT(read_write_apart_a,

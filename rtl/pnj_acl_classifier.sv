@@ -20,6 +20,8 @@ module pnj_acl_classifier
     input  sweep_index_t                        sweep_index_i,
     output slot_kind_e                          kind_o,
     output maint_op_t                           op_o,
+    output slot_kind_e                          next_kind_o,
+    output maint_op_t                           next_op_o,
     output class_t       [       NumFields-1:0] class_o,
     output acl_fault_t                          fault_o,
     output logic                                ret_valid_o,
@@ -244,6 +246,8 @@ module pnj_acl_classifier
   assign out_lookup = (kind_q[SearchCycles] == SlotLookup);
   assign kind_o = kind_q[SearchCycles];
   assign op_o = carry_q[SearchCycles].op;
+  assign next_kind_o = kind_q[SearchCycles-1];
+  assign next_op_o = carry_q[SearchCycles-1].op;
   assign class_o[FieldProto] = table_class[0];
   assign class_o[FieldDscp] = table_class[1];
 

@@ -8,6 +8,8 @@ module pnj_acl_matcher
     input  logic                              rst_ni,
     input  slot_kind_e                        kind_i,
     input  maint_op_t                         op_i,
+    input  slot_kind_e                        next_kind_i,
+    input  maint_op_t                         next_op_i,
     input  class_t       [     NumFields-1:0] class_i,
     input  acl_fault_t                        fault_i,
     input  logic                              ret_perr_i,
@@ -87,33 +89,42 @@ module pnj_acl_matcher
 
     typedef logic [VectorAddrWidth-1:0] vector_addr_t;
 
-    logic         push;
-    logic         fifo_valid;
-    vector_t      fifo_word;
-    logic         read_here;
-    logic         write_here;
-    logic         ram_req;
-    logic         ram_we;
-    vector_addr_t ram_addr;
+    typedef struct packed {
+      vector_addr_t addr;
+      logic         perr;
+      vector_t      word;
+    } copy_word_t;
 
-    assign push = wdata_i.valid && (wdata_i.mem == Mem);
+    logic               read_here;
+    logic               write_here;
+    logic               ram_req;
+    logic               ram_we;
+    vector_addr_t       ram_addr;
+
+    // copy words, the newest first, each kept from the end of the cycle in which it leaves the ram
+    logic         [1:0] copy_valid_q;
+    copy_word_t   [1:0] copy_q;
+    logic               copy_leaving;
+    vector_addr_t       leaving_addr;
+
+    // write word, built while the write slot is one stage ahead of the ram
+    logic               next_write;
+    logic               next_bit;
+    vector_addr_t       next_addr;
+    logic               copy_ahead;
+    logic               take_leaving;
+    logic               take_newest;
+    vector_t            source_word;
+    logic               source_perr;
+    vector_t            write_word;
+    vector_t            write_word_q;
+    logic               write_perr_q;
+    logic               write_leaving_q;
+    logic               write_built_q;
+
     assign read_here = reads(kind_i, op_i, Mem);
     assign write_here = writes(kind_i, op_i, Mem);
-
-    pnj_acl_wdata #(
-        .Width    ($bits(vector_t)),
-        .SweepWord('0)
-    ) u_wdata_fifo (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .push_i     (push),
-        .push_word_i(wdata_i.data[VectorWidth-1:0]),
-        .pop_i      (write_here),
-        .valid_o    (fifo_valid),
-        .word_o     (fifo_word)
-    );
-
-    assign pop_o[field] = write_here;
+    assign pop_o[field] = 1'b0;
 
     always_comb begin
       ram_req = sweep_i || (kind_i == SlotLookup) || read_here || write_here;
@@ -129,6 +140,8 @@ module pnj_acl_matcher
       end
     end
 
+    // The perr of a word leaving the ram comes off its parity tree too late to join the write word,
+    // so the write takes it from the newest copy word, where the word has landed by then.
     pnj_ram_sp #(
         .Depth(Depth),
         .Width(VectorWidth)
@@ -138,20 +151,89 @@ module pnj_acl_matcher
         .req_i    (ram_req),
         .we_i     (ram_we),
         .addr_i   (ram_addr),
-        .wdata_i  (fifo_word),
-        .wpoison_i(1'b0),
+        .wdata_i  (write_word_q),
+        .wpoison_i(write_leaving_q ? copy_q[0].perr : write_perr_q),
         .rdata_o  (vector_rdata[field]),
         .rperr_o  (vector_rperr[field])
     );
 
     assign vector_read[field] = reads(match_kind_q, match_op_q, Mem);
 
+    // copy reads
+    assign copy_leaving = vector_read[field] && match_op_q.rd_copy;
+    assign leaving_addr = vector_addr_t'(match_op_q.rd_addr);
+    assign copy_ahead = read_here && op_i.rd_copy;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_valid_q <= '0;
+      end else if (copy_leaving) begin
+        copy_valid_q <= {copy_valid_q[0], 1'b1};
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (copy_leaving) begin
+        copy_q[1] <= copy_q[0];
+        copy_q[0] <= '{addr: leaving_addr, perr: vector_rperr[field], word: vector_rdata[field]};
+      end
+    end
+
+    // source of the next write: the newest copy word, or for a bit write the newest of its class
+    assign next_write = writes(next_kind_i, next_op_i, Mem);
+    assign next_bit   = (next_op_i.wr_src == WsrcCopyBit);
+    assign next_addr  = vector_addr_t'(next_op_i.wr_addr);
+
+    always_comb begin
+      take_leaving = copy_leaving && (!next_bit || leaving_addr == next_addr);
+      take_newest  = !take_leaving && copy_valid_q[0] && (!next_bit || copy_q[0].addr == next_addr);
+      if (take_leaving) begin
+        source_word = vector_rdata[field];
+      end else if (take_newest) begin
+        source_word = copy_q[0].word;
+      end else begin
+        source_word = copy_q[1].word;
+      end
+      source_perr = take_newest ? copy_q[0].perr : copy_q[1].perr;
+      write_word  = source_word;
+      if (next_bit) begin
+        write_word[bit_write_rule(next_op_i.rd_addr)] = bit_write_value(next_op_i.rd_addr);
+      end
+    end
+
+    // the sweep writes the reset word
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_word_q <= '0;
+        write_perr_q <= 1'b0;
+        write_leaving_q <= 1'b0;
+        write_built_q <= 1'b0;
+      end else begin
+        write_built_q <= next_write;
+        if (next_write) begin
+          write_word_q <= write_word;
+          write_perr_q <= source_perr;
+          write_leaving_q <= take_leaving;
+        end
+      end
+    end
+
     `PNJ_ASSERT(one_access_a, !(read_here && write_here))
-    `PNJ_ASSERT(wdata_present_a, write_here |-> fifo_valid)
     `PNJ_ASSERT(read_in_range_a, read_here |-> 32'(op_i.rd_addr) < Depth)
     `PNJ_ASSERT(write_in_range_a, write_here |-> 32'(op_i.wr_addr) < Depth)
     `PNJ_ASSERT(class_in_range_a,
                 kind_i == SlotLookup && !fault_i.valid |-> 32'(class_i[field]) < Depth)
+
+    // copy writes only, each from a word that has left the ram by the time the write word is built
+    `PNJ_ASSERT(copy_source_a, next_write |-> next_op_i.wr_src inside {WsrcCopyLast, WsrcCopyBit})
+    `PNJ_ASSERT(copy_ahead_a,
+                next_write && copy_ahead |-> next_bit && vector_addr_t'(op_i.rd_addr) != next_addr)
+    `PNJ_ASSERT(copy_found_a,
+                next_write |-> (copy_ahead ? (copy_leaving ? take_leaving : take_newest)
+                                           : (take_leaving || take_newest
+                                              || (!copy_leaving && copy_valid_q[1]
+                                                  && (!next_bit || copy_q[1].addr == next_addr)))))
+    `PNJ_ASSERT(write_built_a, write_here |-> write_built_q)
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -76,6 +76,22 @@ package pnj_acl_pkg;
     endcase
   endfunction
 
+  // a bit write names the rule's bit and its new value in the read address
+  function automatic ptr_t bit_write_field(input rule_t rule, input logic value);
+    return ptr_t'({value, rule});
+  endfunction
+
+  // each takes its own bits of the read address
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rule_t bit_write_rule(input ptr_t field);
+    return rule_t'(field);
+  endfunction
+
+  function automatic logic bit_write_value(input ptr_t field);
+    return field[AclRuleWidth];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // bit of wdata_pop_o and of the push decode for a memory id
   function automatic int unsigned acl_mem_index(input mem_id_t mem);
     return int'(mem) - int'(MemAclBoundBase);

@@ -342,7 +342,8 @@ package pnj_pkg;
   typedef enum logic [1:0] {
     WsrcFifo = 2'd0,
     WsrcCopyLast = 2'd1,
-    WsrcCopyPrev = 2'd2
+    WsrcCopyPrev = 2'd2,
+    WsrcCopyBit = 2'd3
   } wsrc_e;
 
   typedef struct packed {

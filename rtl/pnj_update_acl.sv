@@ -38,6 +38,7 @@ module pnj_update_acl
   logic                              late_perr_q;
   logic                              column_dirty_q;
   logic                              clearing_q;
+  logic                              clear_perr_q;
   logic                              setup_q;
   rank_t      [  NumRangeFields-1:0] count_q;
 
@@ -92,7 +93,6 @@ module pnj_update_acl
   rank_t                             head_rank;
   logic                              pop;
   logic                              issue;
-  logic                              skip;
   logic                              idle;
   logic                              final_load;
   inflight_t                         inflight;
@@ -106,8 +106,15 @@ module pnj_update_acl
 
   class_t                            free_class_id;
 
-  logic                              used;
   logic                              query_inside;
+
+  // column stream: the next class to read, found a cycle ahead
+  logic                              next_any;
+  class_t                            next_class;
+  logic                              column_has;
+  class_t                            column_next;
+  logic                              column_ready_q;
+  class_t                            column_class_q;
 
   assign acl_ready_o = (state_q == StIdle) && !done_q;
   assign unused_ret  = ^{issued_mtag_i, ret_i};
@@ -131,7 +138,8 @@ module pnj_update_acl
       .edge_class_i  (edge_class_q),
       .edge_word_i   (edge_word_q),
       .edge_rank_i   (edge_rank_q),
-      .used_i        (used),
+      .column_ready_i(column_ready_q),
+      .column_class_i(column_class_q),
       .query_inside_i(query_inside),
       .cmp_valid_i   (cmp_valid),
       .bit_valid_i   (bit_valid),
@@ -143,7 +151,6 @@ module pnj_update_acl
       .head_rank_o   (head_rank),
       .pop_o         (pop),
       .issue_o       (issue),
-      .skip_o        (skip),
       .idle_o        (idle),
       .final_load_o  (final_load),
       .inflight_o    (inflight),
@@ -189,6 +196,8 @@ module pnj_update_acl
       .alloc_i       (alloc),
       .free_i        (free_class),
       .free_class_i  (free_class_id),
+      .next_from_i   (item_q),
+      .column_class_i(column_class_q),
       .edge_present_o(edge_present),
       .edge_equal_o  (edge_equal),
       .edge_pos_o    (edge_pos),
@@ -198,7 +207,8 @@ module pnj_update_acl
       .cmp_valid_o   (cmp_valid),
       .alloc_valid_o (alloc_valid),
       .alloc_class_o (alloc_class),
-      .used_o        (used),
+      .next_any_o    (next_any),
+      .next_class_o  (next_class),
       .query_inside_o(query_inside),
       .bit_valid_o   (bit_valid),
       .stack_top_o   (stack_top),
@@ -228,6 +238,30 @@ module pnj_update_acl
     end
   end
 
+  // column cursor: a range field reads its classes in use, a table every class
+  always_comb begin
+    if (column_q < 3'(NumRangeFields)) begin
+      column_has  = next_any;
+      column_next = next_class;
+    end else begin
+      column_has  = item_q < rank_t'(vector_depth(32'(column_q)));
+      column_next = class_t'(item_q);
+    end
+  end
+
+  // the candidate found from the cursor is dropped when the cursor moves
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      column_ready_q <= 1'b0;
+    end else begin
+      column_ready_q <= (state_q == StColumn) && items_left_q && column_has && !issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    column_class_q <= column_next;
+  end
+
   // sequencing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -243,6 +277,7 @@ module pnj_update_acl
       late_perr_q <= 1'b0;
       column_dirty_q <= 1'b0;
       clearing_q <= 1'b0;
+      clear_perr_q <= 1'b0;
       dup_seen_q <= 1'b0;
       setup_q <= 1'b0;
       count_q <= '0;
@@ -264,15 +299,18 @@ module pnj_update_acl
       update_parity_q <= 1'b0;
 
       // stream issue
-      if (issue || skip) begin
+      if (issue && state_q != StColumn) begin
         if (item_q == item_last_q) begin
           items_left_q <= 1'b0;
         end
         item_q <= move_up_q ? item_q - 1'b1 : item_q + 1'b1;
       end
 
-      // a bad return ends the stream; later returns of it are dropped
-      if (pop && head.perr && !stream_fail_q) begin
+      // A bad return ends the stream, and later returns of it are dropped. The column clear goes
+      // on, since its bit writes keep a bad word bad.
+      if (pop && head.perr && state_q == StColumn && clearing_q) begin
+        clear_perr_q <= 1'b1;
+      end else if (pop && head.perr && !stream_fail_q) begin
         stream_fail_q <= 1'b1;
         move_fail_rank_q <= head_rank;
         if (!perr_q) begin
@@ -298,6 +336,7 @@ module pnj_update_acl
             late_perr_q <= 1'b0;
             column_dirty_q <= 1'b0;
             clearing_q <= 1'b0;
+            clear_perr_q <= 1'b0;
           end
         end
 
@@ -501,7 +540,6 @@ module pnj_update_acl
                 column_q <= '0;
                 field_q <= '0;
                 item_q <= '0;
-                item_last_q <= rank_t'(ClassDepth - 1);
                 items_left_q <= 1'b1;
                 move_up_q <= 1'b0;
                 stream_fail_q <= 1'b0;
@@ -514,27 +552,34 @@ module pnj_update_acl
         end
 
         StColumn: begin
+          // one stream over the six fields
+          if (issue) begin
+            item_q <= rank_t'(column_class_q) + 1'b1;
+          end else if (items_left_q && !column_has) begin
+            if (column_q == 3'(NumFields - 1)) begin
+              items_left_q <= 1'b0;
+            end else begin
+              column_q <= column_q + 1'b1;
+              field_q  <= field_t'(column_q + 1'b1);
+              item_q   <= '0;
+            end
+          end
+
           if (idle) begin
             if (stream_fail_q && !clearing_q) begin
               rollback_q <= 1'b1;
               column_dirty_q <= 1'b1;
               state_q <= StRelease;
               edge_q <= EdBegin;
-            end else if (stream_fail_q || column_q == 3'(NumFields - 1)) begin
+            end else begin
               columns_done_q <= !clearing_q;
               state_q <= clearing_q ? StFinish : StAction;
               if (rollback_q) begin
                 status_q <= StatusParity;
                 detail_q <= 8'(perr_mem_q);
               end else begin
-                update_parity_q <= clearing_q && (late_perr_q || stream_fail_q);
+                update_parity_q <= clearing_q && (late_perr_q || clear_perr_q);
               end
-            end else begin
-              column_q <= column_q + 1'b1;
-              field_q <= field_t'(column_q + 1'b1);
-              item_q <= '0;
-              item_last_q <= rank_t'(vector_depth(32'(column_q) + 1) - 1);
-              items_left_q <= 1'b1;
             end
           end
         end
@@ -567,7 +612,6 @@ module pnj_update_acl
                   column_q <= '0;
                   field_q <= '0;
                   item_q <= '0;
-                  item_last_q <= rank_t'(ClassDepth - 1);
                   items_left_q <= 1'b1;
                 end else begin
                   state_q <= StFinish;

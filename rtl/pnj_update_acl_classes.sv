@@ -4,25 +4,26 @@ module pnj_update_acl_classes
   import pnj_pkg::*;
   import pnj_acl_pkg::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  logic         alloc_i,
-    input  logic   [1:0] alloc_field_i,
-    output logic         alloc_valid_o,
-    output class_t       alloc_class_o,
-    input  logic         free_i,
-    input  logic   [1:0] free_field_i,
-    input  class_t       free_class_i,
-    input  logic         inside_write_i,
-    input  logic   [1:0] inside_field_i,
-    input  class_t       inside_class_i,
-    input  logic         inside_i,
-    input  logic   [1:0] used_field_i,
-    input  class_t       used_class_i,
-    output logic         used_o,
-    input  logic   [1:0] query_field_i,
-    input  class_t       query_class_i,
-    output logic         query_inside_o
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  alloc_i,
+    input  logic   [         1:0] alloc_field_i,
+    output logic                  alloc_valid_o,
+    output class_t                alloc_class_o,
+    input  logic                  free_i,
+    input  logic   [         1:0] free_field_i,
+    input  class_t                free_class_i,
+    input  logic                  inside_write_i,
+    input  logic   [         1:0] inside_field_i,
+    input  class_t                inside_class_i,
+    input  logic                  inside_i,
+    input  logic   [         1:0] next_field_i,
+    input  logic   [ClassWidth:0] next_from_i,
+    output logic                  next_any_o,
+    output class_t                next_class_o,
+    input  logic   [         1:0] query_field_i,
+    input  class_t                query_class_i,
+    output logic                  query_inside_o
 );
 
   localparam int unsigned SearchWidth = 64;
@@ -110,8 +111,18 @@ module pnj_update_acl_classes
     end
   end
 
-  assign used_o = used_q[used_field_i][used_class_i];
   assign query_inside_o = inside_q[query_field_i][query_class_i];
+
+  // first class in use at or above a class, for the column stream
+  pnj_acl_first #(
+      .Width(ClassDepth)
+  ) u_next (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (used_q[next_field_i] & (class_map_t'('1) << next_from_i)),
+      .any_o  (next_any_o),
+      .index_o(next_class_o)
+  );
 
   `PNJ_ASSERT(alloc_held_a, searching_q |-> alloc_i)
   `PNJ_ASSERT(alloc_found_a, searching_q && loaded_q && group_q == '0 |-> grant)

@@ -4,8 +4,8 @@ package pnj_update_acl_pkg;
 
   localparam int unsigned MaxBounds = ClassDepth - 1;
   localparam int unsigned RankWidth = ClassWidth + 1;
-  localparam int unsigned MaxInflight = 8;
-  localparam int unsigned WideDepth = 4;
+  // a read holds its place for 28 cycles, from the slot register to the pop of its return
+  localparam int unsigned MaxInflight = 32;
   localparam int unsigned InflightWidth = $clog2(MaxInflight + 1);
   localparam int unsigned NumEdges = 2 * NumRangeFields;
   localparam int unsigned StackWidth = $clog2(NumEdges + 1);
@@ -57,7 +57,6 @@ package pnj_update_acl_pkg;
     addr_t                    value;
   } bound_t;
 
-  // a vector word is kept whole only where it is written back
   typedef struct packed {
     logic                      perr;
     mem_id_t                   mem;
@@ -70,6 +69,13 @@ package pnj_update_acl_pkg;
     field_t field;
     rank_t  rank;
   } edge_ref_t;
+
+  // a class of the column stream whose copy read has been issued and whose bit write has not
+  typedef struct packed {
+    logic [2:0] column;
+    class_t     class_id;
+    logic       value;
+  } column_write_t;
 
   localparam bound_t UnusedBound = '{unused: 1'b1, class_id: BaseClass, default: '0};
 
@@ -137,6 +143,26 @@ package pnj_update_acl_pkg;
     op.wr_mem  = mem;
     op.wr_addr = addr;
     op.wr_src  = WsrcFifo;
+    return op;
+  endfunction
+
+  function automatic maint_op_t copy_read_op(input mem_id_t mem, input ptr_t addr);
+    maint_op_t op = read_op(mem, addr);
+    op.rd_copy = 1'b1;
+    return op;
+  endfunction
+
+  function automatic maint_op_t copy_write_op(input mem_id_t mem, input ptr_t addr);
+    maint_op_t op = write_op(mem, addr);
+    op.wr_src = WsrcCopyLast;
+    return op;
+  endfunction
+
+  function automatic maint_op_t bit_write_op(input mem_id_t mem, input ptr_t addr,
+                                             input rule_t rule, input logic value);
+    maint_op_t op = write_op(mem, addr);
+    op.wr_src  = WsrcCopyBit;
+    op.rd_addr = bit_write_field(rule, value);
     return op;
   endfunction
 

@@ -23,7 +23,8 @@ module pnj_update_acl_stream
     input  class_t                      edge_class_i,
     input  bound_t                      edge_word_i,
     input  rank_t                       edge_rank_i,
-    input  logic                        used_i,
+    input  logic                        column_ready_i,
+    input  class_t                      column_class_i,
     input  logic                        query_inside_i,
     input  logic                        cmp_valid_i,
     input  logic                        bit_valid_i,
@@ -35,7 +36,6 @@ module pnj_update_acl_stream
     output rank_t                       head_rank_o,
     output logic                        pop_o,
     output logic                        issue_o,
-    output logic                        skip_o,
     output logic                        idle_o,
     output logic                        final_load_o,
     output inflight_t                   inflight_o,
@@ -45,25 +45,38 @@ module pnj_update_acl_stream
     output logic       [WdataWidth-1:0] req_wdata_o
 );
 
-  logic                        wide_stream;
-  logic                        wide_valid;
-  logic       [WdataWidth-1:0] wide_data;
-  ret_entry_t                  ret_entry;
-  rank_t                       move_target;
-  inflight_t                   inflight_q;
+  localparam int unsigned EntryWidth = $bits(ret_entry_t);
+  localparam int unsigned EntryLowWidth = EntryWidth / 2;
+  localparam int unsigned EntryHighWidth = EntryWidth - EntryLowWidth;
 
-  logic                        out_valid_q;
-  maint_op_t                   out_op_q;
-  logic       [WdataWidth-1:0] out_wdata_q;
-  logic                        out_free;
-  logic                        load;
-  logic                        load_read;
-  maint_op_t                   load_op;
-  logic       [WdataWidth-1:0] load_wdata;
-  logic                        pop_load;
-  logic                        unused_ret;
-  class_t                      column_class;
-  logic                        column_bit;
+  ret_entry_t                         ret_entry;
+  logic          [EntryHighWidth-1:0] head_high;
+  logic          [ EntryLowWidth-1:0] head_low;
+  rank_t                              move_target;
+  inflight_t                          inflight_q;
+
+  logic                               out_valid_q;
+  maint_op_t                          out_op_q;
+  logic          [    WdataWidth-1:0] out_wdata_q;
+  logic                               out_free;
+  logic                               load;
+  logic                               load_read;
+  maint_op_t                          load_op;
+  logic          [    WdataWidth-1:0] load_wdata;
+  logic                               pop_load;
+  logic                               unused_ret;
+
+  // column stream
+  logic                               column_value;
+  logic                               held_valid_q;
+  column_write_t                      held_q;
+  logic                               owed_valid_q;
+  column_write_t                      owed_q;
+  logic                               read_last_q;
+  logic                               column_read;
+  logic                               owed_write;
+  logic                               held_write;
+  logic                               column_stop;
 
   // returns are kept in order; reads are issued only while their return has room
   assign ret_mine_o = ret_i.valid && (mtag_requester(ret_i.mtag) == RequesterWidth'(Requester));
@@ -74,66 +87,70 @@ module pnj_update_acl_stream
           rule_bit: ret_i.data[cmd_i.rule],
           word: ret_i.data[AddrBoundWidth-1:0]
       };
-  assign wide_stream = (state_i == StColumn) || (state_i == StEdge && edge_i == EdCopy);
   assign unused_ret = ^{ret_i.walk, ret_i.pass2, ret_i.fmt, ret_i.mtag, cmd_i};
 
   /* verilator lint_off PINCONNECTEMPTY */
+  // The returns wait in two fifos popped together, because synthesis keeps no array over 4096 bits
+  // in flops.
   pnj_fifo #(
       .Depth        (MaxInflight),
-      .T            (ret_entry_t),
+      .T            (logic [EntryHighWidth-1:0]),
       .CreditChecked(1'b1)
-  ) u_returns (
+  ) u_returns_high (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(ret_mine_o),
       .push_ready_o(),
-      .push_data_i (ret_entry),
+      .push_data_i (ret_entry[EntryWidth-1:EntryLowWidth]),
       .pop_valid_o (head_valid_o),
       .pop_ready_i (pop_o),
-      .pop_data_o  (head_o),
+      .pop_data_o  (head_high),
       .count_o     ()
   );
 
   pnj_fifo #(
-      .Depth        (WideDepth),
-      .T            (logic [WdataWidth-1:0]),
+      .Depth        (MaxInflight),
+      .T            (logic [EntryLowWidth-1:0]),
       .CreditChecked(1'b1)
-  ) u_wide_returns (
+  ) u_returns_low (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(ret_mine_o && wide_stream),
+      .push_valid_i(ret_mine_o),
       .push_ready_o(),
-      .push_data_i (ret_i.data),
-      .pop_valid_o (wide_valid),
-      .pop_ready_i (pop_o && wide_stream),
-      .pop_data_o  (wide_data),
+      .push_data_i (ret_entry[EntryLowWidth-1:0]),
+      .pop_valid_o (),
+      .pop_ready_i (pop_o),
+      .pop_data_o  (head_low),
       .count_o     ()
   );
+
+  assign head_o = {head_high, head_low};
+
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign head_bound_o = (head_o.mem >= MemAclBoundBase) && (head_o.mem < MemAclProto);
-  assign head_word_o  = unpack_bound(field_i, head_o.word);
-  assign head_rank_o  = addr_rank(head_o.mem, head_o.addr);
-  assign move_target  = move_up_i ? head_rank_o + 1'b1 : head_rank_o - 1'b1;
+  assign head_word_o = unpack_bound(field_i, head_o.word);
+  assign head_rank_o = addr_rank(head_o.mem, head_o.addr);
+  assign move_target = move_up_i ? head_rank_o + 1'b1 : head_rank_o - 1'b1;
 
-  // column bit of the class just returned
-  assign column_class = class_t'(head_o.addr);
-
+  // the rule's bit in the class about to be read
   always_comb begin
-    case (column_i)
-      3'(FieldProto): column_bit = cmd_i.proto_any || (column_class == class_t'(cmd_i.protocol));
-      3'(FieldDscp): column_bit = cmd_i.dscp_any || (column_class == class_t'(cmd_i.dscp));
-      default: column_bit = query_inside_i;
-    endcase
+    column_value = query_inside_i;
+    if (column_i == 3'(FieldProto)) begin
+      column_value = cmd_i.proto_any || (column_class_i == class_t'(cmd_i.protocol));
+    end else if (column_i == 3'(FieldDscp)) begin
+      column_value = cmd_i.dscp_any || (column_class_i == class_t'(cmd_i.dscp));
+    end
     if (clear_i) begin
-      column_bit = 1'b0;
+      column_value = 1'b0;
     end
   end
 
   // slot generation: a pop that produces a slot comes first, then the next read of the stream
   assign out_free = !out_valid_q || req_ready_i;
   assign idle_o = !out_valid_q && (inflight_q == '0) && (!items_left_i || stream_fail_i)
-      && !cmp_valid_i && !bit_valid_i;
+      && !cmp_valid_i && !bit_valid_i && !held_valid_q && !owed_valid_q;
+  assign column_stop = (state_i != StColumn) || (stream_fail_i && !clear_i);
 
   always_comb begin
     pop_o = 1'b0;
@@ -165,8 +182,7 @@ module pnj_update_acl_stream
               EdCopy: begin
                 pop_o = out_free;
                 pop_load = out_free;
-                load_op = write_op(vector_mem(32'(field_i)), ptr_t'(edge_class_i));
-                load_wdata = wide_data;
+                load_op = copy_write_op(vector_mem(32'(field_i)), ptr_t'(edge_class_i));
               end
               EdMove, EdUndo: begin
                 pop_o = out_free;
@@ -177,20 +193,16 @@ module pnj_update_acl_stream
               default: pop_o = 1'b1;
             endcase
           end
-          StColumn: begin
-            pop_o = out_free;
-            pop_load = out_free;
-            load_op = write_op(head_o.mem, head_o.addr);
-            load_wdata = wide_data;
-            load_wdata[cmd_i.rule] = column_bit;
-          end
           default: pop_o = 1'b1;
         endcase
       end
     end
 
     // next read or write of the stream
-    if (!pop_load && out_free && items_left_i && !stream_fail_i) begin
+    column_read = 1'b0;
+    owed_write  = 1'b0;
+    held_write  = 1'b0;
+    if (!pop_load && out_free && items_left_i && !stream_fail_i && state_i != StColumn) begin
       case (state_i)
         StValid: begin
           issue_o   = (inflight_q < inflight_t'(MaxInflight));
@@ -230,26 +242,36 @@ module pnj_update_acl_stream
           issue_o   = (inflight_q < inflight_t'(MaxInflight));
           load_read = 1'b1;
           if (edge_i == EdCopy) begin
-            load_op = read_op(vector_mem(32'(field_i)), ptr_t'(edge_word_i.class_id));
+            load_op = copy_read_op(vector_mem(32'(field_i)), ptr_t'(edge_word_i.class_id));
           end else begin
             load_op = read_op(rank_mem(field_i, item_i), rank_addr(item_i));
           end
         end
-        StColumn: begin
-          // range fields skip the classes not in use
-          issue_o = (inflight_q < inflight_t'(WideDepth))
-              && (column_i >= 3'(NumRangeFields) || used_i);
-          load_read = 1'b1;
-          load_op = read_op(vector_mem(32'(column_i)), ptr_t'(item_i));
-        end
         default: ;
       endcase
     end
-    load = pop_load || issue_o;
-  end
 
-  assign skip_o = (state_i == StColumn) && items_left_i && !stream_fail_i
-      && (column_i < 3'(NumRangeFields)) && !used_i;
+    // The bit write of a class follows the copy read of the next class, so that no copy read is
+    // directly ahead of its own write. The last write goes after the one before it, or alone once
+    // its read has returned.
+    if (!pop_load && out_free && !column_stop) begin
+      if (owed_valid_q) begin
+        owed_write = 1'b1;
+        load_op = bit_write_op(vector_mem(32'(owed_q.column)), ptr_t'(owed_q.class_id), cmd_i.rule,
+                               owed_q.value);
+      end else if (items_left_i) begin
+        column_read = column_ready_i && (inflight_q < inflight_t'(MaxInflight));
+        issue_o = column_read;
+        load_read = 1'b1;
+        load_op = copy_read_op(vector_mem(32'(column_i)), ptr_t'(column_class_i));
+      end else if (held_valid_q && (!read_last_q || inflight_q == '0)) begin
+        held_write = 1'b1;
+        load_op = bit_write_op(vector_mem(32'(held_q.column)), ptr_t'(held_q.class_id), cmd_i.rule,
+                               held_q.value);
+      end
+    end
+    load = pop_load || issue_o || owed_write || held_write;
+  end
 
   // one edge word written outside the streams: the placed boundary, a count change or the clear
   // at the top after a release
@@ -298,6 +320,38 @@ module pnj_update_acl_stream
     end
   end
 
+  // column writes owed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      owed_valid_q <= 1'b0;
+      read_last_q  <= 1'b0;
+    end else if (column_stop) begin
+      held_valid_q <= 1'b0;
+      owed_valid_q <= 1'b0;
+      read_last_q  <= 1'b0;
+    end else begin
+      if (column_read) begin
+        held_valid_q <= 1'b1;
+        owed_valid_q <= held_valid_q;
+      end else if (owed_write) begin
+        owed_valid_q <= 1'b0;
+      end else if (held_write) begin
+        held_valid_q <= 1'b0;
+      end
+      if (load || final_load_o) begin
+        read_last_q <= column_read;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (column_read) begin
+      held_q <= '{column: column_i, class_id: column_class_i, value: column_value};
+      owed_q <= held_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (load) begin
       out_op_q <= load_op;
@@ -317,11 +371,13 @@ module pnj_update_acl_stream
   `PNJ_ASSERT(req_hold_a, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_op_o)
                           && $stable(req_wdata_o))
   `PNJ_ASSERT(one_access_a, req_valid_o |-> req_op_o.rd_en != req_op_o.wr_en)
-  `PNJ_ASSERT(fifo_source_a, req_valid_o && req_op_o.wr_en |-> req_op_o.wr_src == WsrcFifo)
+  `PNJ_ASSERT(
+      fifo_source_a,
+      req_valid_o && req_op_o.wr_en && req_op_o.wr_src != WsrcFifo |-> req_op_o.wr_mem >= MemAclVectorBase && req_op_o.wr_mem < MemAclAction)
   `PNJ_ASSERT(
       acl_memory_a,
       req_valid_o |-> (req_op_o.rd_en ? req_op_o.rd_mem : req_op_o.wr_mem) >= MemAclBoundBase)
   `PNJ_ASSERT(inflight_bound_a, inflight_q <= inflight_t'(MaxInflight))
-  `PNJ_ASSERT(wide_in_step_a, pop_o && wide_stream |-> wide_valid)
+  `PNJ_ASSERT(owed_after_held_a, owed_valid_q |-> held_valid_q)
 
 endmodule

@@ -945,6 +945,8 @@
     logic [31:0] write_slots;
     logic [31:0] delete_slots;
     logic [31:0] most;
+    logic [31:0] write_lookups;
+    logic [31:0] delete_lookups;
     acl_rule_t rules[$];
     int count = plusarg_int("count", 254);
     longint started;
@@ -975,16 +977,20 @@
     r.dst_port_hi = 10;
     rules.push_back(r);
     env.write(RegMaxUpdateSlots, 0);
+    env.write(RegLookups, 0);
     started = env.cycle;
     env.send(acl_expect(acl_write(id(), r), StOk));
     acl_traffic(rules);
     write_cycles = env.cycle - started;
+    env.read(RegLookups, write_lookups);
     settle();
     env.read(RegLastUpdateSlots, write_slots);
+    env.write(RegLookups, 0);
     started = env.cycle;
     env.send(acl_expect(acl_delete(id(), 1023), StOk));
     acl_traffic(rules);
     delete_cycles = env.cycle - started;
+    env.read(RegLookups, delete_lookups);
     settle();
     env.read(RegLastUpdateSlots, delete_slots);
     env.read(RegMaxUpdateSlots, most);
@@ -993,6 +999,7 @@
                        write_slots, delete_slots, most, 2 * count + 2));
     env.note($sformatf("acl write %0d cycles, delete %0d cycles, from the first beat to the completion", write_cycles,
                        delete_cycles));
+    env.note($sformatf("acl write %0d lookups accepted in those cycles, delete %0d", write_lookups, delete_lookups));
     // this write is not the first after reset, which also fills the protocol and dscp tables
     if (write_slots == 0 || write_slots > 17311)
       env.fail($sformatf("acl write took %0d slots, derived worst case 17,311", write_slots));

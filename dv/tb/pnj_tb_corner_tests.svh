@@ -304,6 +304,7 @@
     logic [1023:0] word;
     longint limit;
     bit done;
+    int upper = -1;
     acl_start();
     env.write(RegIrqEnable, 32'h0);
     for (int k = 0; k < count; k++) begin
@@ -343,6 +344,7 @@
     if (done) repair(mem, addr, flipped);
     pnj_model_config(819, 0, -1);
     expect_irq_bits(32'hA, 32'h0, "after a parity error in the column pass");
+    expect_column_clear(10, "after its write failed in the column pass");
     acl_probes(rules, 200);
     settle();
     rules.push_back(r);
@@ -369,6 +371,38 @@
     env.send(acl_expect(acl_write(id(), r), StOk));
     acl_traffic(rules);
     settle();
+    acl_probes(rules, 200);
+    settle();
+
+    // a class vector gone bad once a delete has passed its check: protocol class 200 goes bad as the release of
+    // rule 102's upper edge (1,050) begins, before the column clear reaches it. The clear goes on past the bad
+    // word and clears the rule's bit there too.
+    for (int rank = 1; rank < 512 && upper < 0; rank++) if (rank_word(3, rank)[15:0] == 16'd1050) upper = rank;
+    if (upper < 0) env.fail("cannot run: no boundary at 1,050 in the destination port field");
+    word = rank_word(3, upper);
+    env.send(acl_expect(acl_delete(id(), 102), StOk));
+    while (env.sent.size() == 0 && !env.abort) env.wait_cycles(1);
+    done = 1'b0;
+    limit = env.cycle + 400000;
+    while (upper > 0 && !done && env.cycle < limit && !env.abort && (env.sent.size() > 0 || env.cmd_active)) begin
+      if (rank_word(3, upper) != word) begin
+        parity_window();
+        port.flip_bit(74, 200, 0);
+        done = 1'b1;
+      end else begin
+        env.wait_cycles(1);
+      end
+    end
+    if (upper > 0 && !done) env.fail("cannot run: the release of rule 102 never moved a rank");
+    acl_parity_traffic(rules);
+    settle();
+    expect_irq_bits(32'h8, 32'h2, "after a parity error in a column clear");
+    if (done) begin
+      void'(port.read_word(74, 200, word));
+      if (word[102]) env.fail("rule 102 keeps its bit in the bad protocol class 200");
+      port.flip_bit(74, 200, 0);
+    end
+    expect_column_clear(102, "after a parity error in its column clear");
     acl_probes(rules, 200);
     settle();
   endtask

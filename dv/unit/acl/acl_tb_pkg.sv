@@ -14,7 +14,6 @@ package acl_tb_pkg;
   localparam int unsigned ValidMem = 77;
   localparam int unsigned NumMems = ValidMem - FirstMem + 1;
   localparam int unsigned MaxDepth = 1024;
-  localparam int unsigned Credits = 4;
   localparam int unsigned Latency = 23;
   localparam int unsigned Ring = 64;
 
@@ -82,6 +81,14 @@ package acl_tb_pkg;
     int unsigned position;
   } flip_t;
 
+  // a word of a class vector held by a copy read, as the model sees it
+  typedef struct {
+    bit          valid;
+    int unsigned addr;
+    word_t       word;
+    bit          bad;
+  } copy_t;
+
 
   // The model of the unit's memories, the rule sets that fill them and the expected outputs.
   // Lookups are checked against the memories as the admitted slots left them, and, once a rule
@@ -107,6 +114,7 @@ package acl_tb_pkg;
     int unsigned proto_class[256];
     int unsigned dscp_class[64];
     bit table_loaded;
+    bit vectors_edited;
     int unsigned load_writes;
 
     // rule set pools and boundary edges
@@ -124,9 +132,17 @@ package acl_tb_pkg;
     int unsigned next_mtag;
     int follow_rule;
 
+    // the last two copy reads of each class vector, newest first, and the copy read admitted in the
+    // cycle before, which no write of its word may follow at once
+    copy_t copies[6][2];
+    longint unsigned ahead_cycle;
+    int unsigned ahead_mem;
+    int unsigned ahead_addr;
+
     // backdoor requests
     flip_t flips[$];
     bit scribble_request;
+    bit vector_request;
     int unsigned scribble_epoch;
 
     // counts
@@ -140,6 +156,10 @@ package acl_tb_pkg;
     int unsigned resets;
     int unsigned first_cycle_lookups;
     int unsigned noise_slots;
+    int unsigned copy_writes;
+    int unsigned bit_writes;
+    int unsigned bad_copies;
+    int unsigned held_writes;
     int unsigned fault_kinds[4];
     int unsigned hit_ranges[4];
     int unsigned behind_write;
@@ -164,7 +184,12 @@ package acl_tb_pkg;
       resets = 0;
       first_cycle_lookups = 0;
       noise_slots = 0;
+      copy_writes = 0;
+      bit_writes = 0;
+      bad_copies = 0;
+      held_writes = 0;
       behind_write = 0;
+      vector_request = 1'b0;
       for (int i = 0; i < 4; i++) begin
         fault_kinds[i] = 0;
         hit_ranges[i]  = 0;
@@ -243,6 +268,19 @@ package acl_tb_pkg;
       return mem;
     endfunction
 
+    function bit is_vector(int unsigned mem);
+      return mem >= VectorMem && mem < ActionMem;
+    endfunction
+
+    // write-data fifo depths, as the architecture gives them; a class vector has none
+    function int unsigned credit_depth(int unsigned mem);
+      if (is_bound(mem) && bound_level(mem) == NumLevels - 1) return 12;
+      if (is_bound(mem) && bound_level(mem) == NumLevels - 2) return 6;
+      if (mem == ProtoMem || mem == DscpMem) return 32;
+      if (is_vector(mem)) return 0;
+      return 4;
+    endfunction
+
     function int unsigned level_mem(int unsigned field, int unsigned level);
       return FirstMem + NumLevels * field + level;
     endfunction
@@ -299,12 +337,13 @@ package acl_tb_pkg;
       bad_words = 0;
     endfunction
 
-    function void model_write(int unsigned mem, int unsigned addr, word_t data);
+    function void model_write(int unsigned mem, int unsigned addr, word_t data, bit bad = 1'b0);
       int unsigned width = mem_width(mem);
       word_t mask = (width == 1024) ? '1 : ((word_t'(1) << width) - 1'b1);
       if (model_bad[mem-FirstMem][addr]) bad_words--;
       model_word[mem-FirstMem][addr] = data & mask;
-      model_bad[mem-FirstMem][addr]  = 1'b0;
+      model_bad[mem-FirstMem][addr]  = bad;
+      if (bad) bad_words++;
     endfunction
 
     // a bit flip in the stored word, the parity bit at position width included
@@ -741,16 +780,87 @@ package acl_tb_pkg;
       if (load) load_writes++;
     endfunction
 
-    function void queue_read(int unsigned mem, int unsigned addr);
+    function void queue_read(int unsigned mem, int unsigned addr, bit copy = 1'b0);
       pending_t entry;
       entry.op = random_op();
       entry.op.rd_en = 1'b1;
+      entry.op.rd_copy = copy;
       entry.op.rd_mem = mem_id_t'(mem);
       entry.op.rd_addr = ptr_t'(addr);
       entry.has_data = 1'b0;
       entry.pushed = 1'b0;
       entry.load = 1'b0;
       pending.push_back(entry);
+    endfunction
+
+    // a class-vector write from the copy words, with no write data; a bit write names its rule and
+    // value in the read address, bits 9:0 and 10
+    function void queue_copy_write(int unsigned mem, int unsigned addr, bit bit_write,
+                                   int unsigned rule, bit value);
+      pending_t entry;
+      entry.op = random_op();
+      entry.op.wr_en = 1'b1;
+      entry.op.wr_mem = mem_id_t'(mem);
+      entry.op.wr_addr = ptr_t'(addr);
+      entry.op.wr_src = bit_write ? WsrcCopyBit : WsrcCopyLast;
+      if (bit_write) entry.op.rd_addr = ptr_t'({value, 10'(rule)});
+      else if (chance(30)) random_read(entry.op, mem);
+      entry.has_data = 1'b0;
+      entry.pushed = 1'b0;
+      entry.load = 1'b0;
+      pending.push_back(entry);
+    endfunction
+
+    // a class vector word copied into another class and given a bit, both read back
+    function void queue_copy_of(int unsigned mem, int unsigned addr);
+      int unsigned other;
+      vectors_edited = 1'b1;
+      do other = rand32() % mem_depth(mem); while (other == addr);
+      queue_read(mem, addr, 1'b1);
+      queue_copy_write(mem, other, 1'b0, 0, 1'b0);
+      queue_read(mem, other);
+      queue_read(mem, addr, 1'b1);
+      queue_copy_write(mem, addr, 1'b1, rand32() % NumRules, chance(50));
+      queue_read(mem, addr);
+    endfunction
+
+    // Edits of class vectors through copy reads and copy writes: a class copied into another, or a
+    // run of classes whose bit writes each follow the copy read of the next class, as the updater's
+    // column does. Plain reads of the written classes follow.
+    function void queue_vector_edits(int unsigned count);
+      int unsigned mem;
+      int unsigned depth;
+      int unsigned run[$];
+      int unsigned pick_class;
+      bit taken;
+      vectors_edited = 1'b1;
+      for (int unsigned edit = 0; edit < count; edit++) begin
+        mem = VectorMem + pick(0, 5);
+        depth = mem_depth(mem);
+        run.delete();
+        if (chance(30)) begin
+          run.push_back(rand32() % depth);
+          do pick_class = rand32() % depth; while (pick_class == run[0]);
+          queue_read(mem, run[0], 1'b1);
+          queue_copy_write(mem, pick_class, 1'b0, 0, 1'b0);
+          queue_read(mem, pick_class);
+        end else begin
+          for (int unsigned k = pick(1, 6); k > 0; k--) begin
+            do begin
+              pick_class = rand32() % depth;
+              taken = 1'b0;
+              foreach (run[i]) if (run[i] == pick_class) taken = 1'b1;
+            end while (taken);
+            run.push_back(pick_class);
+          end
+          foreach (run[i]) begin
+            queue_read(mem, run[i], 1'b1);
+            if (i > 0) queue_copy_write(mem, run[i-1], 1'b1, rand32() % NumRules, chance(50));
+          end
+          queue_copy_write(mem, run[run.size()-1], 1'b1, rand32() % NumRules, chance(50));
+          foreach (run[i]) queue_read(mem, run[i]);
+        end
+      end
     endfunction
 
     // every word whose model differs from the target, or is bad, in a random order
@@ -760,6 +870,7 @@ package acl_tb_pkg;
       int unsigned j;
       int unsigned held;
       for (int unsigned mem = FirstMem; mem <= ValidMem; mem++) begin
+        if (is_vector(mem)) continue;
         for (int unsigned a = 0; a < mem_depth(mem); a++) begin
           if (model_word[mem-FirstMem][a] != target_word[mem-FirstMem][a]
               || model_bad[mem-FirstMem][a]) begin
@@ -781,6 +892,16 @@ package acl_tb_pkg;
         queue_write(list_mem[i], list_addr[i], target_word[list_mem[i]-FirstMem][list_addr[i]],
                     1'b1, chance(read_percent));
       end
+    endfunction
+
+    // The class vectors take no write data, so the bench loads them through the backdoor, with no
+    // slot in the pipeline. The model follows at once.
+    function void plan_vector_load();
+      for (int unsigned mem = VectorMem; mem < ActionMem; mem++) begin
+        for (int unsigned a = 0; a < mem_depth(mem); a++) model_write(mem, a, target_word[mem-FirstMem][a]);
+      end
+      vector_request = 1'b1;
+      vectors_edited = 1'b0;
     endfunction
 
     // lookups: values at and around the boundaries, the ends of the fields and the rules' ranges
@@ -896,7 +1017,7 @@ package acl_tb_pkg;
       probe_t  probe = request_probe(req);
       answer_t answer = model_answer(probe);
       answer_t scanned;
-      if (table_loaded && load_writes == 0 && bad_words == 0) begin
+      if (table_loaded && load_writes == 0 && bad_words == 0 && !vectors_edited) begin
         scanned = scan_answer(probe);
         scan_checks++;
         if (scanned.hit != answer.hit || scanned.rule != answer.rule
@@ -939,6 +1060,8 @@ package acl_tb_pkg;
     function void expect_maint(maint_op_t op, word_t data);
       expect_t entry = blank_expect();
       int unsigned mem = int'(op.rd_mem);
+      int unsigned field;
+      int unsigned take;
       if (op.rd_en && mem >= FirstMem && mem <= ValidMem) begin
         entry.ret_valid = 1'b1;
         entry.ret.valid = 1'b1;
@@ -950,9 +1073,33 @@ package acl_tb_pkg;
         entry.ret.data  = model_word[mem-FirstMem][int'(op.rd_addr)];
         reads++;
         if (entry.ret.perr) bad_reads++;
+        if (op.rd_copy && is_vector(mem)) begin
+          field = mem - VectorMem;
+          copies[field][1] = copies[field][0];
+          copies[field][0] = '{valid: 1'b1, addr: int'(op.rd_addr), word: entry.ret.data,
+                               bad: entry.ret.perr};
+        end
       end
       mem = int'(op.wr_mem);
-      if (op.wr_en && mem >= FirstMem && mem <= ValidMem) begin
+      if (op.wr_en && is_vector(mem)) begin
+        // the newest copy word, or for a bit write the newest of the written class
+        field = mem - VectorMem;
+        take = (op.wr_src == WsrcCopyBit && copies[field][0].addr != int'(op.wr_addr)) ? 1 : 0;
+        if (!copies[field][take].valid
+            || (op.wr_src == WsrcCopyBit && copies[field][take].addr != int'(op.wr_addr))) begin
+          fail($sformatf("bench: write of mem %0d class %0d has no copy word", mem, op.wr_addr));
+        end
+        data = copies[field][take].word;
+        if (op.wr_src == WsrcCopyBit) begin
+          data[op.rd_addr[9:0]] = op.rd_addr[10];
+          bit_writes++;
+        end else begin
+          copy_writes++;
+        end
+        if (copies[field][take].bad) bad_copies++;
+        model_write(mem, int'(op.wr_addr), data, copies[field][take].bad);
+        writes++;
+      end else if (op.wr_en && mem >= FirstMem && mem <= ValidMem) begin
         model_write(mem, int'(op.wr_addr), data);
         outstanding[mem-FirstMem]++;
         writes++;
@@ -1017,9 +1164,14 @@ package acl_tb_pkg;
       pending.delete();
       load_writes = 0;
       for (int unsigned m = 0; m < NumMems; m++) begin
-        credits[m] = Credits;
+        credits[m] = credit_depth(m + FirstMem);
         outstanding[m] = 0;
       end
+      for (int unsigned field = 0; field < 6; field++) begin
+        copies[field][0].valid = 1'b0;
+        copies[field][1].valid = 1'b0;
+      end
+      ahead_cycle = 0;
       clear_expectations();
       model_clear();
       for (int r = 0; r < NumRules; r++) begin
@@ -1029,6 +1181,7 @@ package acl_tb_pkg;
       for (int unsigned field = 0; field < NumRanges; field++) bound_count[field] = 0;
       edge_count.delete();
       table_loaded = 1'b1;
+      vectors_edited = 1'b0;
       follow_rule  = -1;
     endfunction
 
@@ -1039,9 +1192,21 @@ package acl_tb_pkg;
       int unsigned draw;
       pending_t head;
       maint_op_t op;
+      bit after_copy = (cycle == ahead_cycle + 1);
+      int unsigned copy_mem = ahead_mem;
+      int unsigned copy_addr = ahead_addr;
+      bit held = 1'b0;
 
       wdata = '0;
       admit = idle_admit();
+
+      // no copy write goes right behind the copy read whose word it takes
+      if (pending.size() != 0 && after_copy && pending[0].op.wr_en
+          && int'(pending[0].op.wr_mem) == copy_mem
+          && (pending[0].op.wr_src == WsrcCopyLast
+              || (pending[0].op.wr_src == WsrcCopyBit && int'(pending[0].op.wr_addr) == copy_addr))) begin
+        held = 1'b1;
+      end
 
       // write data goes out in slot order, ahead of its slot or in the same cycle
       foreach (pending[i]) begin
@@ -1067,10 +1232,18 @@ package acl_tb_pkg;
       if (draw < lookup_percent) begin
         plan_lookup(random_probe(), admit);
       end else if (draw < lookup_percent + maint_percent && pending.size() != 0
+                   && (!pending[0].has_data || pending[0].pushed) && held) begin
+        held_writes++;
+      end else if (draw < lookup_percent + maint_percent && pending.size() != 0
                    && (!pending[0].has_data || pending[0].pushed)) begin
         head = pending.pop_front();
         admit.kind = SlotMaint;
         admit.op = head.op;
+        if (head.op.rd_en && head.op.rd_copy && is_vector(int'(head.op.rd_mem))) begin
+          ahead_cycle = cycle;
+          ahead_mem  = int'(head.op.rd_mem);
+          ahead_addr = int'(head.op.rd_addr);
+        end
         admit.req.dst_addr = rand128();
         expect_maint(head.op, head.data);
         if (head.load) load_writes--;
@@ -1180,7 +1353,7 @@ package acl_tb_pkg;
           if (outstanding[m] == 0)
             fail($sformatf("write data of mem %0d popped with no write", m + FirstMem));
           else outstanding[m]--;
-          if (credits[m] >= Credits)
+          if (credits[m] >= credit_depth(m + FirstMem))
             fail($sformatf("mem %0d returned a credit it did not hold", m + FirstMem));
           else credits[m]++;
         end else if (pops[m] !== 1'b0) begin
@@ -1193,7 +1366,7 @@ package acl_tb_pkg;
     // every write popped its data and every credit came back
     function void check_drained();
       for (int unsigned m = 0; m < NumMems; m++) begin
-        if (outstanding[m] != 0 || credits[m] != Credits) begin
+        if (outstanding[m] != 0 || credits[m] != credit_depth(m + FirstMem)) begin
           fail($sformatf(
                "mem %0d: %0d writes without a pop, %0d credits",
                m + FirstMem,
@@ -1252,10 +1425,15 @@ package acl_tb_pkg;
                hit_ranges[0], hit_ranges[1], hit_ranges[2], hit_ranges[3]);
       $display("reads %0d (bad %0d), writes %0d, resets %0d, other units' slots %0d", reads,
                bad_reads, writes, resets, noise_slots);
+      $display("class-vector copy writes %0d, bit writes %0d, of bad words %0d, held behind their read %0d",
+               copy_writes, bit_writes, bad_copies, held_writes);
       $display("lookups in the first cycle after a sweep %0d, right behind a valid bit write %0d",
                first_cycle_lookups, behind_write);
       if (hits == 0 || scan_checks == 0 || perr_lookups == 0 || bad_reads == 0 || behind_write == 0) begin
         fail("hits, scan checks, parity misses, bad reads or lookups behind writes never seen");
+      end
+      if (copy_writes == 0 || bit_writes == 0 || bad_copies == 0 || held_writes == 0) begin
+        fail("copy writes, bit writes, copies of bad words or writes held behind their read never seen");
       end
       for (int i = 0; i < 4; i++) begin
         if (fault_kinds[i] == 0) fail($sformatf("no parity miss of kind %0d", i));

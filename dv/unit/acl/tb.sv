@@ -93,9 +93,16 @@ module tb;
     localparam int unsigned Mem = VectorMem + field;
     localparam int unsigned Words = (field == 4) ? 256 : (field == 5) ? 64 : NumClasses;
     always @(door) begin
+      word_t word;
       if (bench.scribble_request) begin
         for (int unsigned a = 0; a < Words; a++) begin
           u_dut.u_matcher.gen_vector[field].u_ram.gen_flops.mem_q[a] = bench.scribble_word(Mem, a);
+        end
+      end
+      if (bench.vector_request) begin
+        for (int unsigned a = 0; a < Words; a++) begin
+          word = bench.target_word[Mem-FirstMem][a];
+          u_dut.u_matcher.gen_vector[field].u_ram.gen_flops.mem_q[a] = {^word, word};
         end
       end
       foreach (bench.flips[i]) begin
@@ -127,6 +134,7 @@ module tb;
     ->door;
     #1;
     bench.scribble_request = 1'b0;
+    bench.vector_request = 1'b0;
     bench.flips.delete();
   endtask
 
@@ -225,10 +233,26 @@ module tb;
     finish_queue(lookup_percent);
   endtask
 
+  // the class vectors of the rule set, written through the backdoor with the pipeline empty
+  task automatic load_vectors();
+    idle(Latency + 2);
+    bench.plan_vector_load();
+    backdoor();
+  endtask
+
+  // class vectors changed through copy reads and copy writes under lookups, then loaded again
+  task automatic vector_edits(int unsigned count);
+    bench.queue_vector_edits(count);
+    finish_queue(40);
+    run(2000, 70, 10);
+    load_vectors();
+  endtask
+
   task automatic load_rules(int unsigned count, int unsigned lookup_percent);
     bench.make_rules(count);
     bench.build_target(bench.chance(50));
     bench.describe();
+    load_vectors();
     bench.queue_load(20);
     finish_queue(lookup_percent);
     bench.table_loaded = 1'b1;
@@ -247,6 +271,10 @@ module tb;
       foreach (flipped[i]) begin
         if (bench.readable(flipped[i].mem)) bench.queue_read(flipped[i].mem, flipped[i].addr);
       end
+      foreach (flipped[i]) begin
+        if (bench.is_vector(flipped[i].mem)) bench.queue_copy_of(flipped[i].mem, flipped[i].addr);
+      end
+      bench.queue_vector_edits(bench.pick(0, 3));
       for (int unsigned i = 0; i < 400; i++) begin
         flip = flipped[bench.rand32()%flipped.size()];
         if (bench.chance(50) && bench.word_probe(flip.mem, flip.addr, probe)) begin
@@ -259,6 +287,7 @@ module tb;
         end
       end
       finish_queue(40);
+      load_vectors();
       bench.queue_load(0);
       finish_queue(40);
     end
@@ -297,6 +326,10 @@ module tb;
     load_rules(bench.pick(150, 400), 25);
     run(10000, 70, 10);
 
+    bench.stage = "class-vector edits";
+    vector_edits(300);
+    run(2000, 70, 10);
+
     bench.stage = "parity";
     parity_rounds(20);
     bench.stage = "parity repaired";
@@ -311,6 +344,7 @@ module tb;
     bench.stage = "reset in a load";
     bench.make_rules(bench.pick(300, 700));
     bench.build_target(1'b0);
+    load_vectors();
     bench.queue_load(20);
     run(bench.pick(500, 3000), 40, 55);
     reset_unit();

@@ -856,16 +856,18 @@ module tb;
     audit("after a parity error in a delete's scan");
   endtask
 
-  // a word goes bad after the check, while the updater is moving boundaries or writing columns
+  // a word goes bad after the check, while the updater is moving boundaries or writing columns.
+  // The flip is in bit 0 of the word, so the rule is not rule 0.
   task automatic parity_after_check(bit in_move);
     rule_t rule;
     acl_cmd_t cmd;
     status_e status;
     logic [7:0] detail;
-    int index = free_index();
+    int index;
     int mem = -1;
     int addr = 0;
     int waited = 0;
+    do index = free_index(); while (index == 0);
     rule = random_rule();
     rule.src_port_lo = 1;
     rule.src_port_hi = 1;
@@ -951,6 +953,53 @@ module tb;
     if (mem < 0) fail("no parity error injected in the delete");
     if (!parity_seen) fail("no update parity pulse for the delete");
     if (mem >= 0) flip(mem, addr);
+  endtask
+
+  // a class vector goes bad while a delete clears its column: the clear goes on past it, the rule's
+  // bit is cleared in the bad word too, and the delete completes OK with an update parity pulse
+  task automatic parity_in_clear();
+    rule_t rule = random_rule();
+    acl_cmd_t cmd = '0;
+    int index;
+    int mem = -1;
+    int addr = 0;
+    int waited = 0;
+    do index = free_index(); while (index == 0);
+    rule.proto_any = 1'b1;
+    write_rule(index, rule);
+    cmd.remove = 1'b1;
+    cmd.rule = 10'(index);
+    acl_cmd = cmd;
+    acl_valid = 1'b1;
+    in_flight = 1'b1;
+    in_flight_rule = index;
+    in_flight_after = '{valid: 1'b0, default: '0};
+    parity_seen = 1'b0;
+    refresh_candidates();
+    handshake();
+    while (acl_done !== 1'b1) begin
+      if (mem < 0 && u_dut.state_q == 4'd8 && u_dut.clearing_q && u_dut.column_q < 4) begin
+        mem = 74;
+        addr = range(100, 255);
+        flip(mem, addr);
+      end
+      step();
+      if (++waited > 2_000_000) break;
+    end
+    if (acl_status != StatusOk) fail($sformatf("delete with a bad word in its column clear completed %s", acl_status.name()));
+    while (maint_valid) step();
+    repeat (Latency) step();
+    in_flight = 1'b0;
+    rules[index].valid = 1'b0;
+    refresh_candidates();
+    if (mem < 0) fail("no parity error injected in the column clear");
+    if (!parity_seen) fail("no update parity pulse for the delete");
+    if (mem >= 0) begin
+      backdoor();
+      if (vectors[4][addr][index]) fail($sformatf("rule %0d keeps its bit in the bad protocol class %0d", index, addr));
+      flip(mem, addr);
+    end
+    audit("after a parity error in a column clear");
   endtask
 
   // ranks of a field in order with exactly one word in two ranks, as a second parity error leaves them
@@ -1120,6 +1169,7 @@ module tb;
     parity_after_check(1'b1);
     parity_after_check(1'b0);
     churn(commands / 4);
+    parity_in_clear();
     parity_in_delete();
 
     // each leaves a repeated rank, which the audit does not take, so the unit is reset after it
