@@ -389,6 +389,7 @@
         parity_window();
         port.flip_bit(74, 200, 0);
         done = 1'b1;
+        env.note("bit 0 of protocol class 200 (memory 74 word 200) flipped in the release of rule 102");
       end else begin
         env.wait_cycles(1);
       end
