@@ -1060,16 +1060,21 @@ ACL vectors         1,025   512       1     10 x 256x256 per field   2,099,200
 ACL protocol vector 1,025   256       1     5 x 256x256              262,400
 ACL DSCP vector     1,025   64        1     5 x 256x256              65,600
 ACL action          9       1,024     1     1 x 2048x39              9,216
-reorder buffer      25      128       1     1 x 128x64 (1R1W)        3,200
+reorder side RAM    105     128       1     2 x 128x64 (1R1W)        13,440
 =================== ======= ========= ===== ======================== =========
 
 Macros are fakeram7_2048x39, fakeram7_256x256 and fakeregfile_128x64 of the
 ASAP7 platform. Arrays of 4,096 bits or less (ACL levels 0 to 4 of address
-fields and 0 to 6 of port fields, the protocol and DSCP tables, the stash)
-are flops. The stored bits come to about 78.3 Mbit, of which the trie,
-result and root memories are 71.9 Mbit. The compact RAMs use two 39-bit
-macros for a 51-bit word and leave a third of their macro bits unused, which
-is the largest waste in the map.
+fields and 0 to 6 of port fields, the protocol and DSCP tables, the stash,
+and the trie, host and ACL result stores of the reorder buffer) are flops.
+The side RAM of the reorder buffer holds the kind, tag, family and hash of
+every slot with its maintenance op, because the next-hop resolver makes its
+group and member accesses in sequence order. Its 105-bit word takes two
+register files side by side. The ECMP member RAM is one bank, since no slot
+reads and writes it together. The stored bits come to about 78.3 Mbit, of
+which the trie, result and root memories are 71.9 Mbit. The compact RAMs use
+two 39-bit macros for a 51-bit word and leave a third of their macro bits
+unused, which is the largest waste in the map.
 
 Proposed ``alloc_depth()`` values, in words:
 

@@ -35,9 +35,6 @@ module pnj_nexthop
   localparam int unsigned CountDigits = (GroupCountWidth - 1) / 2;
   localparam int unsigned MemberDepth = alloc_depth(AllocMember, Reduced);
   localparam int unsigned MemberAddrWidth = $clog2(MemberDepth);
-  localparam int unsigned NumBanks = 2;
-  localparam int unsigned BankDepth = MemberDepth / NumBanks;
-  localparam int unsigned BankAddrWidth = MemberAddrWidth - 1;
   localparam int unsigned PopGroup = 0;
   localparam int unsigned PopMember = 1;
   localparam len_t HostLenIpv4 = len_t'(32);
@@ -46,7 +43,6 @@ module pnj_nexthop
   typedef logic [GroupWidth-1:0] group_index_t;
   typedef logic [GroupCountWidth-1:0] offset_t;
   typedef logic [MemberAddrWidth-1:0] member_addr_t;
-  typedef logic [BankAddrWidth-1:0] bank_addr_t;
   // member word with the allocator's free mark on top
   typedef logic [MemberWordWidth:0] member_word_t;
   typedef logic [NextHopWidth-1:0] next_hop_t;
@@ -69,7 +65,6 @@ module pnj_nexthop
     offset_t offset;
     logic member_read;
     logic member_copy;
-    logic member_bank;
     logic member_odd;
     member_addr_t member_addr;
   } stage_t;
@@ -118,18 +113,14 @@ module pnj_nexthop
   logic                              member_read;
   member_addr_t                      read_addr;
   member_addr_t                      write_addr;
-  logic                              read_bank;
-  logic                              write_bank;
   copy_word_t                        copy_q            [          2];
   copy_word_t                        copy_last;
   copy_word_t                        copy_prev;
   copy_word_t                        member_wsource;
   logic                              copy_forward;
-  logic         [      NumBanks-1:0] bank_req;
-  logic         [      NumBanks-1:0] bank_we;
-  bank_addr_t                        bank_addr         [   NumBanks];
-  member_word_t                      bank_rdata        [   NumBanks];
-  logic         [      NumBanks-1:0] bank_rperr;
+  logic                              member_req;
+  member_addr_t                      member_ram_addr;
+  logic                              member_ram_perr;
 
   // hash and offset are spent before the last stage
   /* verilator lint_off UNUSEDSIGNAL */
@@ -204,7 +195,6 @@ module pnj_nexthop
     stage_q[StageOut] <= member_stage;
     stage_q[StageOut].member_read <= member_read;
     stage_q[StageOut].member_copy <= member_maint_read && member_stage.op.rd_copy;
-    stage_q[StageOut].member_bank <= read_bank;
     stage_q[StageOut].member_odd <= member_index[0];
     stage_q[StageOut].member_addr <= read_addr;
   end
@@ -341,8 +331,6 @@ module pnj_nexthop
   assign read_addr = member_lookup ? member_addr_t'(member_index >> 1) :
       member_addr_t'(member_stage.op.rd_addr);
   assign write_addr = member_addr_t'(member_stage.op.wr_addr);
-  assign read_bank = read_addr[0];
-  assign write_bank = write_addr[0];
 
   // a copy read landing this cycle is forwarded to a copy write right behind it
   assign copy_forward = valid_q[StageOut] && out_stage.member_copy;
@@ -357,27 +345,24 @@ module pnj_nexthop
     endcase
   end
 
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
-    assign bank_we[bank] = member_write && (write_bank == bank[0]);
-    assign bank_req[bank] = bank_we[bank] || (member_read && (read_bank == bank[0]));
-    assign bank_addr[bank] = bank_we[bank] ? write_addr[MemberAddrWidth-1:1] :
-        read_addr[MemberAddrWidth-1:1];
+  // one bank: no slot reads and writes the member ram together
+  assign member_req = member_read || member_write;
+  assign member_ram_addr = member_write ? write_addr : read_addr;
 
-    pnj_ram_sp #(
-        .Depth(BankDepth),
-        .Width(MemberWordWidth + 1)
-    ) u_ram (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .req_i    (bank_req[bank]),
-        .we_i     (bank_we[bank]),
-        .addr_i   (bank_addr[bank]),
-        .wdata_i  (member_wsource.word),
-        .wpoison_i(member_wsource.perr),
-        .rdata_o  (bank_rdata[bank]),
-        .rperr_o  (bank_rperr[bank])
-    );
-  end
+  pnj_ram_sp #(
+      .Depth(MemberDepth),
+      .Width(MemberWordWidth + 1)
+  ) u_member_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (member_req),
+      .we_i     (member_write),
+      .addr_i   (member_ram_addr),
+      .wdata_i  (member_wsource.word),
+      .wpoison_i(member_wsource.perr),
+      .rdata_o  (member_rdata),
+      .rperr_o  (member_ram_perr)
+  );
 
   // copy register, shifted only by copy reads
   always_ff @(posedge clk_i) begin
@@ -391,8 +376,7 @@ module pnj_nexthop
   assign out_stage = stage_q[StageOut];
   assign lookup_out = valid_q[StageOut] && out_stage.lookup;
   assign maint_out = valid_q[StageOut] && !out_stage.lookup;
-  assign member_rdata = bank_rdata[out_stage.member_bank];
-  assign member_rperr = bank_rperr[out_stage.member_bank] && out_stage.member_read;
+  assign member_rperr = member_ram_perr && out_stage.member_read;
   assign member_hop = out_stage.member_odd ? member_rdata[MemberWordWidth-1-:NextHopWidth] :
       member_rdata[NextHopWidth-1:0];
   assign ecmp_miss = out_stage.result.ecmp &&
@@ -510,8 +494,7 @@ module pnj_nexthop
   `PNJ_ASSUME_NEVER(
       group_read_range_a,
       retire_valid_i && !entry.lookup && entry.group_read && (retire_i.op.rd_addr >= ptr_t'(GroupDepth)))
-  `PNJ_ASSUME_NEVER(member_same_bank_a,
-                    member_write && member_maint_read && (read_bank == write_bank))
+  `PNJ_ASSUME_NEVER(member_read_write_a, member_write && member_read)
   `PNJ_ASSUME_NEVER(member_write_range_a,
                     member_write && (member_stage.op.wr_addr >= ptr_t'(MemberDepth)))
   `PNJ_ASSUME_NEVER(member_read_range_a,

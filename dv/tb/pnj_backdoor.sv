@@ -35,9 +35,8 @@ module pnj_backdoor;
       return $bits(tb.u_dut.u_nexthop.u_group_ram.gen_flops.mem_q[0]);
     end
     if (mem_id == int'(MemMember)) begin
-      if (addr % 2 == 0) stored = stored_t'(tb.u_dut.u_nexthop.gen_bank[0].u_ram.gen_flops.mem_q[addr/2]);
-      else stored = stored_t'(tb.u_dut.u_nexthop.gen_bank[1].u_ram.gen_flops.mem_q[addr/2]);
-      return $bits(tb.u_dut.u_nexthop.gen_bank[0].u_ram.gen_flops.mem_q[0]);
+      stored = stored_t'(tb.u_dut.u_nexthop.u_member_ram.gen_flops.mem_q[addr]);
+      return $bits(tb.u_dut.u_nexthop.u_member_ram.gen_flops.mem_q[0]);
     end
     if (mem_id == int'(MemHostBase) || mem_id == int'(MemHostBase) + 1) begin
       int buckets = $size(tb.u_dut.u_host_table.gen_way[0].u_ram.gen_flops.mem_q);
@@ -346,8 +345,7 @@ module pnj_backdoor;
     end else if (mem_id == int'(MemGroup)) begin
       tb.u_dut.u_nexthop.u_group_ram.gen_flops.mem_q[addr][bit_index] ^= 1'b1;
     end else if (mem_id == int'(MemMember)) begin
-      if (addr % 2 == 0) tb.u_dut.u_nexthop.gen_bank[0].u_ram.gen_flops.mem_q[addr/2][bit_index] ^= 1'b1;
-      else tb.u_dut.u_nexthop.gen_bank[1].u_ram.gen_flops.mem_q[addr/2][bit_index] ^= 1'b1;
+      tb.u_dut.u_nexthop.u_member_ram.gen_flops.mem_q[addr][bit_index] ^= 1'b1;
     end else if (mem_id == int'(MemHostBase) || mem_id == int'(MemHostBase) + 1) begin
       // the stash takes the way 0 addresses just past the buckets
       int buckets = $size(tb.u_dut.u_host_table.gen_way[0].u_ram.gen_flops.mem_q);

@@ -233,13 +233,11 @@ module tb;
   endtask
 
   function automatic logic [MemberWidth:0] member_peek(input int unsigned word);
-    if (word % 2 == 0) return u_dut.gen_bank[0].u_ram.gen_flops.mem_q[word/2];
-    return u_dut.gen_bank[1].u_ram.gen_flops.mem_q[word/2];
+    return u_dut.u_member_ram.gen_flops.mem_q[word];
   endfunction
 
   task automatic member_poke(input int unsigned word, input logic [MemberWidth:0] stored);
-    if (word % 2 == 0) u_dut.gen_bank[0].u_ram.gen_flops.mem_q[word/2] = stored;
-    else u_dut.gen_bank[1].u_ram.gen_flops.mem_q[word/2] = stored;
+    u_dut.u_member_ram.gen_flops.mem_q[word] = stored;
   endtask
 
   task automatic flip_group(input int unsigned addr);
@@ -524,28 +522,28 @@ module tb;
     groups_in_use.push_back(group);
   endtask
 
-  // copy of a member block, read one or two words ahead so every slot uses two banks
+  // copy of a member block; the ram has one bank, so a step reads in one slot and writes the word
+  // read a step earlier in the next
   task automatic add_copy(input int unsigned source, input int unsigned target,
                           input int unsigned words);
-    int unsigned lead;
-    lead = ((source ^ target) % 2 == 1) ? 2 : 1;
-    for (int unsigned step = 0; step < words + lead; step++) begin
+    for (int unsigned step = 0; step <= words; step++) begin
       maint_op_t op;
-      op = idle_op();
       if (step < words) begin
-        op.rd_en   = 1'b1;
+        op = idle_op();
+        op.rd_en = 1'b1;
         op.rd_copy = 1'b1;
-        op.rd_mem  = MemMember;
+        op.rd_mem = MemMember;
         op.rd_addr = ptr_t'(source + step);
+        add_maint(op, 1'b0, MemNone, '0);
       end
-      if (step >= lead) begin
+      if (step > 0) begin
+        op = idle_op();
         op.wr_en = 1'b1;
         op.wr_mem = MemMember;
-        op.wr_addr = ptr_t'(target + step - lead);
-        op.wr_src = ((step < words ? step : words) == step - lead + 1) ? WsrcCopyLast :
-            WsrcCopyPrev;
+        op.wr_addr = ptr_t'(target + step - 1);
+        op.wr_src = (step < words) ? WsrcCopyPrev : WsrcCopyLast;
+        add_maint(op, 1'b0, MemNone, '0);
       end
-      add_maint(op, 1'b0, MemNone, '0);
     end
   endtask
 
@@ -566,22 +564,19 @@ module tb;
     add_maint(op, 1'b0, MemNone, '0);
   endtask
 
-  // random member operation: any read, any write to the other bank, any source with a known copy
+  // random member operation: a read or a write with any source, never both in one slot
   task automatic add_random_member_op();
-    maint_op_t   op;
-    int unsigned bank;
-    op   = idle_op();
-    bank = $urandom_range(1);
-    if (chance(70)) begin
+    maint_op_t op;
+    op = idle_op();
+    if (chance(50)) begin
       op.rd_en   = 1'b1;
       op.rd_copy = chance(60);
       op.rd_mem  = MemMember;
-      op.rd_addr = ptr_t'(2 * $urandom_range(MemberDepth / 2 - 1) + bank);
-    end
-    if (chance(70)) begin
+      op.rd_addr = ptr_t'($urandom_range(MemberDepth - 1));
+    end else begin
       op.wr_en   = 1'b1;
       op.wr_mem  = MemMember;
-      op.wr_addr = ptr_t'(2 * $urandom_range(MemberDepth / 2 - 1) + (1 - bank));
+      op.wr_addr = ptr_t'($urandom_range(MemberDepth - 1));
       op.wr_src  = wsrc_e'($urandom_range(2));
     end
     if (op.wr_en && op.wr_src == WsrcFifo) begin

@@ -119,7 +119,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +22.6 ps | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +34.4 ps | `make synth-stage` |
 | Setup slack of the scheduler at 575 MHz | 0 or more | +4.9 ps | `make synth-units` |
-| Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +6.9 ps | `make synth-units` |
+| Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +46.6 ps | `make synth-units` |
 | Setup slack of the trie updater at 575 MHz | 0 or more | +19.5 ps | `make build/synth/pnj_update_trie.log` |
 | Setup slack of the host updater at 575 MHz | 0 or more | +13.3 ps | `make build/synth/pnj_update_host.log` |
 | Setup slack of the ACL rule updater at 575 MHz | 0 or more | +78.8 ps | `make build/synth/pnj_update_acl.log` |
@@ -150,8 +150,11 @@ corner with RVT cells and the platform's RAM macros, constrained to 575 MHz by `
 lists the macros of every RAM (`syn/macro_table.py`). It is not part of CI, because the run takes over
 half an hour and about 8 GB. The commands and the run's own figures are in `tools/`.
 
-The last run was made on the RTL of this version. The synthesis tool's own self-check of the netlist
-ended open, not as a proof, and no equivalence check of the whole netlist was run.
+The last run was made before the ECMP member RAM became one bank of five macros, where it had been two
+banks of three. A synthesis of the next-hop resolver alone now gives five 2048x39 macros for the member
+RAM and one for the group RAM, and the reorder buffer alone gives the two 128x64 register files of its
+side RAM, as the macro map has them. The synthesis tool's own self-check of the netlist ended open, not
+as a proof, and no equivalence check of the whole netlist was run.
 
 | Figure | Value |
 |---|---|
@@ -186,9 +189,6 @@ the macro rows of a bank, which placement buffers.
   once ran past the 1,200 s test time-out, so `make test` runs it with 256 rules and
   `tb/acl_update_slots` with 64. The full counts are left to `make test-long`, whose time-out is two
   hours.
-- The ECMP member RAM is built as two banks of 5,120 words, three 2048x39 macros each, where the macro
-  map has one bank of five macros. The reorder buffer's side RAM has a word wider than 64 bits and takes
-  two 128x64 register files, where the map has one.
 - Of the nine 262,144-prefix memory runs of `make figures-full`, only the /24-concentrated random-step
   case has been made. It loaded 262,144 prefixes through the command port in 12,481 s in Verilator
   (about 310 cycles a prefix), on the RTL as it stood before this version's splits and timing changes,
