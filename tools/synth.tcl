@@ -1,5 +1,6 @@
-# usage: gatesyn tools/synth.tcl TOP OUT_DIR FILES.. [-Gname=value..] [-yDIR..]
-# FILES are file lists (.f) or sources; modules that they lack are taken from DIR/NAME.sv
+# usage: gatesyn tools/synth.tcl TOP OUT_DIR FILES.. [-Gname=value..] [-yDIR..] [-bMODULE..]
+# FILES are file lists (.f) or sources; modules that they lack are taken from DIR/NAME.sv; each
+# MODULE is left a black box, named by its parameters
 # liberty files come in $env(SYNTH_LIBS), macros last; constraints in $env(SYNTH_SDC)
 
 set top [lindex $argv 0]
@@ -8,11 +9,14 @@ set lists {}
 set sources {}
 set params {}
 set library_dirs {}
+set boxes {}
 foreach word [lrange $argv 2 end] {
   if {[string match "-G*" $word]} {
     lappend params [string range $word 2 end]
   } elseif {[string match "-y*" $word]} {
     lappend library_dirs [string range $word 2 end]
+  } elseif {[string match "-b*" $word]} {
+    lappend boxes [string range $word 2 end]
   } elseif {[string match "*.f" $word]} {
     lappend lists $word
   } else {
@@ -62,6 +66,8 @@ foreach dir $includes { lappend options -include $dir }
 foreach name $defines { lappend options -define $name }
 foreach param $params { lappend options -parameter $param }
 foreach dir $library_dirs { lappend options -library_dir $dir }
+foreach box $boxes { lappend options -blackbox $box }
+if {$boxes ne ""} { lappend options -boxes_by_parameters }
 read_rtl {*}$options {*}$files
 link_design $top
 read_sdc $env(SYNTH_SDC)

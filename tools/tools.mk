@@ -13,3 +13,11 @@ ELAB = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix -f ,$(2)) $
 # synthesis: $(call SYNTH,top,output folder,file lists and sources,parameters as -Gname=value)
 SYNTH = SYNTH_THREADS=$(JOBS) SYNTH_LIBS="$(SLOW_LIBS)" SYNTH_SDC=syn/pnj.sdc \
   gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
+
+# gate-level run from an unknown start: $(call GATE_RUN,file list,c sources,seed,netlist,cell models)
+GATE_RUN = poppy sim -f $(1) $(2) $(4) $(addprefix -v ,$(5)) --top tb --seed $(3) +seed=$(3) \
+  -nospecify --timescale 1ns/1ps
+
+# equivalence of a netlist to the RTL: $(call EQUIV,top,netlist,stages folder or -,output folder,parameters)
+EQUIV = SYNTH_THREADS=$(JOBS) SYNTH_LIBS="$(SLOW_LIBS)" EQUIV_BUDGET=$(EQUIV_BUDGET) \
+  python3 tools/equiv.py $(1) $(2) $(3) $(4) $(5)
