@@ -8,9 +8,14 @@ module tb;
 
   pnj_tb_if u_if (.clk(clk));
 
+  // the netlist is synthesized in the test configuration and takes no parameter
+`ifdef PNJ_GATE
+  pnj_lpm u_dut (
+`else
   pnj_lpm #(
     .Reduced(Reduced)
   ) u_dut (
+`endif
     .clk_i        (clk),
     .rst_ni       (u_if.rst_n),
     .req_valid_i  (u_if.req_valid),
@@ -38,6 +43,20 @@ module tb;
     .irq_o        (u_if.irq)
   );
 
+`ifdef PNJ_GATE
+  // no backdoor into a netlist, so a case that reads or flips a stored word stops
+  class tb_backdoor extends pnj_backdoor_port;
+    virtual function bit read_word(int mem_id, int addr, output logic [1023:0] word);
+      word = 'x;
+      $fatal(1, "backdoor read of memory %0d at gate level", mem_id);
+      return 1'b0;
+    endfunction
+
+    virtual function void flip_bit(int mem_id, int addr, int bit_index);
+      $fatal(1, "backdoor bit flip in memory %0d at gate level", mem_id);
+    endfunction
+  endclass
+`else
   pnj_backdoor u_backdoor ();
 
   class tb_backdoor extends pnj_backdoor_port;
@@ -49,6 +68,7 @@ module tb;
       u_backdoor.flip_bit(mem_id, addr, bit_index);
     endfunction
   endclass
+`endif
 
   pnj_env env;
   pnj_walker walker;
@@ -89,6 +109,41 @@ module tb;
   assert property (@(posedge clk) disable iff (u_if.rst_n !== 1'b1) u_if.apb_psel |-> !$isunknown(u_if.apb_pready))
   else env.fail("apb_pready_o unknown during a transfer");
 
+`ifdef PNJ_GATE
+  // the netlist starts from x: every control output must be known once the reset is released
+  logic [6:0] control_outputs;
+  bit reset_seen = 1'b0;
+  bit released = 1'b0;
+  longint known_cycles = 0;
+
+  assign control_outputs = {u_if.req_ready, u_if.rsp_valid, u_if.cmd_tready, u_if.cpl_tvalid,
+                            u_if.apb_pready, u_if.apb_pslverr, u_if.irq};
+
+  function automatic int unknown_bits(logic [63:0] value, int width);
+    int count = 0;
+    for (int i = 0; i < width; i++) if ($isunknown(value[i])) count++;
+    return count;
+  endfunction
+
+  always @(negedge u_if.rst_n) reset_seen = 1'b1;
+
+  always @(posedge u_if.rst_n) begin
+    if (reset_seen && !released) begin
+      released = 1'b1;
+      $display("x start: at the first reset release %0d of 59 response bits, %0d of 64 completion bits and %0d of 32 APB read bits are unknown",
+               unknown_bits(u_if.rsp, 59), unknown_bits(u_if.cpl_tdata, 64), unknown_bits(u_if.apb_prdata, 32));
+    end
+    if (reset_seen && $isunknown(control_outputs))
+      env.fail($sformatf("control outputs %b unknown as the reset is released", control_outputs));
+  end
+
+  always @(posedge clk) if (u_if.rst_n === 1'b1 && released) known_cycles++;
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (u_if.rst_n !== 1'b1) !$isunknown(control_outputs))
+  else env.fail($sformatf("control outputs %b unknown out of reset", control_outputs));
+`endif
+
   task automatic finish_test();
     string missing[$];
     if (env.mid_reset_armed && !env.mid_reset_fired && !env.abort)
@@ -96,6 +151,10 @@ module tb;
     env.scenarios.report(missing);
     foreach (missing[i]) env.fail($sformatf("the case claims %s and never reached it", missing[i]));
     env.note("end of the case");
+`ifdef PNJ_GATE
+    if (known_cycles == 0) env.fail("no cycle out of reset was checked for unknown control outputs");
+    $display("x start: control outputs checked on %0d cycles out of reset", known_cycles);
+`endif
     $display("lookups %0d accepted, %0d responded, %0d at most outstanding, latency max %0d (recirculated %0d), commands %0d completed",
              env.accepted, env.responded, env.max_outstanding, env.latency_max, env.latency_max_recirc, env.cpl_checked);
     if (env.errors == 0) $display("TEST PASSED");
