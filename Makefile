@@ -184,18 +184,21 @@ figures: $(foreach case,$(FIGURE_CASES),$(BUILD)/test/tb/$(case)/$(SIM_NAME).sta
 	@grep -h '^FIGURE' $(foreach case,$(FIGURE_CASES),$(BUILD)/test/tb/$(case)/$(SIM_NAME)-1.log) \
 	  | tee $(BUILD)/figures.txt
 
-# long runs outside CI: both rate runs over 200,000 cycles in the test configuration, and memory per
-# prefix of the nine IPv4 cases loaded through the command port in the default configuration
+# long runs outside CI: both rate runs over 200,000 cycles in the test configuration, memory per
+# prefix of the nine IPv4 cases and the IPv6 case, and capacity cases A and B, all loaded through the
+# command port in the default configuration
 FULL_SIMULATOR ?= $(SIM_NAME)
 FULL_TIMEOUT ?= 43200
 FULL_CYCLES ?= 200000
 FULL_COUNT ?= 262144
+FULL_CAPACITY ?= 262144
 FULL_CASES ?= constant_one_sided constant_constant_step constant_random_step concentrated_one_sided \
-  concentrated_constant_step concentrated_random_step random_one_sided random_constant_step random_random_step
-FULL_RUNS := rate_share rate_burst $(addprefix memstats_,$(FULL_CASES))
+  concentrated_constant_step concentrated_random_step random_one_sided random_constant_step random_random_step ipv6
+FULL_RUNS := rate_share rate_burst $(addprefix memstats_,$(FULL_CASES)) capacity_single_vrf capacity_spread_vrf
 full_args = $(if $(filter rate_%,$(1)),+test=$(1) +pattern=$(patsubst rate_%,%,$(1)) +cycles=$(FULL_CYCLES) \
-  +max_cycles=0 +no_mid_reset,+test=memstats +case=$(patsubst memstats_%,%,$(1)) +count=$(FULL_COUNT) +max_cycles=0)
-full_default = $(filter memstats_%,$(1))
+  +max_cycles=0 +no_mid_reset,$(if $(filter capacity_%,$(1)),+test=$(1) +case=$(1) +count=$(FULL_CAPACITY) \
+  +max_cycles=0,+test=memstats +case=$(patsubst memstats_%,%,$(1)) +count=$(FULL_COUNT) +max_cycles=0))
+full_default = $(filter memstats_% capacity_%,$(1))
 
 figures-full: SEEDS = 1
 figures-full: TEST_TIMEOUT = $(FULL_TIMEOUT)

@@ -865,25 +865,88 @@ class pnj_tests;
     check_counters();
   endtask
 
-  // a capacity case loaded through the command port, then every generated lookup
+  // words per memory in the capacity derivation of the specification, by occupancy index
+  function int capacity_words(int index, bit spread);
+    int single[NumAlloc] = '{2, 288, 18432, 7915, 113, 1, 1, 1, 1, 1, 1, 3249, 3249, 279923, 49882, 11213, 7725, 7075,
+                             3249, 3249, 3249, 15166, 0};
+    int wide[NumAlloc] = '{8192, 24437, 364, 4, 0, 0, 0, 0, 0, 0, 0, 279872, 93345, 54178, 44344, 11038, 7820, 7139,
+                           3258, 3258, 3258, 19, 0};
+    return spread ? wide[index] : single[index];
+  endfunction
+
+  function int capacity_reserve(int index);
+    if (index == 0) return 1;
+    if (index <= 20) return 65;
+    return 32;
+  endfunction
+
+  // occupancy per memory from the OCCUPANCY registers, against the derivation at full count
+  task capacity_table(string name, bit spread, int loaded, bit judge);
+    int words[NumAlloc];
+    read_occupancy(words);
+    for (int a = 0; a < NumAlloc - 1; a++) begin
+      real measured = 100.0 * real'(words[a] + capacity_reserve(a)) / real'(alloc_depth(a));
+      real derived = 100.0 * real'(capacity_words(a, spread) + capacity_reserve(a)) / real'(alloc_depth(a));
+      figure($sformatf("occupancy_%s_%0d_memory_%0d", name, loaded, a), $sformatf("%0d words %0.1f%%", words[a],
+             measured), reduced ? "none" : $sformatf("%0d words %0.1f%%", capacity_words(a, spread), derived));
+      // the table rounds its occupancy to one decimal
+      if (judge && measured > derived + 0.05)
+        env.fail($sformatf("occupancy index %0d at %0.2f%%, over the %0.1f%% of the capacity derivation", a, measured,
+                           derived));
+    end
+  endtask
+
+  // a capacity case loaded through the command port, IPv4 first, then every generated lookup
   task test_capacity();
+    string name = plusarg_string("case", "capacity_single_vrf");
+    bit spread = name == "capacity_spread_vrf";
     int vrf;
     int family;
+    int len;
     longint hi;
     longint lo;
+    int result;
+    int loaded = 0;
+    int next_report = 16384;
+    bit full_count;
     start();
-    load_case(plusarg_string("case", "capacity_single_vrf"), plusarg_int("count", 256), 1'b0);
-    settle();
+    case_count = pnj_gen_case(pnj_gen_case_number(name), plusarg_int("count", 256), seed, 0);
+    env.note($sformatf("case %s: %0d prefixes", name, case_count));
+    full_count = !reduced && case_count >= 262144 + 65536;
+
+    // the load of load_case, split by family so that the IPv4 trie can be measured alone
+    for (int family_pass = 0; family_pass < 2 && !env.abort; family_pass++) begin
+      for (int i = 0; i < case_count && !env.abort; i++) begin
+        pnj_gen_prefix(i, vrf, family, len, hi, lo, result);
+        if (family != family_pass) continue;
+        load(route_add(id(), 1'(family), vrf, len, {hi, lo}, result));
+        loaded++;
+        if (loaded == next_report) begin
+          settle();
+          env.note($sformatf("%0d of %0d prefixes loaded at cycle %0d, %0d OK", loaded, case_count, env.cycle,
+                             env.status_count[StOk]));
+          capacity_table(name, spread, loaded, 1'b0);
+          next_report *= 2;
+        end
+      end
+      settle();
+      if (family_pass == 0 && walker.walk_tables() == 0 && walker.walk_prefixes[0] > 0)
+        figure($sformatf("bits_per_ipv4_prefix_%s_%0d", name, walker.walk_prefixes[0]),
+               $sformatf("%0.1f", walker.trie_bits() / real'(walker.walk_prefixes[0])), full_count ? "96" : "none");
+    end
     if (env.status_count[StOk] != case_count)
       env.fail($sformatf("%0d of %0d prefixes loaded", env.status_count[StOk], case_count));
+    env.note($sformatf("%0d prefixes loaded at cycle %0d", loaded, env.cycle));
+    capacity_table(name, spread, loaded, full_count);
+
     for (int i = 0; i < 3 * case_count; i++) begin
       pnj_gen_lookup(i, vrf, family, hi, lo);
       look(vrf, 1'(family), {hi, lo});
       if (i % 64 == 63) env.wait_idle();
     end
     walk_check("with the case loaded");
-    figure($sformatf("%s_loaded", plusarg_string("case", "capacity_single_vrf")), $sformatf("%0d", env.status_count[StOk]),
-           $sformatf("%0d", case_count));
+    figure($sformatf("%s_loaded", name), $sformatf("%0d", env.status_count[StOk]), $sformatf("%0d", case_count));
+    figure($sformatf("%s_lookups", name), $sformatf("%0d", 3 * case_count), "100000");
   endtask
 
   // an add and a delete of one prefix back to back, with lookups between and around them
