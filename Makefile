@@ -27,7 +27,7 @@ has_top = $(filter rtl/pnj_lpm.sv,$(call list_files,$(1)))
 list_tops = $(if $(call has_top,$(1)),pnj_lpm,$(call list_modules,$(call list_files,$(1))))
 macro_tops = $(if $(call has_top,rtl/lpm.f),pnj_lpm,pnj_ram_sp pnj_rf_1r1w)
 
-.PHONY: all check-tools lint test test-long elab formal model mutants figures figures-full host-fill coverage synth-stage synth-units synth FORCE
+.PHONY: all check-tools lint test test-long elab formal model mutants figures figures-full host-fill coverage synth-stage synth-units synth gate equiv equiv-synth FORCE
 all: lint test elab
 
 check-tools:
@@ -380,3 +380,95 @@ synth: $(BUILD)/synth/pnj_lpm.log
 
 $(BUILD)/synth/%.log: FORCE
 	@$(call synthesize,$*,$(SYNTH_PARAMS))
+
+# gate-level test, outside CI: the test configuration synthesized whole, and one top-level case run on
+# its netlist from an unknown start with the cell and macro models. The checkers and the backdoor
+# reach into the RTL hierarchy, so the netlist's own file list leaves them out.
+GATE_CASE ?= mixed_churn
+GATE_ARGS ?= +count=20 +updates=24
+GATE_KINDS := route_add host_add acl_write ecmp_write
+GATE_SEED ?= 1
+GATE_TIMEOUT ?= 21600
+GATE_NETLIST := $(BUILD)/gate/synth/pnj_lpm/pnj_lpm.v
+ASAP7_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_STATUS := $(BUILD)/test/gate/$(GATE_CASE)/$(SIM_NAME).status
+
+$(GATE_NETLIST): $(call list_files,rtl/lpm.f) syn/macros.f syn/pnj.sdc
+	@$(MAKE) BUILD=$(BUILD)/gate $(BUILD)/gate/synth/pnj_lpm.log SYNTH_PARAMS=-GReduced=1
+
+gate: TEST_TIMEOUT = $(GATE_TIMEOUT)
+gate: $(GATE_NETLIST)
+	@mkdir -p $(dir $(GATE_STATUS))
+	@$(call run_one,gate/$(GATE_CASE),$(SIM_NAME),$(GATE_SEED),$(call GATE_RUN,dv/gate/tb.f,$(call \
+	  c_sources,tb),$(GATE_SEED),$(GATE_NETLIST),$(ASAP7_CELLS)) +test=$(GATE_CASE) +trace_commands \
+	  $(GATE_ARGS)) > $(GATE_STATUS)
+	@cat $(GATE_STATUS)
+	@log=$(BUILD)/test/gate/$(GATE_CASE)/$(SIM_NAME)-$(GATE_SEED).log; grep -h '^x start' $$log || true; \
+	missing=0; for kind in $(GATE_KINDS); do \
+	  count=$$(grep -c "completed 0: $${kind/_/ }" $$log || true); \
+	  echo "$${kind/_/ }: $$count completed OK"; [ $$count -gt 0 ] || missing=1; \
+	done; \
+	grep -q '^PASS' $(GATE_STATUS) && [ $$missing -eq 0 ]
+
+# equivalence of netlists to their RTL, outside CI. equiv-synth synthesizes each of EQUIV_UNITS alone
+# and proves its netlist. A unit is a module, or MODULE__LABEL with the parameters EQUIV_PARAMS_UNIT,
+# and the modules of EQUIV_BOXES_UNIT stay black boxes, compared at their pins. equiv proves the
+# routed netlist of each layout unit of UNITS, found under PNR_DIR with the unit's parameters
+# (PNR_PARAMS_UNIT), and takes the stages of the synthesis that the layout started from as hints.
+EQUIV_BUDGET ?= 3600
+EQUIV_MEMORY ?= 8
+PNR_DIR ?= $(BUILD)/pnr
+
+# the allocator in parts: its own logic with every sub-module boxed, then each sub-module alone, the
+# size classes once for each set of parameters (depth, banked, reserve) that the allocator gives them
+ALLOC_PARTS := pnj_alloc_serve pnj_alloc_relist pnj_alloc_defer pnj_alloc_release pnj_alloc_issue \
+  pnj_alloc_lost
+ALLOC_CLASSES := 9728_0_1 29184_1_64 22016_1_64 9728_1_64 512_1_64 331776_1_64 110592_1_64 61440_1_64 \
+  16384_1_64 12288_1_64 4096_1_64 20480_1_32 10240_0_32
+ALLOC_SPLIT := pnj_alloc__own $(ALLOC_PARTS) $(addprefix pnj_alloc_class__,$(ALLOC_CLASSES))
+EQUIV_BOXES_pnj_alloc__own := pnj_alloc_class $(ALLOC_PARTS)
+class_value = $(word $(2),$(subst _, ,$(1)))
+class_params = -GDepth=$(call class_value,$(1),1) -GBanked=$(call class_value,$(1),2) \
+  -GReserve=$(call class_value,$(1),3)
+$(foreach class,$(ALLOC_CLASSES),$(eval EQUIV_PARAMS_pnj_alloc_class__$(class) := $(call class_params,$(class))))
+
+EQUIV_UNITS ?= pnj_update_acl $(ALLOC_SPLIT)
+equiv_module = $(if $(filter pnj_trie_stage_s%,$(1)),pnj_trie_stage,$(firstword $(subst __, ,$(1))))
+equiv_params = $(if $(filter pnj_trie_stage_s%,$(1)),-GStage=$(patsubst pnj_trie_stage_s%,%,$(1))) \
+  $(PNR_PARAMS_$(1))
+routed_netlist = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
+routed_stages = $(firstword $(wildcard $(PNR_DIR)/$(1)/synth/stages) -)
+
+equiv-synth: $(foreach unit,$(EQUIV_UNITS),$(BUILD)/equiv/synth/$(unit).status)
+	@cat $^
+	@! grep -q -v '^PASS' $^
+
+equiv: $(foreach unit,$(UNITS),$(BUILD)/equiv/routed/$(unit).status)
+	@[ -n "$(strip $(UNITS))" ] || { echo "equiv: no units named in UNITS"; exit 1; }
+	@cat $^
+	@! grep -q -v '^PASS' $^
+
+$(BUILD)/equiv/synth/%.status: FORCE
+	@mkdir -p $(@D)/$*
+	@module=$(call equiv_module,$*); boxes="$(addprefix -b,$(EQUIV_BOXES_$*))"; \
+	if ! $(call SYNTH,$$module,$(@D)/$*/synth,rtl/lpm.f syn/macros.f,$(EQUIV_PARAMS_$*) -yrtl $$boxes) \
+	    > $(@D)/$*/synth.log 2>&1; then \
+	  echo "FAIL $* synthesized: synthesis failed, see $(@D)/$*/synth.log"; \
+	elif $(call EQUIV,$$module,$(@D)/$*/synth/$$module.v,$(@D)/$*/synth/stages,$(@D)/$*/proof,$(EQUIV_PARAMS_$*) \
+	    $$boxes) > $(@D)/$*.log 2>&1; then \
+	  echo "PASS $* synthesized: $$(tail -n 1 $(@D)/$*.log)"; \
+	else \
+	  echo "FAIL $* synthesized: $$(tail -n 1 $(@D)/$*.log)"; \
+	fi > $@
+
+$(BUILD)/equiv/routed/%.status: FORCE
+	@mkdir -p $(@D)
+	@if [ ! -f $(call routed_netlist,$*) ]; then \
+	  echo "FAIL $* routed: no netlist $(call routed_netlist,$*)"; \
+	elif $(call EQUIV,$(call equiv_module,$*),$(call routed_netlist,$*),$(call routed_stages,$*),$(@D)/$*, \
+	    $(call equiv_params,$*)) > $(@D)/$*.log 2>&1; then \
+	  echo "PASS $* routed: $$(tail -n 1 $(@D)/$*.log)"; \
+	else \
+	  echo "FAIL $* routed: $$(tail -n 1 $(@D)/$*.log)"; \
+	fi > $@

@@ -633,6 +633,69 @@ Every seed of a case is a job of its own, and the slowest cases are started
 first. The Verilator build of the top-level testbench is shared by all its
 cases and by the coverage check.
 
+Gate-level test
+---------------
+
+``make gate`` runs outside CI. It synthesizes ``pnj_lpm`` whole in the test
+configuration (``Reduced = 1``) with its RAM macros, and runs one case of the
+top-level testbench on the netlist with the ASAP7 RVT cell models and the
+macro models of ``dv/models``. The run has no timing, and nothing is given a
+start value, so every flop and macro word starts unknown. The case is
+``mixed_churn`` with 20 prefixes and 24 updates by default (``GATE_CASE``,
+``GATE_ARGS``). It loads the prefixes, then adds and deletes routes, host
+routes, ACL rules and ECMP groups through the command port among lookups,
+with a reset in the middle, and checks every lookup and completion against
+the reference model. The target fails unless the case passes and at least
+one route add, host add, ACL rule write and ECMP group write has completed
+OK.
+
+The gate-level file list ``dv/gate/tb.f`` defines ``PNJ_GATE``. The
+testbench top then instantiates the netlist without the ``Reduced``
+parameter and leaves out the backdoor and the checkers, which reach into the
+RTL hierarchy. These checks do not run at gate level:
+
+=============================== =============================================
+Check                           Reason
+=============================== =============================================
+assertions inside RTL modules   synthesis drops them
+checkers of ``dv/checkers``     bound to RTL modules and signals that the
+(scheduler order, reorder,      flat netlist does not have
+write-data FIFOs, deferred
+free, allocator ownership and
+sharing)
+response order and response     bound to ``pnj_lpm`` through its RTL ports;
+bound                           the scoreboard still matches every response
+                                to its lookup by tag, but the 512-cycle bound
+                                is not checked
+backdoor reads, walks and       no RTL hierarchy; a case that uses the
+parity injection                backdoor fails
+line and branch coverage        counted in Verilator only
+=============================== =============================================
+
+At the first release of the reset the testbench prints how many bits of the
+response, completion and APB read data are still unknown, which shows that
+the netlist did start unknown. From then on, every cycle out of reset checks
+that the control outputs are known: ``req_ready_o``, ``rsp_valid_o``,
+``cmd_tready_o``, ``cpl_tvalid_o``, ``apb_pready_o``, ``apb_pslverr_o`` and
+``irq_o``. The check runs again at every later release of the reset, and the
+case fails if no cycle was checked.
+
+Equivalence
+-----------
+
+Synthesized and routed netlists are proven equal to their RTL outside CI,
+with every RAM macro compared at its pins. The proof starts from a reset held
+for one cycle, and the RTL may take any value where it has an unknown. Only a
+proof passes, and a run that ends without an answer fails.
+
+``make equiv-synth`` synthesizes each unit of ``EQUIV_UNITS`` alone and
+proves its netlist. The default list is the ACL rule updater and the
+allocator in parts. The allocator is too large to prove whole, so its own
+logic is proven with every sub-module left a black box, and each sub-module
+is proven alone, the size class once for each of its 13 sets of parameters.
+``make equiv UNITS="..."`` proves the routed netlists of the layout units,
+with the parameters that each unit takes in the block.
+
 Coverage
 --------
 
