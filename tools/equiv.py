@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 # usage: tools/equiv.py TOP NETLIST STAGES OUT_DIR [-Gname=value..] [-bMODULE..]
 # liberty files come in $SYNTH_LIBS, macros last; threads in $SYNTH_THREADS; the wall budget in
-# seconds in $EQUIV_BUDGET; STAGES is the --stages folder of the synthesis, or - for none; each
-# MODULE is a black box of the netlist, compared at its pins
+# seconds in $EQUIV_BUDGET and the memory budget in GB in $EQUIV_MEMORY; STAGES is the --stages
+# folder of the synthesis, or - for none; each MODULE is a black box of the netlist, compared at
+# its pins
 
 import os
 import re
@@ -12,7 +13,9 @@ import sys
 import time
 
 SOURCES = ["-f", "rtl/lpm.f", "-f", "syn/macros.f", "-y", "rtl"]
-LOOSE_FINDINGS = {"x", "z", "undriven", "full_case", "parallel_case", "latch"}
+# an x of these kinds in the reference is a value that the rtl leaves open, such as a read past the
+# end of an array, so the netlist may take any value there
+OPEN_FINDINGS = {"x", "undriven", "full_case", "parallel_case"}
 # cells of the layout that hold no logic
 LAYOUT_CELLS = re.compile(r"^\s*((?:TAPCELL|FILLER|DECAP)\w*)\s")
 
@@ -32,7 +35,7 @@ def findings(path):
     with open(path) as handle:
         for line in handle:
             words = line.split(maxsplit=1)
-            if words and words[0] in LOOSE_FINDINGS:
+            if words and words[0] in OPEN_FINDINGS:
                 kinds.setdefault(words[0], []).append(words[1].strip() if len(words) > 1 else "")
     return kinds
 
@@ -50,6 +53,7 @@ def main():
     libs = os.environ["SYNTH_LIBS"].split()
     threads = os.environ.get("SYNTH_THREADS", "2")
     budget = os.environ.get("EQUIV_BUDGET", "3600")
+    memory = os.environ.get("EQUIV_MEMORY", "8")
     reset_cycles = os.environ.get("EQUIV_RESET_CYCLES", "1")
 
     # the checker refuses links and inputs in its own folder, so the inputs are copied one folder down
@@ -79,6 +83,8 @@ def main():
     loose = findings(os.path.join(inputs, "findings.txt"))
     for kind, places in sorted(loose.items()):
         print(f"reference finding {kind}: {len(places)}, such as {places[0]}")
+    golden_x = "dont_care" if loose else "free"
+    print(f"golden_x: {golden_x}")
 
     ignored = layout_cells(netlist)
     with open(os.path.join(out, "job.yaml"), "w") as job:
@@ -88,14 +94,14 @@ def main():
         job.write(f"verilog_design1_top: '{top}'\n")
         job.write(f"verilog_design2_top: '{top}'\n")
         job.write(f"liberty_files: {quoted(libs)}\n")
-        job.write("mode: replace\ngolden_x: free\ncoarse_cells: true\n")
+        job.write(f"mode: replace\ngolden_x: {golden_x}\ncoarse_cells: true\n")
         job.write("clock: ['clk_i']\n")
         job.write(f"reset: {{rst_ni: 0}}\nreset_cycles: {reset_cycles}\n")
         if hints:
             job.write(f"hints: {quoted(hints)}\n")
         if ignored:
             job.write(f"ignored_cells: {quoted(ignored)}\n")
-        job.write(f"budget_wall_s: {budget}\nthreads: {threads}\n")
+        job.write(f"budget_wall_s: {budget}\nbudget_rss_gb: {memory}\nthreads: {threads}\n")
         job.write("report_json: 'report.json'\nlog_file: 'eqcheck.log'\n")
 
     # only exit 0 is a proof; 2 is no answer
