@@ -75,6 +75,9 @@ make model               # Murphi models of the slot protocol (outside CI)
 make synth-stage         # one trie stage and the root, alone, at 575 MHz
 make synth-units         # the scheduler and the next-hop resolver, each alone, at 575 MHz
 make synth               # the whole block at full size, with its macros per RAM (outside CI)
+make gate                # one top-level case on the netlist of the test configuration (outside CI)
+make equiv-synth         # the ACL updater and the allocator, netlists proven equal to the RTL (outside CI)
+make equiv UNITS="..."   # routed netlists of layout units proven equal to their RTL (outside CI)
 ```
 
 The top-level cases run in the reduced configuration, except `tb/full/full_size`, which runs the
@@ -173,6 +176,33 @@ row select register of the read mux through the bitmap count and the child addre
 output register (+12.0 ps). On the netlist before repair the worst paths run over nets that fan out to
 the macro rows of a bank, which placement buffers.
 
+## Gate level and equivalence
+
+`make gate` synthesizes the whole block in the test configuration and runs one top-level case on the
+netlist from an unknown start, without the RTL's assertions, checkers and backdoor. The last run was
+made on the RTL of this version, with `tb/mixed_churn` cut to 20 prefixes and 24 updates, seed 1.
+
+| Figure | Value |
+|---|---|
+| Cells of the netlist of the test configuration | 1,114,935, of which 233,186 are registers |
+| Setup slack of that netlist, layout estimate | +36.2 ps |
+| Gate-level case `mixed_churn`, 106,672 cycles with a reset in the middle | passed in 1,302 s |
+| Commands completed OK in it | 23 route adds, 2 host adds, 7 ACL rule writes, 1 ECMP group write |
+| Control outputs unknown out of reset | none, over 106,656 cycles |
+| Unknown at the first release of reset | 59 of 59 response bits, 34 of 64 completion bits |
+
+Netlists proven equal to their RTL, with the RAM macros compared at their pins, after a reset of one
+cycle. Times are wall times with two threads on a machine loaded well past its eight cores.
+
+| Netlist | Cells | Result | Time | Make target |
+|---|---|---|---|---|
+| ACL rule updater, synthesized alone | 58,174 | proven | 96 s | `make equiv-synth` |
+| allocator, synthesized alone, whole, unknowns of the RTL not left free | 518,145 | no answer: out of memory at 9 GB | 2,188 s | `make equiv-synth EQUIV_UNITS=pnj_alloc` |
+| allocator logic outside its sub-modules | 8,435 | proven | 44 s | `make equiv-synth` |
+| allocator sub-modules, six, each alone | 370 to 7,729 | proven | 8 to 32 s | `make equiv-synth` |
+| allocator size class, 13 sets of parameters, each alone | 14,510 to 26,213 | proven | 58 to 532 s | `make equiv-synth` |
+| routed `pnj_regs`, `pnj_sched`, `pnj_reorder`, `pnj_alloc_relist` | 8,790 to 39,162 | proven | 12 to 69 s | `make equiv UNITS="..."` |
+
 ## Known issues
 
 - Under insert and delete churn the first NO_MEMORY came at 84.9% occupancy with seed 1 of
@@ -200,7 +230,9 @@ the macro rows of a bank, which placement buffers.
   and the two netlists were proven equivalent register by register, while a check of the new netlist
   against the old RTL gave no answer within 15 minutes. For the ACL split the checker gave no answer
   after an hour's budget on a shared machine, nor did a sequential check by ABC, and for the allocator
-  split it gave no answer within its budget, so only the tests show these two unchanged.
+  split it gave no answer within its budget, so only the tests show these two unchanged from the single
+  modules. Their netlists are now proven equal to their own RTL (see Gate level and equivalence), which
+  shows synthesis right but says nothing of the split.
 - The allocator meets 575 MHz by only 7.9 ps when synthesized alone, on the path from the request
   size through the plan of every memory. The same logic before the split missed by 24.9 ps on that
   path.
@@ -225,6 +257,10 @@ the macro rows of a bank, which placement buffers.
   allocator's exclusive ownership, the allocator sharing of the trie and ECMP updaters and the
   response bound at the block's ports are not proved. Each of these is checked by a concurrent
   assertion in every top-level case instead (see the verification plan, section Formal properties).
-- Not run on the final RTL: place and route, equivalence checking of the whole netlist and a
-  gate-level test. The testbench repeats some scaffolding between the unit testbenches that a shared
-  package would remove.
+- The allocator's netlist was proven in parts, each synthesized alone. The flat netlist of the whole
+  allocator was not proven, because the checker ran out of memory on it.
+- Only one short gate-level case has been run, on one seed. The gate-level run checks lookups and
+  completions against the model but not the assertions and checkers of the RTL (see the verification
+  plan, Gate-level test). No equivalence check of the whole block's netlist has been run.
+- The testbench repeats some scaffolding between the unit testbenches that a shared package would
+  remove.
