@@ -685,8 +685,9 @@ Equivalence
 
 Synthesized and routed netlists are proven equal to their RTL outside CI,
 with every RAM macro compared at its pins. The proof starts from a reset held
-for one cycle, and the RTL may take any value where it has an unknown. Only a
-proof passes, and a run that ends without an answer fails.
+for one cycle. Where the RTL leaves a value open, such as a read past the end
+of an array or an assigned x, the netlist may hold any value. Only a proof
+passes, and a run that ends without an answer fails.
 
 ``make equiv-synth`` synthesizes each unit of ``EQUIV_UNITS`` alone and
 proves its netlist. The default list is the ACL rule updater and the
