@@ -201,7 +201,7 @@ cycle. Times are wall times with two threads on a machine loaded well past its e
 | allocator logic outside its sub-modules | 8,435 | proven | 44 s | `make equiv-synth` |
 | allocator sub-modules, six, each alone | 370 to 7,729 | proven | 8 to 32 s | `make equiv-synth` |
 | allocator size class, 13 sets of parameters, each alone | 14,510 to 26,213 | proven | 58 to 532 s | `make equiv-synth` |
-| routed `pnj_regs`, `pnj_sched`, `pnj_reorder`, `pnj_alloc_relist` | 8,790 to 39,162 | proven | 12 to 69 s | `make equiv UNITS="..."` |
+| routed `pnj_regs`, `pnj_sched`, `pnj_reorder`, `pnj_vrf_table`, `pnj_result_stage`, `pnj_alloc_relist`, `pnj_alloc_defer` | 7,529 to 39,162 | proven | 6 to 69 s | `make equiv UNITS="..."` |
 
 ## Known issues
 
