@@ -18,6 +18,7 @@ SYNTH = SYNTH_THREADS=$(JOBS) SYNTH_LIBS="$(SLOW_LIBS)" SYNTH_SDC=syn/pnj.sdc \
 GATE_RUN = poppy sim -f $(1) $(2) $(4) $(addprefix -v ,$(5)) --top tb --seed $(3) +seed=$(3) \
   -nospecify --timescale 1ns/1ps
 
-# equivalence of a netlist to the RTL: $(call EQUIV,top,netlist,stages folder or -,output folder,parameters)
-EQUIV = SYNTH_THREADS=$(JOBS) SYNTH_LIBS="$(SLOW_LIBS)" EQUIV_BUDGET=$(EQUIV_BUDGET) EQUIV_MEMORY=$(EQUIV_MEMORY) \
-  python3 tools/equiv.py $(1) $(2) $(3) $(4) $(5)
+# equivalence of a netlist to the RTL: $(call EQUIV,top,netlist,stages folder or -,output folder,
+# parameters as -Gname=value and black boxes as -bMODULE)
+EQUIV = SYNTH_THREADS=$(JOBS) SYNTH_LIBS="$(SLOW_LIBS)" EQUIV_BUDGET=$(EQUIV_BUDGET) \
+  EQUIV_MEMORY=$(EQUIV_MEMORY) python3 tools/equiv.py $(1) $(2) $(3) $(4) $(5)
