@@ -3,7 +3,7 @@
 # liberty files come in $SYNTH_LIBS, macros last; threads in $SYNTH_THREADS; the wall budget in
 # seconds in $EQUIV_BUDGET and the memory budget in GB in $EQUIV_MEMORY; STAGES is the --stages
 # folder of the synthesis, or - for none; each MODULE is a black box of the netlist, compared at
-# its pins
+# its pins; rst_ni is held low for $EQUIV_RESET_CYCLES cycles, 1 unless given
 
 import os
 import re
@@ -80,10 +80,10 @@ def main():
         result = subprocess.run(command + params + SOURCES, stdout=log, stderr=subprocess.STDOUT)
     if result.returncode != 0:
         sys.exit(f"reference of {top} failed, see {out}/ref.log")
-    loose = findings(os.path.join(inputs, "findings.txt"))
-    for kind, places in sorted(loose.items()):
+    open_values = findings(os.path.join(inputs, "findings.txt"))
+    for kind, places in sorted(open_values.items()):
         print(f"reference finding {kind}: {len(places)}, such as {places[0]}")
-    golden_x = "dont_care" if loose else "free"
+    golden_x = "dont_care" if open_values else "free"
     print(f"golden_x: {golden_x}")
 
     ignored = layout_cells(netlist)
