@@ -261,6 +261,7 @@ cycle. Times are wall times with two threads on a machine loaded well past its e
   allocator was not proven, because the checker ran out of memory on it.
 - Only one short gate-level case has been run, on one seed. The gate-level run checks lookups and
   completions against the model but not the assertions and checkers of the RTL (see the verification
-  plan, Gate-level test). No equivalence check of the whole block's netlist has been run.
+  plan, Gate-level test). No equivalence check of the whole block's netlist has been run, and of the
+  routed units only the seven in the table above were proven.
 - The testbench repeats some scaffolding between the unit testbenches that a shared package would
   remove.
