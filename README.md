@@ -197,7 +197,7 @@ cycle. Times are wall times with two threads on a machine loaded well past its e
 | Netlist | Cells | Result | Time | Make target |
 |---|---|---|---|---|
 | ACL rule updater, synthesized alone | 58,174 | proven | 96 s | `make equiv-synth` |
-| allocator, synthesized alone, whole, unknowns of the RTL not left free | 518,145 | no answer: out of memory at 9 GB | 2,188 s | `make equiv-synth EQUIV_UNITS=pnj_alloc` |
+| allocator, synthesized alone, whole | 518,145 | no answer: its 6 GB memory budget ran out | 370 s | `make equiv-synth EQUIV_UNITS=pnj_alloc EQUIV_MEMORY=6` |
 | allocator logic outside its sub-modules | 8,435 | proven | 44 s | `make equiv-synth` |
 | allocator sub-modules, six, each alone | 370 to 7,729 | proven | 8 to 32 s | `make equiv-synth` |
 | allocator size class, 13 sets of parameters, each alone | 14,510 to 26,213 | proven | 58 to 532 s | `make equiv-synth` |
@@ -258,7 +258,8 @@ cycle. Times are wall times with two threads on a machine loaded well past its e
   response bound at the block's ports are not proved. Each of these is checked by a concurrent
   assertion in every top-level case instead (see the verification plan, section Formal properties).
 - The allocator's netlist was proven in parts, each synthesized alone. The flat netlist of the whole
-  allocator was not proven, because the checker ran out of memory on it.
+  allocator was not proven, because the checker ran out of memory on it, with a budget of 6 GB and,
+  in an earlier run, at 9 GB.
 - Only one short gate-level case has been run, on one seed. The gate-level run checks lookups and
   completions against the model but not the assertions and checkers of the RTL (see the verification
   plan, Gate-level test). No equivalence check of the whole block's netlist has been run, and of the
