@@ -738,16 +738,20 @@ A walk follows its key exactly as a lookup does, recirculation
 included, and every memory it reads returns the word. A unit acts only on
 ops that name its own memories. A two-bank memory reads one bank and writes
 the other in the same slot, and never reads and writes one bank in a slot.
+``rd_copy`` and the copy sources of ``wr_src`` are used only on the node RAMs
+of S1 to S10 and on the result RAM. A read of any other memory has
+``rd_copy = 0`` and a write to it has ``wr_src = 0``.
 
 Write data
 ~~~~~~~~~~
 
 Write data does not travel with the slot. The update engine pushes it onto
 the broadcast write-data bus when it issues the slot, into the FIFO of the
-named memory, and the write slot pops that FIFO as it passes the memory.
-Slots reach every memory in issue order, so data and slot pair up without
-the engine knowing when the slot arrives. The engine holds one credit per FIFO
-entry. FIFOs are four entries deep except the result RAM's.
+named memory, and the write slot pops that FIFO as it passes the memory. A
+write of a copy word (``wr_src`` 1 or 2) takes no FIFO entry. Slots reach
+every memory in issue order, so data and slot pair up without the engine
+knowing when the slot arrives. The engine holds one credit per FIFO entry.
+FIFOs are four entries deep except the result RAM's.
 
 Copy register
 ~~~~~~~~~~~~~

@@ -68,17 +68,10 @@ module pnj_nexthop
     logic group_perr;
     offset_t offset;
     logic member_read;
-    logic member_copy;
     logic member_bank;
     logic member_odd;
     member_addr_t member_addr;
   } stage_t;
-
-  // copy register entry
-  typedef struct packed {
-    member_word_t word;
-    logic perr;
-  } copy_word_t;
 
   logic         [     PipeDepth-1:0] valid_q;
   stage_t                            stage_q           [  PipeDepth];
@@ -120,11 +113,6 @@ module pnj_nexthop
   member_addr_t                      write_addr;
   logic                              read_bank;
   logic                              write_bank;
-  copy_word_t                        copy_q            [          2];
-  copy_word_t                        copy_last;
-  copy_word_t                        copy_prev;
-  copy_word_t                        member_wsource;
-  logic                              copy_forward;
   logic         [      NumBanks-1:0] bank_req;
   logic         [      NumBanks-1:0] bank_we;
   bank_addr_t                        bank_addr         [   NumBanks];
@@ -203,7 +191,6 @@ module pnj_nexthop
 
     stage_q[StageOut] <= member_stage;
     stage_q[StageOut].member_read <= member_read;
-    stage_q[StageOut].member_copy <= member_maint_read && member_stage.op.rd_copy;
     stage_q[StageOut].member_bank <= read_bank;
     stage_q[StageOut].member_odd <= member_index[0];
     stage_q[StageOut].member_addr <= read_addr;
@@ -260,7 +247,7 @@ module pnj_nexthop
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign group_pop  = retire_valid_i && entry.group_write;
-  assign member_pop = member_write && (member_stage.op.wr_src == WsrcFifo);
+  assign member_pop = member_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -344,19 +331,6 @@ module pnj_nexthop
   assign read_bank = read_addr[0];
   assign write_bank = write_addr[0];
 
-  // a copy read landing this cycle is forwarded to a copy write right behind it
-  assign copy_forward = valid_q[StageOut] && out_stage.member_copy;
-  assign copy_last = copy_forward ? '{word: member_rdata, perr: member_rperr} : copy_q[0];
-  assign copy_prev = copy_forward ? copy_q[0] : copy_q[1];
-
-  always_comb begin
-    case (member_stage.op.wr_src)
-      WsrcCopyLast: member_wsource = copy_last;
-      WsrcCopyPrev: member_wsource = copy_prev;
-      default: member_wsource = '{word: member_fifo_data, perr: 1'b0};
-    endcase
-  end
-
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
     assign bank_we[bank] = member_write && (write_bank == bank[0]);
     assign bank_req[bank] = bank_we[bank] || (member_read && (read_bank == bank[0]));
@@ -372,19 +346,11 @@ module pnj_nexthop
         .req_i    (bank_req[bank]),
         .we_i     (bank_we[bank]),
         .addr_i   (bank_addr[bank]),
-        .wdata_i  (member_wsource.word),
-        .wpoison_i(member_wsource.perr),
+        .wdata_i  (member_fifo_data),
+        .wpoison_i(1'b0),
         .rdata_o  (bank_rdata[bank]),
         .rperr_o  (bank_rperr[bank])
     );
-  end
-
-  // copy register, shifted only by copy reads
-  always_ff @(posedge clk_i) begin
-    if (copy_forward) begin
-      copy_q[1] <= copy_q[0];
-      copy_q[0] <= '{word: member_rdata, perr: member_rperr};
-    end
   end
 
   // response
@@ -516,9 +482,8 @@ module pnj_nexthop
                     member_write && (member_stage.op.wr_addr >= ptr_t'(MemberDepth)))
   `PNJ_ASSUME_NEVER(member_read_range_a,
                     member_maint_read && (member_stage.op.rd_addr >= ptr_t'(MemberDepth)))
-  `PNJ_ASSUME_NEVER(
-      member_wsrc_a,
-      member_write && (member_stage.op.wr_src != WsrcFifo) && (member_stage.op.wr_src != WsrcCopyLast) && (member_stage.op.wr_src != WsrcCopyPrev))
+  `PNJ_ASSUME_NEVER(member_wsrc_a, member_write && (member_stage.op.wr_src != WsrcFifo))
+  `PNJ_ASSUME_NEVER(member_copy_a, member_maint_read && member_stage.op.rd_copy)
   `PNJ_ASSERT(member_lookup_range_a, member_lookup |-> (32'(member_index >> 1) < MemberDepth))
 
   // write-data fifos hold the word of every write slot

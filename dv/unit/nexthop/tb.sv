@@ -96,9 +96,6 @@ module tb;
   member_word_t m_word             [MemberDepth];
   bit           m_bad              [MemberDepth];
   bit           m_known            [MemberDepth];
-  member_word_t copy_word          [          2];
-  bit           copy_bad           [          2];
-  bit           copy_known         [          2];
   int unsigned  member_writes      [          $];
   int unsigned  member_write_at    [          $];
 
@@ -120,7 +117,6 @@ module tb;
   int unsigned  ready_mode;
   int unsigned  stall_left;
   hash_t        hash_seed;
-  int unsigned  last_copy_read_at;
   mtag_t        next_mtag;
   int unsigned  groups_in_use      [          $];
   int unsigned  issued;
@@ -134,9 +130,6 @@ module tb;
   int unsigned  cov_group_perr;
   int unsigned  cov_member_perr;
   int unsigned  cov_host_over_trie;
-  int unsigned  cov_copy_forward;
-  int unsigned  cov_copy_prev;
-  int unsigned  cov_poison;
   int unsigned  cov_room_low;
   int unsigned  cov_resets;
   int unsigned  cov_responses;
@@ -289,8 +282,6 @@ module tb;
     end
     member_writes.delete();
     member_write_at.delete();
-    copy_known[0] = 1'b0;
-    copy_known[1] = 1'b0;
     exp_rsp.delete();
     exp_ret.delete();
     exp_mretire.delete();
@@ -361,39 +352,24 @@ module tb;
 
   task automatic model_maint(input maint_op_t op, input member_word_t fifo_data,
                              input int unsigned issue);
-    exp_ret_t     item;
-    member_word_t word;
-    bit           bad;
-    bit           known;
-    int unsigned  rd_addr;
-    int unsigned  wr_addr;
+    exp_ret_t    item;
+    int unsigned rd_addr;
+    int unsigned wr_addr;
 
     rd_addr = int'(op.rd_addr);
     wr_addr = int'(op.wr_addr);
 
-    // write first: it uses the copy register as it stood before this slot's own read
+    // write first; a read of the other bank in the same slot is unaffected
     if (op.wr_en && op.wr_mem == MemGroup) begin
       g_word[wr_addr] = group_entry_t'(fifo_data[GroupWordWidth-1:0]);
       g_bad[wr_addr]  = 1'b0;
       exp_pop[PopGroup].push_back(issue + GroupPopLatency);
     end
     if (op.wr_en && op.wr_mem == MemMember) begin
-      if (op.wr_src == WsrcFifo) begin
-        word  = fifo_data;
-        bad   = 1'b0;
-        known = 1'b1;
-        exp_pop[PopMember].push_back(issue + MemberPopLatency);
-      end else begin
-        word  = copy_word[op.wr_src==WsrcCopyPrev];
-        bad   = copy_bad[op.wr_src==WsrcCopyPrev];
-        known = copy_known[op.wr_src==WsrcCopyPrev];
-        if (op.wr_src == WsrcCopyPrev) cov_copy_prev++;
-        if (bad && known) cov_poison++;
-        if (last_copy_read_at + 1 == issue) cov_copy_forward++;
-      end
-      m_word[wr_addr]  = word;
-      m_bad[wr_addr]   = bad;
-      m_known[wr_addr] = known;
+      m_word[wr_addr]  = fifo_data;
+      m_bad[wr_addr]   = 1'b0;
+      m_known[wr_addr] = 1'b1;
+      exp_pop[PopMember].push_back(issue + MemberPopLatency);
       member_writes.push_back(wr_addr);
       member_write_at.push_back(issue);
       if (member_writes.size() > 16) begin
@@ -419,15 +395,6 @@ module tb;
         item.ret.data = RetDataWidth'(m_word[rd_addr]);
         item.ret.perr = m_bad[rd_addr];
         item.known = m_known[rd_addr];
-        if (op.rd_copy) begin
-          copy_word[1] = copy_word[0];
-          copy_bad[1] = copy_bad[0];
-          copy_known[1] = copy_known[0];
-          copy_word[0] = m_word[rd_addr];
-          copy_bad[0] = m_bad[rd_addr];
-          copy_known[0] = m_known[rd_addr];
-          last_copy_read_at = issue;
-        end
       end
       exp_ret.push_back(item);
     end
@@ -493,11 +460,10 @@ module tb;
     add_maint(op, 1'b1, MemMember, data);
   endtask
 
-  task automatic add_read(input mem_id_t mem, input int unsigned addr, input bit copy);
+  task automatic add_read(input mem_id_t mem, input int unsigned addr);
     maint_op_t op;
     op = idle_op();
     op.rd_en = 1'b1;
-    op.rd_copy = copy;
     op.rd_mem = mem;
     op.rd_addr = ptr_t'(addr);
     add_maint(op, 1'b0, MemNone, '0);
@@ -524,31 +490,6 @@ module tb;
     groups_in_use.push_back(group);
   endtask
 
-  // copy of a member block, read one or two words ahead so every slot uses two banks
-  task automatic add_copy(input int unsigned source, input int unsigned target,
-                          input int unsigned words);
-    int unsigned lead;
-    lead = ((source ^ target) % 2 == 1) ? 2 : 1;
-    for (int unsigned step = 0; step < words + lead; step++) begin
-      maint_op_t op;
-      op = idle_op();
-      if (step < words) begin
-        op.rd_en   = 1'b1;
-        op.rd_copy = 1'b1;
-        op.rd_mem  = MemMember;
-        op.rd_addr = ptr_t'(source + step);
-      end
-      if (step >= lead) begin
-        op.wr_en = 1'b1;
-        op.wr_mem = MemMember;
-        op.wr_addr = ptr_t'(target + step - lead);
-        op.wr_src = ((step < words ? step : words) == step - lead + 1) ? WsrcCopyLast :
-            WsrcCopyPrev;
-      end
-      add_maint(op, 1'b0, MemNone, '0);
-    end
-  endtask
-
   // slots for memories the resolver does not own, and walks
   task automatic add_foreign();
     maint_op_t op;
@@ -566,7 +507,7 @@ module tb;
     add_maint(op, 1'b0, MemNone, '0);
   endtask
 
-  // random member operation: any read, any write to the other bank, any source with a known copy
+  // random member operation: any read, any write to the other bank
   task automatic add_random_member_op();
     maint_op_t   op;
     int unsigned bank;
@@ -574,7 +515,6 @@ module tb;
     bank = $urandom_range(1);
     if (chance(70)) begin
       op.rd_en   = 1'b1;
-      op.rd_copy = chance(60);
       op.rd_mem  = MemMember;
       op.rd_addr = ptr_t'(2 * $urandom_range(MemberDepth / 2 - 1) + bank);
     end
@@ -582,9 +522,9 @@ module tb;
       op.wr_en   = 1'b1;
       op.wr_mem  = MemMember;
       op.wr_addr = ptr_t'(2 * $urandom_range(MemberDepth / 2 - 1) + (1 - bank));
-      op.wr_src  = wsrc_e'($urandom_range(2));
+      op.wr_src  = WsrcFifo;
     end
-    if (op.wr_en && op.wr_src == WsrcFifo) begin
+    if (op.wr_en) begin
       add_maint(op, 1'b1, MemMember, member_word_t'({$urandom, $urandom}));
     end else begin
       add_maint(op, 1'b0, MemNone, '0);
@@ -765,16 +705,12 @@ module tb;
     end else if (pick < 35) begin
       add_group_write($urandom_range(GroupDepth - 1),
                       '{valid: 1'b0, count: 7'($urandom), base: member_ptr_t'($urandom)});
-    end else if (pick < 50) begin
-      int unsigned words;
-      words = $urandom_range(1, 32);
-      add_copy($urandom_range(MemberDepth - words), $urandom_range(MemberDepth - words), words);
     end else if (pick < 65) begin
       add_random_member_op();
     end else if (pick < 75) begin
-      add_read(MemGroup, $urandom_range(GroupDepth - 1), 1'b0);
+      add_read(MemGroup, $urandom_range(GroupDepth - 1));
     end else if (pick < 85) begin
-      add_read(MemMember, $urandom_range(MemberDepth - 1), chance(50));
+      add_read(MemMember, $urandom_range(MemberDepth - 1));
     end else begin
       add_foreign();
     end
@@ -982,7 +918,7 @@ module tb;
   // directed checks
   task automatic check_sweep(input int unsigned groups);
     for (int unsigned n = 0; n < groups; n++) begin
-      add_read(MemGroup, (groups == GroupDepth) ? n : $urandom_range(GroupDepth - 1), 1'b0);
+      add_read(MemGroup, (groups == GroupDepth) ? n : $urandom_range(GroupDepth - 1));
     end
     for (int unsigned n = 0; n < 64; n++) begin
       reorder_out_t slot;
@@ -1056,25 +992,21 @@ module tb;
     add_ecmp_group(40, 64, 0);
     word = $urandom_range(MemberDepth - 1);
     add_member_write(word, '0);
-    add_read(MemMember, word, 1'b0);
+    add_read(MemMember, word);
     drain();
     flip_group(17);
     flip_member($urandom_range(31));
-    // copy the damaged block, then look up both copies
-    add_copy(0, 200, 32);
-    add_group_write(41, '{valid: 1'b1, count: 7'd64, base: member_ptr_t'(400)});
-    add_read(MemGroup, 17, 1'b0);
+    add_read(MemGroup, 17);
     for (int n = 0; n < 200; n++) begin
       slot = make_lookup();
       slot.host.hit = 1'b0;
       slot.trie.hit = !chance(25);
-      slot.trie.result = '{ecmp: 1'b1, value: 14'(chance(20) ? 17 : chance(50) ? 40 : 41)};
+      slot.trie.result = '{ecmp: 1'b1, value: 14'(chance(30) ? 17 : 40)};
       add_lookup(slot);
     end
     drain();
     groups_in_use.push_back(17);
     groups_in_use.push_back(40);
-    groups_in_use.push_back(41);
   endtask
 
   task automatic check_latency();
@@ -1084,7 +1016,7 @@ module tb;
     for (int n = 0; n < 40; n++) begin
       slot = make_lookup();
       add_lookup(slot);
-      add_read(chance(50) ? MemGroup : MemMember, $urandom_range(31), 1'b0);
+      add_read(chance(50) ? MemGroup : MemMember, $urandom_range(31));
     end
     drain();
   endtask
@@ -1106,7 +1038,7 @@ module tb;
     end
     if (accepted != OutputDepth)
       fail($sformatf("%0d lookups accepted with no response taken", accepted));
-    for (int n = 0; n < 8; n++) add_read(MemGroup, $urandom_range(GroupDepth - 1), 1'b0);
+    for (int n = 0; n < 8; n++) add_read(MemGroup, $urandom_range(GroupDepth - 1));
     while (work.size() > 0) begin
       @(negedge clk);
       drive_idle();
@@ -1169,7 +1101,6 @@ module tb;
     void'($urandom(seed));
     cycle = 0;
     issued = 0;
-    last_copy_read_at = 0;
     next_mtag = '0;
     last_pop_at = 0;
     traffic_on = 1'b0;
@@ -1206,12 +1137,9 @@ module tb;
     $display(
         "ecmp hits %0d, empty-group misses %0d, group/member parity %0d/%0d, host over trie %0d",
         cov_ecmp_hit, cov_ecmp_empty, cov_group_perr, cov_member_perr, cov_host_over_trie);
-    $display(
-        "copy forwards %0d, copy-prev writes %0d, poisoned copies %0d, room low %0d, resets %0d",
-        cov_copy_forward, cov_copy_prev, cov_poison, cov_room_low, cov_resets);
+    $display("room low %0d, resets %0d", cov_room_low, cov_resets);
     if (cov_ecmp_hit < 100 || cov_group_perr == 0 || cov_member_perr == 0 ||
-        cov_host_over_trie == 0 || cov_copy_forward == 0 || cov_copy_prev == 0 ||
-        cov_poison == 0 || cov_room_low == 0 || cov_resets < 3) begin
+        cov_host_over_trie == 0 || cov_room_low == 0 || cov_resets < 3) begin
       fail("a case was never exercised");
     end
     $display("TEST PASSED");
