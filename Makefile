@@ -248,7 +248,7 @@ COVERAGE_LIMIT := 90
 COVERAGE_WAIVERS := dv/coverage_waivers.tsv
 COVER_POINTS := rsp_backpressure cpl_backpressure req_stall lookups_outstanding_152 recirculated_lookup \
   recirc_in_update commit_between_lookups delete_removes_node reset_in_traffic \
-  $(addprefix status_,OK MALFORMED NOT_FOUND NO_MEMORY TABLE_FULL IN_USE PARITY UNSUPPORTED) \
+  $(addprefix status_,OK MALFORMED NOT_FOUND NO_MEMORY TABLE_FULL IN_USE PARITY) \
   $(addprefix malformed_reason_,1 2 3 4 5 6 7 8) \
   $(addprefix lookup_parity_,vrf root wide_node compact_node result ecmp host acl) \
   $(addprefix reset_during_,route_add route_delete host_add host_delete ecmp_write acl_write acl_delete) \

@@ -380,8 +380,8 @@ Val Name         Meaning
 5   IN_USE       ACL write to a rule index that is valid
 6   PARITY       a read made by the command met bad parity; ``detail`` is
                  the memory id of the first such read
-7   UNSUPPORTED  the command kind is not built in this configuration; it was
-                 checked for encoding first
+7   UNSUPPORTED  reserved for a configuration that leaves out a command
+                 kind; every kind is built, so it is never returned
 === ============ ===========================================================
 
 Every status other than OK leaves every table exactly as it was before the

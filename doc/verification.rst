@@ -549,7 +549,7 @@ Cover points
 * release held by a build, allocation held by a release
 * reserve used by a delete
 * wide node left in place of a compact one
-* every status and every malformed reason
+* every status but UNSUPPORTED, and every malformed reason
 * parity error in every memory, by a lookup and by an update
 * ECMP member at index 0 and at count-1, count 1 and 64
 * host hit from each way and from the stash, displacement path of four moves
@@ -643,10 +643,11 @@ coverage`` merges the data of every case and seed, counts each point of
 ``rtl/`` once per source position over all instances, and fails when fewer
 than 90% of the line points or of the branch points are hit. It also sums the
 ``COVER`` counts of the same runs and fails on any count of the list above
-that stays at 0. The families of that list are taken in full: every status,
-the malformed reasons 1 to 8, the memory classes ``vrf``, ``root``,
-``wide_node``, ``compact_node``, ``result``, ``ecmp``, ``host`` and ``acl``,
-and the seven command kinds. The full-size case is not measured.
+that stays at 0. The families of that list are taken in full: the seven
+statuses other than the reserved UNSUPPORTED, the malformed reasons 1 to 8,
+the memory classes ``vrf``, ``root``, ``wide_node``, ``compact_node``,
+``result``, ``ecmp``, ``host`` and ``acl``, and the seven command kinds. The
+full-size case is not measured.
 
 Exclusions are listed in ``dv/coverage_waivers.tsv``, one per line after a
 header line, in three columns separated by tabs:

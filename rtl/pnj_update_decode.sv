@@ -157,7 +157,6 @@ module pnj_update_decode
   logic [GroupWidth-1:0] group_q;
   count_t              member_count_q;
   logic [MaxMembers-1:0][NextHopWidth-1:0] members_q;
-  logic                to_updater;
 
   cmd_header_t         header;
   route_body_t         header_route;
@@ -380,8 +379,6 @@ module pnj_update_decode
     endcase
   end
 
-  assign to_updater = ((state_q == StHeader) ? header_kind : kind_q) != KindUnknown;
-
   assign collecting = (state_q == StHeader) || (state_q == StBody) || (state_q == StDrop);
   assign cmd_tready_o = sweep_done_i && collecting && !cpl_valid_q;
   assign beat = cmd_tvalid_i && cmd_tready_o;
@@ -398,13 +395,8 @@ module pnj_update_decode
           if (reason != ReasonNone) begin
             complete = 1'b1;
             state_d  = StHeader;
-          end else if (to_updater) begin
-            state_d = StIssue;
           end else begin
-            complete = 1'b1;
-            complete_status = StatusUnsupported;
-            complete_detail = '0;
-            state_d = StHeader;
+            state_d = StIssue;
           end
         end else if (beat) begin
           state_d = final_fault ? StDrop : StBody;
@@ -594,6 +586,7 @@ module pnj_update_decode
                     && (state_q == StWait || (state_q == StIssue && acl_ready_i))))
   `PNJ_ASSUME_NEVER(ecmp_done_unexpected_a, ecmp_done_i && !(kind_q == KindEcmp
                     && (state_q == StWait || (state_q == StIssue && ecmp_ready_i))))
+  `PNJ_ASSERT(issue_kind_a, state_q == StIssue |-> kind_q != KindUnknown)
   `PNJ_ASSERT(one_updater_a, $onehot0({route_valid_o, host_valid_o, acl_valid_o, ecmp_valid_o}))
   `PNJ_ASSUME_NEVER(beat_during_completion_a, beat && cpl_valid_q)
   `PNJ_ASSUME_NEVER(completion_overrun_a, complete && cpl_valid_q)

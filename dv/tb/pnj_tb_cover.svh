@@ -18,8 +18,8 @@
   endclass
 
   function automatic string status_name(int status);
-    string names[8] = '{"OK", "MALFORMED", "NOT_FOUND", "NO_MEMORY", "TABLE_FULL", "IN_USE", "PARITY", "UNSUPPORTED"};
-    return status >= 0 && status < 8 ? names[status] : "UNKNOWN";
+    string names[7] = '{"OK", "MALFORMED", "NOT_FOUND", "NO_MEMORY", "TABLE_FULL", "IN_USE", "PARITY"};
+    return status >= 0 && status < 7 ? names[status] : "UNKNOWN";
   endfunction
 
   function automatic string opcode_name(logic [7:0] opcode);
