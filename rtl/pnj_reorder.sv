@@ -92,7 +92,6 @@ module pnj_reorder
       .we_i   (admit),
       .waddr_i(admit_i.seq),
       .wdata_i(side_wdata),
-      .re_i   (1'b1),
       .raddr_i(head_d),
       .rdata_o(side_head),
       .rperr_o(side_perr)
@@ -107,7 +106,6 @@ module pnj_reorder
       .we_i   (staged_valid_q),
       .waddr_i(staged_seq_q),
       .wdata_i(staged_q),
-      .re_i   (1'b1),
       .raddr_i(head_d),
       .rdata_o(trie_rdata),
       .rperr_o(trie_perr)
@@ -122,7 +120,6 @@ module pnj_reorder
       .we_i   (host_valid_i),
       .waddr_i(host_seq_q),
       .wdata_i(host_i),
-      .re_i   (1'b1),
       .raddr_i(head_d),
       .rdata_o(host_head),
       .rperr_o(host_perr)
@@ -137,7 +134,6 @@ module pnj_reorder
       .we_i   (acl_valid_i),
       .waddr_i(acl_seq_q),
       .wdata_i(acl_i),
-      .re_i   (1'b1),
       .raddr_i(head_d),
       .rdata_o(acl_head),
       .rperr_o(acl_perr)

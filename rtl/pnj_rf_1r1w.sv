@@ -10,7 +10,6 @@ module pnj_rf_1r1w #(
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] waddr_i,
     input  logic [    Width-1:0] wdata_i,
-    input  logic                 re_i,
     input  logic [AddrWidth-1:0] raddr_i,
     output logic [    Width-1:0] rdata_o,
     output logic                 rperr_o
@@ -41,7 +40,6 @@ module pnj_rf_1r1w #(
         .we_i   (we_i),
         .waddr_i(waddr_i),
         .wdata_i(wword),
-        .re_i   (re_i),
         .raddr_i(raddr_i),
         .rdata_o(rword)
     );
@@ -54,9 +52,7 @@ module pnj_rf_1r1w #(
       if (we_i) begin
         mem_q[waddr_i] <= wword;
       end
-      if (re_i) begin
-        rword_q <= mem_q[raddr_i];
-      end
+      rword_q <= mem_q[raddr_i];
     end
 
     assign rword = rword_q;
@@ -64,6 +60,6 @@ module pnj_rf_1r1w #(
 
   // a read of the word being written returns the old contents
   `PNJ_ASSERT(waddr_in_range_a, we_i |-> (32'(waddr_i) < Depth))
-  `PNJ_ASSERT(raddr_in_range_a, re_i |-> (32'(raddr_i) < Depth))
+  `PNJ_ASSERT(raddr_in_range_a, 32'(raddr_i) < Depth)
 
 endmodule

@@ -7,7 +7,6 @@ module pnj_rf_macro_array #(
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] waddr_i,
     input  logic [    Width-1:0] wdata_i,
-    input  logic                 re_i,
     input  logic [AddrWidth-1:0] raddr_i,
     output logic [    Width-1:0] rdata_o
 );
@@ -47,7 +46,7 @@ module pnj_rf_macro_array #(
 
   for (genvar r = 0; r < Rows; r++) begin : gen_row
     assign write_enable[r] = we_i && (write_row == RowWidth'(r));
-    assign read_enable[r]  = re_i && (read_row == RowWidth'(r));
+    assign read_enable[r]  = (read_row == RowWidth'(r));
 
     for (genvar c = 0; c < Columns; c++) begin : gen_column
       fakeregfile_128x64 u_macro (
@@ -74,9 +73,7 @@ module pnj_rf_macro_array #(
 
     // no reset: the select only steers data that is valid the cycle after a read
     always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        read_row_q <= read_row;
-      end
+      read_row_q <= read_row;
     end
 
     assign rdata_o = row_rdata[read_row_q][Width-1:0];

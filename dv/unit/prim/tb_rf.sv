@@ -14,7 +14,6 @@ module tb_rf #(
   logic                 we;
   logic [AddrWidth-1:0] waddr;
   logic [    Width-1:0] wdata;
-  logic                 re;
   logic [AddrWidth-1:0] raddr;
   logic [    Width-1:0] rdata;
   logic                 rperr;
@@ -33,7 +32,6 @@ module tb_rf #(
       .we_i   (we),
       .waddr_i(waddr),
       .wdata_i(wdata),
-      .re_i   (re),
       .raddr_i(raddr),
       .rdata_o(rdata),
       .rperr_o(rperr)
@@ -49,7 +47,7 @@ module tb_rf #(
     reads_o = 0;
     read_pending = 1'b0;
     we = 1'b0;
-    re = 1'b0;
+    raddr = '0;
     for (int i = 0; i < PoolSize; i++) begin
       pool[i] = AddrWidth'((i == 0) ? 0 : (i == 1) ? Depth - 1 : $urandom_range(0, Depth - 1));
     end
@@ -60,7 +58,6 @@ module tb_rf #(
     if (!rst_ni) begin
       read_pending <= 1'b0;
       we <= 1'b0;
-      re <= 1'b0;
     end else begin
       if (read_pending && read_known) begin
         if (rdata !== read_expected || rperr !== 1'b0) begin
@@ -69,15 +66,14 @@ module tb_rf #(
         reads_o++;
       end
 
-      read_pending <= re;
-      read_known   <= re && contents.exists(raddr);
-      if (re && contents.exists(raddr)) read_expected <= contents[raddr];
+      read_pending <= 1'b1;
+      read_known   <= contents.exists(raddr);
+      if (contents.exists(raddr)) read_expected <= contents[raddr];
       if (we) contents[waddr] = wdata;
 
       we <= ($urandom_range(0, 99) < 50);
       waddr <= pool[$urandom_range(0, PoolSize-1)];
       wdata <= Width'({$urandom, $urandom, $urandom});
-      re <= ($urandom_range(0, 99) < 60);
       raddr <= pool[$urandom_range(0, PoolSize-1)];
     end
   end
