@@ -32,12 +32,15 @@ module pnj_nexthop
   localparam int unsigned ReserveWidth = $clog2(OutputDepth + 1);
   localparam int unsigned GroupCountWidth = GroupWordWidth - 1 - MemberPtrWidth;
   localparam int unsigned ProductWidth = HashWidth + GroupCountWidth;
+  localparam int unsigned TripleWidth = HashWidth + 2;
   localparam int unsigned CountDigits = (GroupCountWidth - 1) / 2;
   localparam int unsigned MemberDepth = alloc_depth(AllocMember, Reduced);
   localparam int unsigned MemberAddrWidth = $clog2(MemberDepth);
   localparam int unsigned NumBanks = 2;
   localparam int unsigned BankDepth = MemberDepth / NumBanks;
   localparam int unsigned BankAddrWidth = MemberAddrWidth - 1;
+  localparam int unsigned PerrAddrWidth =
+      (MemberAddrWidth > GroupWidth) ? MemberAddrWidth : GroupWidth;
   localparam int unsigned PopGroup = 0;
   localparam int unsigned PopMember = 1;
   localparam len_t HostLenIpv4 = len_t'(32);
@@ -100,7 +103,7 @@ module pnj_nexthop
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [  ProductWidth-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [  ProductWidth-1:0] hash_triple_q;
+  logic         [   TripleWidth-1:0] hash_triple_q;
   logic         [  ProductWidth-1:0] partial           [CountDigits];
 
   stage_t                            member_stage;
@@ -148,10 +151,9 @@ module pnj_nexthop
   logic                              ret_perr_q;
   member_word_t                      ret_data_q;
   logic                              mretire_valid_q;
-  mtag_t                             mretire_mtag_q;
   logic                              perr_valid_q;
-  mem_id_t                           perr_mem_q;
-  ptr_t                              perr_addr_q;
+  logic                              perr_group_q;
+  logic         [ PerrAddrWidth-1:0] perr_addr_q;
 
   // slot decode; a host hit wins over the trie
   always_comb begin
@@ -182,7 +184,7 @@ module pnj_nexthop
 
   always_ff @(posedge clk_i) begin
     stage_q[StageProduct] <= entry;
-    hash_triple_q <= 3 * ProductWidth'(entry.hash);
+    hash_triple_q <= 3 * TripleWidth'(entry.hash);
 
     stage_q[StageMember] <= stage_q[StageProduct];
     stage_q[StageMember].group <= group_word;
@@ -308,7 +310,7 @@ module pnj_nexthop
       case (group_word.count[2*digit+:2])
         2'd1: partial[digit] = ProductWidth'(stage_q[StageProduct].hash) << (2 * digit);
         2'd2: partial[digit] = ProductWidth'(stage_q[StageProduct].hash) << (2 * digit + 1);
-        2'd3: partial[digit] = hash_triple_q << (2 * digit);
+        2'd3: partial[digit] = ProductWidth'(hash_triple_q) << (2 * digit);
         default: partial[digit] = '0;
       endcase
       product = product + partial[digit];
@@ -434,10 +436,9 @@ module pnj_nexthop
     ret_addr_q <= out_stage.op.rd_addr;
     ret_perr_q <= out_stage.group_read ? out_stage.group_perr : member_rperr;
     ret_data_q <= out_stage.group_read ? member_word_t'(out_stage.group) : member_rdata;
-    mretire_mtag_q <= out_stage.op.mtag;
-    perr_mem_q <= out_stage.group_perr ? MemGroup : MemMember;
-    perr_addr_q <= out_stage.group_perr ? ptr_t'(out_stage.result.value[GroupWidth-1:0]) :
-        ptr_t'(out_stage.member_addr);
+    perr_group_q <= out_stage.group_perr;
+    perr_addr_q <= out_stage.group_perr ? PerrAddrWidth'(out_stage.result.value[GroupWidth-1:0]) :
+        PerrAddrWidth'(out_stage.member_addr);
   end
 
   always_comb begin
@@ -451,8 +452,12 @@ module pnj_nexthop
     ret_o.data = RetDataWidth'(ret_data_q);
   end
 
-  assign mretire_o = '{valid: mretire_valid_q, mtag: mretire_mtag_q};
-  assign perr_o = '{valid: perr_valid_q, mem: perr_mem_q, addr: perr_addr_q};
+  assign mretire_o = '{valid: mretire_valid_q, mtag: ret_mtag_q};
+  assign perr_o = '{
+          valid: perr_valid_q,
+          mem: perr_group_q ? MemGroup : MemMember,
+          addr: ptr_t'(perr_addr_q)
+      };
 
   always_comb begin
     for (int unsigned stage = 0; stage < PipeDepth; stage++) begin
