@@ -95,10 +95,8 @@ module pnj_sched
   hash_t                               seed_hash;
   hash_t                               hash;
 
-  slot_t                               slot_d;
   admit_t                              admit_d;
   slot_kind_e                          kind_q;
-  slot_t                               slot_q;
   admit_t                              admit_q;
 
   // input queues
@@ -262,26 +260,18 @@ module pnj_sched
 
   assign hash = (lookup_queued ? flow_head.flow_hash : flow_hash) ^ seed_hash;
 
-  // slot and admission record
+  // admission record, which also carries the slot's key and op
   always_comb begin
-    slot_d = '0;
-    slot_d.kind = issue_kind;
-    slot_d.seq = seq_q;
     admit_d = '0;
     admit_d.kind = issue_kind;
     admit_d.seq = seq_q;
     if (issue_kind == SlotMaint) begin
-      slot_d.key = maint_head.key;
-      slot_d.op = maint_head.op;
       admit_d.req.vrf = maint_head.key.vrf;
       admit_d.req.family = maint_head.key.family;
       admit_d.req.dst_addr = maint_head.key.addr;
       admit_d.op = maint_head.op;
     end else begin
-      slot_d.key.vrf = lookup_head.vrf;
-      slot_d.key.family = lookup_head.family;
-      slot_d.key.addr = lookup_head.dst_addr;
-      admit_d.req = lookup_head;
+      admit_d.req  = lookup_head;
       admit_d.hash = hash;
     end
   end
@@ -318,14 +308,16 @@ module pnj_sched
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      slot_q  <= slot_d;
       admit_q <= admit_d;
     end
   end
 
   always_comb begin
-    slot_o = slot_q;
+    slot_o = '0;
     slot_o.kind = kind_q;
+    slot_o.seq = admit_q.seq;
+    slot_o.key = '{vrf: admit_q.req.vrf, family: admit_q.req.family, addr: admit_q.req.dst_addr};
+    slot_o.op = admit_q.op;
     admit_o = admit_q;
     admit_o.kind = kind_q;
   end
