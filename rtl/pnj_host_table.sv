@@ -25,10 +25,12 @@ module pnj_host_table
   localparam int unsigned StoredWidth = HostEntryWidth + 1;
   localparam ptr_t StashBase = ptr_t'(Buckets);
   localparam ptr_t StashEnd = ptr_t'(Buckets + StashEntries);
+  localparam int unsigned PerrAddrWidth = $clog2(Buckets + StashEntries);
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [StashIndexWidth-1:0] stash_index_t;
   typedef logic [StoredWidth-1:0] stored_entry_t;
+  typedef logic [PerrAddrWidth-1:0] perr_addr_t;
 
   // what a slot does here, decided at admission and carried to the compare
   typedef struct packed {
@@ -141,7 +143,9 @@ module pnj_host_table
   compare_data_t                    compare_data_q;
   stash_view_t                      stash_view_q;
   join_data_t                       join_data_d;
-  mret_t                            ret_d;
+  logic                             ret_valid_d;
+  logic                             ret_perr_d;
+  host_bucket_t                     ret_data_d;
 
   // join stage
   logic                             join_busy_q;
@@ -154,9 +158,13 @@ module pnj_host_table
   logic                             host_valid_q;
   host_result_t                     host_q;
   logic                             ret_valid_q;
-  mret_t                            ret_q;
+  mtag_t                            ret_mtag_q;
+  logic                             ret_way_q;
+  ptr_t                             ret_addr_q;
+  logic                             ret_perr_q;
+  host_bucket_t                     ret_data_q;
   logic          [     NumWays-1:0] perr_valid_q;
-  perr_event_t   [     NumWays-1:0] perr_q;
+  perr_addr_t    [     NumWays-1:0] perr_addr_q;
 
   // admission: hashes and the decode of the slot's operation
   assign maint = (admit_i.kind == SlotMaint) && !admit_i.op.walk;
@@ -427,19 +435,15 @@ module pnj_host_table
   end
 
   // returns leave a cycle ahead of the result of their slot
+  assign ret_valid_d = (|compare_q.read) || compare_q.stash_read;
+
   always_comb begin
-    ret_d = '0;
-    ret_d.valid = (|compare_q.read) || compare_q.stash_read;
-    ret_d.mtag = compare_data_q.mtag;
-    ret_d.mem = way_mem(compare_q.read[1]);
-    ret_d.addr = compare_data_q.read_addr;
-    ret_d.fmt = FmtNone;
     if (compare_q.stash_read) begin
-      ret_d.perr = |stash_view_q.bad;
-      ret_d.data = RetDataWidth'(stash_status);
+      ret_perr_d = |stash_view_q.bad;
+      ret_data_d = host_bucket_t'(stash_status);
     end else begin
-      ret_d.perr = compare_q.read[1] ? ram_rperr[1] : ram_rperr[0];
-      ret_d.data = RetDataWidth'(compare_q.read[1] ? ram_rdata[1] : ram_rdata[0]);
+      ret_perr_d = compare_q.read[1] ? ram_rperr[1] : ram_rperr[0];
+      ret_data_d = compare_q.read[1] ? ram_rdata[1] : ram_rdata[0];
     end
   end
 
@@ -451,7 +455,7 @@ module pnj_host_table
     end else begin
       join_busy_q   <= compare_q.busy;
       join_lookup_q <= compare_q.lookup;
-      ret_valid_q   <= ret_d.valid;
+      ret_valid_q   <= ret_valid_d;
     end
   end
 
@@ -459,8 +463,12 @@ module pnj_host_table
     if (compare_q.lookup) begin
       join_data_q <= join_data_d;
     end
-    if (ret_d.valid) begin
-      ret_q <= ret_d;
+    if (ret_valid_d) begin
+      ret_mtag_q <= compare_data_q.mtag;
+      ret_way_q  <= compare_q.read[1];
+      ret_addr_q <= compare_data_q.read_addr;
+      ret_perr_q <= ret_perr_d;
+      ret_data_q <= ret_data_d;
     end
   end
 
@@ -484,7 +492,6 @@ module pnj_host_table
     perr_d = '0;
     for (int unsigned w = 0; w < NumWays; w++) begin
       perr_d[w].valid = join_lookup_q && join_data_q.rperr[w];
-      perr_d[w].mem   = way_mem(1'(w));
       perr_d[w].addr  = ptr_t'(join_data_q.index[w]);
     end
     if (join_lookup_q && !join_data_q.rperr[0] && join_data_q.stash_bad) begin
@@ -511,7 +518,7 @@ module pnj_host_table
     end
     for (int unsigned w = 0; w < NumWays; w++) begin
       if (perr_d[w].valid) begin
-        perr_q[w] <= perr_d[w];
+        perr_addr_q[w] <= perr_addr_t'(perr_d[w].addr);
       end
     end
   end
@@ -520,11 +527,16 @@ module pnj_host_table
   assign host_o = host_q;
 
   always_comb begin
-    ret_o = ret_q;
+    ret_o = '0;
     ret_o.valid = ret_valid_q;
-    perr_o = perr_q;
+    ret_o.mtag = ret_mtag_q;
+    ret_o.mem = way_mem(ret_way_q);
+    ret_o.addr = ret_addr_q;
+    ret_o.fmt = FmtNone;
+    ret_o.perr = ret_perr_q;
+    ret_o.data = RetDataWidth'(ret_data_q);
     for (int unsigned w = 0; w < NumWays; w++) begin
-      perr_o[w].valid = perr_valid_q[w];
+      perr_o[w] = '{valid: perr_valid_q[w], mem: way_mem(1'(w)), addr: ptr_t'(perr_addr_q[w])};
     end
   end
 

@@ -122,12 +122,17 @@ module pnj_result_stage
   logic                               entry_valid_q;
   seq_t                               entry_seq_q;
   trie_result_t                       entry_q;
-  mret_t                              ret_d;
+  logic                               ret_valid_d;
   logic                               ret_valid_q;
-  mret_t                              ret_q;
-  perr_event_t                        perr_d;
+  mtag_t                              ret_mtag_q;
+  word_addr_t                         ret_addr_q;
+  logic                               ret_walk_q;
+  logic                               ret_pass2_q;
+  logic                               ret_perr_q;
+  word_t                              ret_data_q;
+  logic                               perr_valid_d;
   logic                               perr_valid_q;
-  perr_event_t                        perr_q;
+  word_addr_t                         perr_addr_q;
   logic                               wdata_pop_q;
 
   // the walk ends at s10, so key and next have no use here
@@ -313,23 +318,8 @@ module pnj_result_stage
   end
 
   // returns and parity events
-  always_comb begin
-    ret_d = '0;
-    ret_d.valid = maint_read_q || (lookup_read_q && kind_q == SlotMaint);
-    ret_d.mtag = slot_q.mtag;
-    ret_d.mem = MemResult;
-    ret_d.addr = ptr_t'(read_word_q);
-    ret_d.walk = !maint_read_q;
-    ret_d.pass2 = slot_q.pass2;
-    ret_d.fmt = FmtNone;
-    ret_d.perr = rperr;
-    ret_d.data = RetDataWidth'(rdata);
-
-    perr_d = '0;
-    perr_d.valid = lookup_read_q && rperr && kind_q == SlotLookup;
-    perr_d.mem = MemResult;
-    perr_d.addr = ptr_t'(read_word_q);
-  end
+  assign ret_valid_d  = maint_read_q || (lookup_read_q && kind_q == SlotMaint);
+  assign perr_valid_d = lookup_read_q && rperr && kind_q == SlotLookup;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -338,8 +328,8 @@ module pnj_result_stage
       perr_valid_q  <= 1'b0;
     end else begin
       entry_valid_q <= kind_q != SlotIdle;
-      ret_valid_q   <= ret_d.valid;
-      perr_valid_q  <= perr_d.valid;
+      ret_valid_q   <= ret_valid_d;
+      perr_valid_q  <= perr_valid_d;
     end
   end
 
@@ -348,11 +338,16 @@ module pnj_result_stage
       entry_seq_q <= slot_q.seq;
       entry_q <= entry_d;
     end
-    if (ret_d.valid) begin
-      ret_q <= ret_d;
+    if (ret_valid_d) begin
+      ret_mtag_q  <= slot_q.mtag;
+      ret_addr_q  <= read_word_q;
+      ret_walk_q  <= !maint_read_q;
+      ret_pass2_q <= slot_q.pass2;
+      ret_perr_q  <= rperr;
+      ret_data_q  <= rdata;
     end
-    if (perr_d.valid) begin
-      perr_q <= perr_d;
+    if (perr_valid_d) begin
+      perr_addr_q <= read_word_q;
     end
   end
 
@@ -362,11 +357,19 @@ module pnj_result_stage
   assign wdata_pop_o = wdata_pop_q;
 
   always_comb begin
-    ret_o = ret_q;
+    ret_o = '0;
     ret_o.valid = ret_valid_q;
-    perr_o = perr_q;
-    perr_o.valid = perr_valid_q;
+    ret_o.mtag = ret_mtag_q;
+    ret_o.mem = MemResult;
+    ret_o.addr = ptr_t'(ret_addr_q);
+    ret_o.walk = ret_walk_q;
+    ret_o.pass2 = ret_pass2_q;
+    ret_o.fmt = FmtNone;
+    ret_o.perr = ret_perr_q;
+    ret_o.data = RetDataWidth'(ret_data_q);
   end
+
+  assign perr_o = '{valid: perr_valid_q, mem: MemResult, addr: ptr_t'(perr_addr_q)};
 
   // maintenance rules
   `PNJ_ASSERT(walk_alone_a,

@@ -94,11 +94,14 @@ module pnj_trie_root
   // output registers
   slot_kind_e                           out_kind_q;
   slot_t                                out_slot_q;
-  mret_t                                ret_d;
   logic                                 ret_valid_q;
-  mret_t                                ret_q;
+  mtag_t                                ret_mtag_q;
+  ptr_t                                 ret_addr_q;
+  logic                                 ret_walk_q;
+  logic                                 ret_pass2_q;
+  logic                                 ret_perr_q;
+  root_word_t                           ret_data_q;
   logic                                 perr_valid_q;
-  ptr_t                                 perr_addr_q;
 
   assign lookup_like = (slot_i.kind == SlotLookup) || (slot_i.kind == SlotMaint && slot_i.op.walk);
   assign maint_op = (slot_i.kind == SlotMaint) && !slot_i.op.walk;
@@ -296,19 +299,6 @@ module pnj_trie_root
   end
 
   // returns and parity events leave with the word, a cycle ahead of the slot
-  always_comb begin
-    ret_d = '0;
-    ret_d.valid = read2_q && (kind2_q == SlotMaint);
-    ret_d.mtag = slot2_q.op.mtag;
-    ret_d.mem = MemRoot;
-    ret_d.addr = addr2_q;
-    ret_d.walk = slot2_q.op.walk;
-    ret_d.pass2 = slot2_q.pass2;
-    ret_d.fmt = FmtWide;
-    ret_d.perr = rperr;
-    ret_d.data = RetDataWidth'(rdata);
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_kind_q   <= SlotIdle;
@@ -316,23 +306,35 @@ module pnj_trie_root
       perr_valid_q <= 1'b0;
     end else begin
       out_kind_q   <= slot_d.kind;
-      ret_valid_q  <= ret_d.valid;
+      ret_valid_q  <= read2_q && (kind2_q == SlotMaint);
       perr_valid_q <= follow2_q && (kind2_q == SlotLookup) && rperr;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    out_slot_q <= slot_d;
-    ret_q <= ret_d;
-    perr_addr_q <= addr2_q;
+    out_slot_q  <= slot_d;
+    ret_mtag_q  <= slot2_q.op.mtag;
+    ret_addr_q  <= addr2_q;
+    ret_walk_q  <= slot2_q.op.walk;
+    ret_pass2_q <= slot2_q.pass2;
+    ret_perr_q  <= rperr;
+    ret_data_q  <= rdata;
   end
 
   always_comb begin
     slot_o = out_slot_q;
     slot_o.kind = out_kind_q;
-    ret_o = ret_q;
+    ret_o = '0;
     ret_o.valid = ret_valid_q;
-    perr_o = '{valid: perr_valid_q, mem: MemRoot, addr: perr_addr_q};
+    ret_o.mtag = ret_mtag_q;
+    ret_o.mem = MemRoot;
+    ret_o.addr = ret_addr_q;
+    ret_o.walk = ret_walk_q;
+    ret_o.pass2 = ret_pass2_q;
+    ret_o.fmt = FmtWide;
+    ret_o.perr = ret_perr_q;
+    ret_o.data = RetDataWidth'(ret_data_q);
+    perr_o = '{valid: perr_valid_q, mem: MemRoot, addr: ret_addr_q};
   end
 
   `PNJ_ASSERT(walk_alone_a,

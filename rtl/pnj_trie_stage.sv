@@ -99,16 +99,18 @@ module pnj_trie_stage
   result_t                           compact_result;
   len_t                              offset;
   slot_t                             slot_d;
-  mret_t                             ret_d;
 
   // output registers
   slot_kind_e                        out_kind_q;
   slot_t                             out_slot_q;
   logic                              ret_valid_q;
-  mret_t                             ret_q;
+  mtag_t                             ret_mtag_q;
+  logic                              ret_wide_q;
+  ptr_t                              ret_addr_q;
+  logic                              ret_walk_q;
+  logic                              ret_pass2_q;
+  copy_word_t                        ret_word_q;
   logic                              perr_valid_q;
-  mem_id_t                           perr_mem_q;
-  ptr_t                              perr_addr_q;
 
   assign lookup_like = (slot_i.kind == SlotLookup) || (slot_i.kind == SlotMaint && slot_i.op.walk);
   assign maint_op = (slot_i.kind == SlotMaint) && !slot_i.op.walk;
@@ -297,19 +299,6 @@ module pnj_trie_stage
     end
   end
 
-  always_comb begin
-    ret_d = '0;
-    ret_d.valid = read_q && (kind_q == SlotMaint);
-    ret_d.mtag = slot_q.op.mtag;
-    ret_d.mem = read_wide_q ? WideMem : CompactMem;
-    ret_d.addr = read_addr_q;
-    ret_d.walk = slot_q.op.walk;
-    ret_d.pass2 = slot_q.pass2;
-    ret_d.fmt = read_wide_q ? FmtWide : FmtCompact;
-    ret_d.perr = read_word.perr;
-    ret_d.data = RetDataWidth'(read_word.data);
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_kind_q   <= SlotIdle;
@@ -317,24 +306,35 @@ module pnj_trie_stage
       perr_valid_q <= 1'b0;
     end else begin
       out_kind_q   <= slot_d.kind;
-      ret_valid_q  <= ret_d.valid;
+      ret_valid_q  <= read_q && (kind_q == SlotMaint);
       perr_valid_q <= follow_q && (kind_q == SlotLookup) && read_word.perr;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    out_slot_q <= slot_d;
-    ret_q <= ret_d;
-    perr_mem_q <= ret_d.mem;
-    perr_addr_q <= read_addr_q;
+    out_slot_q  <= slot_d;
+    ret_mtag_q  <= slot_q.op.mtag;
+    ret_wide_q  <= read_wide_q;
+    ret_addr_q  <= read_addr_q;
+    ret_walk_q  <= slot_q.op.walk;
+    ret_pass2_q <= slot_q.pass2;
+    ret_word_q  <= read_word;
   end
 
   always_comb begin
     slot_o = out_slot_q;
     slot_o.kind = out_kind_q;
-    ret_o = ret_q;
+    ret_o = '0;
     ret_o.valid = ret_valid_q;
-    perr_o = '{valid: perr_valid_q, mem: perr_mem_q, addr: perr_addr_q};
+    ret_o.mtag = ret_mtag_q;
+    ret_o.mem = ret_wide_q ? WideMem : CompactMem;
+    ret_o.addr = ret_addr_q;
+    ret_o.walk = ret_walk_q;
+    ret_o.pass2 = ret_pass2_q;
+    ret_o.fmt = ret_wide_q ? FmtWide : FmtCompact;
+    ret_o.perr = ret_word_q.perr;
+    ret_o.data = RetDataWidth'(ret_word_q.data);
+    perr_o = '{valid: perr_valid_q, mem: ret_o.mem, addr: ret_addr_q};
   end
 
   `PNJ_ASSERT(walk_alone_a,

@@ -24,52 +24,57 @@ module pnj_vrf_table
   typedef logic [IndexWidth-1:0] index_t;
 
   // request decode
-  logic                              lookup_read;
-  logic                              maint_read;
-  logic                              maint_write;
-  index_t                            lookup_index;
+  logic                             lookup_read;
+  logic                             maint_read;
+  logic                             maint_write;
+  index_t                           lookup_index;
 
   // sweep
-  logic                              sweeping_q;
-  index_t                            sweep_index_q;
+  logic                             sweeping_q;
+  index_t                           sweep_index_q;
 
   // write data
-  logic                              wdata_push;
-  logic                              wdata_push_ready;
-  logic        [   VrfWordWidth-1:0] wdata_head;
-  logic                              wdata_waiting;
-  logic        [WdataCountWidth-1:0] wdata_count;
+  logic                             wdata_push;
+  logic                             wdata_push_ready;
+  logic       [   VrfWordWidth-1:0] wdata_head;
+  logic                             wdata_waiting;
+  logic       [WdataCountWidth-1:0] wdata_count;
 
   // ram port
-  logic                              ram_req;
-  logic                              ram_we;
-  index_t                            ram_addr;
-  logic        [   VrfWordWidth-1:0] ram_wdata;
-  logic        [   VrfWordWidth-1:0] ram_rdata;
-  logic                              ram_rperr;
+  logic                             ram_req;
+  logic                             ram_we;
+  index_t                           ram_addr;
+  logic       [   VrfWordWidth-1:0] ram_wdata;
+  logic       [   VrfWordWidth-1:0] ram_rdata;
+  logic                             ram_rperr;
 
   // read stage
-  slot_kind_e                        kind_q;
-  slot_t                             slot_q;
-  logic                              lookup_read_q;
-  logic                              maint_read_q;
-  index_t                            read_index_q;
-  vrf_entry_t                        entry;
-  logic                              lookup_perr;
+  slot_kind_e                       kind_q;
+  slot_t                            slot_q;
+  logic                             lookup_read_q;
+  logic                             maint_read_q;
+  index_t                           read_index_q;
+  vrf_entry_t                       entry;
+  logic                             lookup_perr;
 
   // outputs
-  slot_t                             slot_d;
-  slot_kind_e                        out_kind_q;
-  slot_t                             out_slot_q;
-  mret_t                             ret_d;
-  logic                              ret_valid_q;
-  mret_t                             ret_q;
-  perr_event_t                       perr_d;
-  logic                              perr_valid_q;
-  perr_event_t                       perr_q;
-  logic                              wdata_pop_q;
+  slot_t                            slot_d;
+  slot_kind_e                       out_kind_q;
+  slot_t                            out_slot_q;
+  logic                             ret_valid_d;
+  logic                             ret_valid_q;
+  mtag_t                            ret_mtag_q;
+  index_t                           ret_addr_q;
+  logic                             ret_walk_q;
+  logic                             ret_pass2_q;
+  logic                             ret_perr_q;
+  logic       [   VrfWordWidth-1:0] ret_data_q;
+  logic                             perr_valid_d;
+  logic                             perr_valid_q;
+  index_t                           perr_addr_q;
+  logic                             wdata_pop_q;
 
-  logic                              unused_bits;
+  logic                             unused_bits;
 
   assign lookup_read = (slot_i.kind == SlotLookup) || (slot_i.kind == SlotMaint && slot_i.op.walk);
   assign lookup_index = {slot_i.key.vrf, slot_i.key.family};
@@ -191,23 +196,8 @@ module pnj_vrf_table
   end
 
   // returns and parity events
-  always_comb begin
-    ret_d = '0;
-    ret_d.valid = maint_read_q || (lookup_read_q && kind_q == SlotMaint);
-    ret_d.mtag = slot_q.op.mtag;
-    ret_d.mem = MemVrf;
-    ret_d.addr = ptr_t'(read_index_q);
-    ret_d.walk = !maint_read_q;
-    ret_d.pass2 = slot_q.pass2;
-    ret_d.fmt = FmtNone;
-    ret_d.perr = ram_rperr;
-    ret_d.data = RetDataWidth'(ram_rdata);
-
-    perr_d = '0;
-    perr_d.valid = lookup_perr && kind_q == SlotLookup;
-    perr_d.mem = MemVrf;
-    perr_d.addr = ptr_t'(read_index_q);
-  end
+  assign ret_valid_d  = maint_read_q || (lookup_read_q && kind_q == SlotMaint);
+  assign perr_valid_d = lookup_perr && kind_q == SlotLookup;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -216,8 +206,8 @@ module pnj_vrf_table
       perr_valid_q <= 1'b0;
     end else begin
       out_kind_q   <= slot_d.kind;
-      ret_valid_q  <= ret_d.valid;
-      perr_valid_q <= perr_d.valid;
+      ret_valid_q  <= ret_valid_d;
+      perr_valid_q <= perr_valid_d;
     end
   end
 
@@ -225,11 +215,16 @@ module pnj_vrf_table
     if (slot_d.kind != SlotIdle) begin
       out_slot_q <= slot_d;
     end
-    if (ret_d.valid) begin
-      ret_q <= ret_d;
+    if (ret_valid_d) begin
+      ret_mtag_q  <= slot_q.op.mtag;
+      ret_addr_q  <= read_index_q;
+      ret_walk_q  <= !maint_read_q;
+      ret_pass2_q <= slot_q.pass2;
+      ret_perr_q  <= ram_rperr;
+      ret_data_q  <= ram_rdata;
     end
-    if (perr_d.valid) begin
-      perr_q <= perr_d;
+    if (perr_valid_d) begin
+      perr_addr_q <= read_index_q;
     end
   end
 
@@ -239,11 +234,19 @@ module pnj_vrf_table
   end
 
   always_comb begin
-    ret_o = ret_q;
+    ret_o = '0;
     ret_o.valid = ret_valid_q;
-    perr_o = perr_q;
-    perr_o.valid = perr_valid_q;
+    ret_o.mtag = ret_mtag_q;
+    ret_o.mem = MemVrf;
+    ret_o.addr = ptr_t'(ret_addr_q);
+    ret_o.walk = ret_walk_q;
+    ret_o.pass2 = ret_pass2_q;
+    ret_o.fmt = FmtNone;
+    ret_o.perr = ret_perr_q;
+    ret_o.data = RetDataWidth'(ret_data_q);
   end
+
+  assign perr_o = '{valid: perr_valid_q, mem: MemVrf, addr: ptr_t'(perr_addr_q)};
 
   assign wdata_pop_o = wdata_pop_q;
 
