@@ -151,7 +151,11 @@ module pnj_update_decode
   len_t                dst_len_q;
   logic                upper_q;
   len_t                mask_len_q;
-  completion_t         cpl_q;
+  logic         [ 7:0] cpl_detail_q;
+  status_e             cpl_status_q;
+  logic         [15:0] cpl_cmd_id_q;
+  opcode_e             cpl_opcode_q;
+  completion_t         completion;
   route_cmd_t          command;
   acl_cmd_t            acl_q;
   logic [GroupWidth-1:0] group_q;
@@ -533,11 +537,10 @@ module pnj_update_decode
       end
     end
     if (complete) begin
-      cpl_q <= '0;
-      cpl_q.detail <= complete_detail;
-      cpl_q.status <= complete_status;
-      cpl_q.cmd_id <= (state_q == StHeader) ? header.cmd_id : cmd_id_q;
-      cpl_q.opcode <= (state_q == StHeader) ? header.opcode : opcode_e'(opcode_q);
+      cpl_detail_q <= complete_detail;
+      cpl_status_q <= complete_status;
+      cpl_cmd_id_q <= (state_q == StHeader) ? header.cmd_id : cmd_id_q;
+      cpl_opcode_q <= (state_q == StHeader) ? header.opcode : opcode_e'(opcode_q);
     end
   end
 
@@ -561,11 +564,19 @@ module pnj_update_decode
   assign ecmp_o.count = member_count_q;
   assign ecmp_o.members = members_q;
 
+  always_comb begin
+    completion = '0;
+    completion.detail = cpl_detail_q;
+    completion.status = cpl_status_q;
+    completion.cmd_id = cpl_cmd_id_q;
+    completion.opcode = cpl_opcode_q;
+  end
+
   assign cpl_tvalid_o = cpl_valid_q;
-  assign cpl_tdata_o = cpl_q;
+  assign cpl_tdata_o = completion;
   assign cpl_tlast_o = 1'b1;
   assign cpl_event_o = cpl_event_q;
-  assign cpl_event_status_o = cpl_q.status;
+  assign cpl_event_status_o = cpl_status_q;
   assign busy_o = (state_q != StHeader) || cpl_valid_q;
 
   // handshakes
