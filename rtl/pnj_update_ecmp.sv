@@ -72,7 +72,7 @@ module pnj_update_ecmp
   ptr_t                          write_addr_q;
   words_t                        words_left_q;
   status_e                       status_q;
-  logic         [           7:0] detail_q;
+  mem_id_t                       detail_q;
   logic                          read_pending_q;
   logic                          commit_q;
   mtag_t                         commit_mtag_q;
@@ -87,8 +87,13 @@ module pnj_update_ecmp
 
   // slot output register
   logic                          out_valid_q;
-  maint_op_t                     out_op_q;
-  logic         [   PairWidth:0] out_wdata_q;
+  logic                          out_rd_en_q;
+  mem_id_t                       out_rd_mem_q;
+  logic         [GroupWidth-1:0] out_rd_addr_q;
+  logic                          out_wr_en_q;
+  mem_id_t                       out_wr_mem_q;
+  ptr_t                          out_wr_addr_q;
+  logic         [ PairWidth-1:0] out_wdata_q;
   logic                          out_free;
   logic                          out_fire;
   logic                          load_read;
@@ -118,7 +123,7 @@ module pnj_update_ecmp
   assign load_read = (state_q == StRead) && out_free;
   assign load_member = (state_q == StMembers) && out_free && (words_left_q != '0);
   assign load_commit = (state_q == StCommit) && out_free;
-  assign out_commit = out_op_q.wr_en && (out_op_q.wr_mem == MemGroup);
+  assign out_commit = out_wr_en_q && (out_wr_mem_q == MemGroup);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,34 +135,46 @@ module pnj_update_ecmp
 
   always_ff @(posedge clk_i) begin
     if (load_read) begin
-      out_op_q <= '0;
-      out_op_q.rd_en <= 1'b1;
-      out_op_q.rd_mem <= MemGroup;
-      out_op_q.rd_addr <= ptr_t'(group_q);
-      out_op_q.wr_mem <= MemNone;
+      out_rd_en_q   <= 1'b1;
+      out_rd_mem_q  <= MemGroup;
+      out_rd_addr_q <= group_q;
+      out_wr_en_q   <= 1'b0;
+      out_wr_mem_q  <= MemNone;
+      out_wr_addr_q <= '0;
     end
     if (load_member) begin
-      out_op_q <= '0;
-      out_op_q.rd_mem <= MemNone;
-      out_op_q.wr_en <= 1'b1;
-      out_op_q.wr_mem <= MemMember;
-      out_op_q.wr_addr <= write_addr_q;
-      out_op_q.wr_src <= WsrcFifo;
-      out_wdata_q <= {1'b0, members_q[1], members_q[0]};
+      out_rd_en_q   <= 1'b0;
+      out_rd_mem_q  <= MemNone;
+      out_rd_addr_q <= '0;
+      out_wr_en_q   <= 1'b1;
+      out_wr_mem_q  <= MemMember;
+      out_wr_addr_q <= write_addr_q;
+      out_wdata_q   <= {members_q[1], members_q[0]};
     end
     if (load_commit) begin
-      out_op_q <= '0;
-      out_op_q.rd_mem <= MemNone;
-      out_op_q.wr_en <= 1'b1;
-      out_op_q.wr_mem <= MemGroup;
-      out_op_q.wr_addr <= ptr_t'(group_q);
-      out_op_q.wr_src <= WsrcFifo;
-      out_wdata_q <= (PairWidth + 1)'(new_group);
+      out_rd_en_q   <= 1'b0;
+      out_rd_mem_q  <= MemNone;
+      out_rd_addr_q <= '0;
+      out_wr_en_q   <= 1'b1;
+      out_wr_mem_q  <= MemGroup;
+      out_wr_addr_q <= ptr_t'(group_q);
+      out_wdata_q   <= PairWidth'(new_group);
     end
   end
 
+  // the slot issuer fills in the tag
+  always_comb begin
+    req_op_o = '0;
+    req_op_o.rd_en = out_rd_en_q;
+    req_op_o.rd_mem = out_rd_mem_q;
+    req_op_o.rd_addr = ptr_t'(out_rd_addr_q);
+    req_op_o.wr_en = out_wr_en_q;
+    req_op_o.wr_mem = out_wr_mem_q;
+    req_op_o.wr_addr = out_wr_addr_q;
+    req_op_o.wr_src = WsrcFifo;
+  end
+
   assign req_valid_o = out_valid_q;
-  assign req_op_o = out_op_q;
   assign req_key_o = '0;
   assign req_wdata_o = WdataWidth'(out_wdata_q);
 
@@ -186,7 +203,7 @@ module pnj_update_ecmp
       if (out_fire && out_commit) begin
         commit_mtag_q <= issued_mtag_i;
       end
-      if (out_fire && out_op_q.rd_en) begin
+      if (out_fire && out_rd_en_q) begin
         read_pending_q <= 1'b1;
       end else if (ret_mine) begin
         read_pending_q <= 1'b0;
@@ -218,7 +235,7 @@ module pnj_update_ecmp
           if (ret_mine) begin
             if (ret.perr) begin
               status_q <= StatusParity;
-              detail_q <= 8'(ret.mem);
+              detail_q <= ret.mem;
               state_q  <= StAbort;
             end else begin
               state_q <= StFree;
@@ -241,7 +258,7 @@ module pnj_update_ecmp
               state_q <= StMembers;
             end else begin
               status_q <= StatusNoMemory;
-              detail_q <= 8'(MemMember);
+              detail_q <= MemMember;
               state_q  <= StAbort;
             end
           end
@@ -303,7 +320,7 @@ module pnj_update_ecmp
   assign cmd_abort_o = (state_q == StAbort);
   assign ecmp_done_o = (state_q == StDone);
   assign ecmp_status_o = status_q;
-  assign ecmp_detail_o = detail_q;
+  assign ecmp_detail_o = 8'(detail_q);
 
   // handshakes
   `PNJ_ASSERT(req_hold_a, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_op_o)
