@@ -42,7 +42,11 @@ module pnj_update_host_slot
   logic         out_valid_q;
   logic         out_read_q;
   read_t        out_index_q;
-  maint_op_t    out_op_q;
+  mem_id_t      out_rd_mem_q;
+  ptr_t         out_rd_addr_q;
+  logic         out_wr_en_q;
+  mem_id_t      out_wr_mem_q;
+  ptr_t         out_wr_addr_q;
   host_bucket_t out_wdata_q;
   logic         load_read;
   read_t        load_index;
@@ -116,16 +120,17 @@ module pnj_update_host_slot
     if (out_load_o) begin
       out_read_q <= load_read;
       out_index_q <= load_index;
-      out_op_q <= '0;
+      out_rd_mem_q <= '0;
+      out_rd_addr_q <= '0;
+      out_wr_en_q <= !load_read;
+      out_wr_mem_q <= '0;
+      out_wr_addr_q <= '0;
       if (load_read) begin
-        out_op_q.rd_en   <= 1'b1;
-        out_op_q.rd_mem  <= way_mem(load_way);
-        out_op_q.rd_addr <= load_addr;
+        out_rd_mem_q  <= way_mem(load_way);
+        out_rd_addr_q <= load_addr;
       end else begin
-        out_op_q.wr_en   <= 1'b1;
-        out_op_q.wr_mem  <= way_mem(load_way);
-        out_op_q.wr_addr <= load_addr;
-        out_op_q.wr_src  <= WsrcFifo;
+        out_wr_mem_q  <= way_mem(load_way);
+        out_wr_addr_q <= load_addr;
       end
     end
     if (out_load_o && !load_read) begin
@@ -135,7 +140,18 @@ module pnj_update_host_slot
 
   assign out_valid_o = out_valid_q;
   assign req_valid_o = out_valid_q;
-  assign req_op_o = out_op_q;
+  // the slot issuer fills in the tag
+  always_comb begin
+    req_op_o = '0;
+    req_op_o.rd_en = out_read_q;
+    req_op_o.rd_mem = out_rd_mem_q;
+    req_op_o.rd_addr = out_rd_addr_q;
+    req_op_o.wr_en = out_wr_en_q;
+    req_op_o.wr_mem = out_wr_mem_q;
+    req_op_o.wr_addr = out_wr_addr_q;
+    req_op_o.wr_src = WsrcFifo;
+  end
+
   assign req_wdata_o = WdataWidth'(out_wdata_q);
 
   always_comb begin
