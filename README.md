@@ -116,14 +116,14 @@ layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of one host update, most seen at full size | none set (derived: 71) | 71 | `make host-fill` |
 | Cycles of one host update, every slot taken at once (read latency 6 cycles) | none set (derived: 116) | 116 | `make host-fill` (every_slot) |
 | Setup slack of the whole block (full size) at 575 MHz | 0 or more | +7.1 ps (see Synthesis) | `make synth` |
-| Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +22.6 ps | `make synth-stage` |
-| Setup slack of the root stage (full size) at 575 MHz | 0 or more | +34.4 ps | `make synth-stage` |
+| Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +15.1 ps | `make synth-stage` |
+| Setup slack of the root stage (full size) at 575 MHz | 0 or more | +42.0 ps | `make synth-stage` |
 | Setup slack of the scheduler at 575 MHz | 0 or more | +4.9 ps | `make synth-units` |
-| Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +6.9 ps | `make synth-units` |
+| Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +18.8 ps | `make synth-units` |
 | Setup slack of the trie updater at 575 MHz | 0 or more | +19.5 ps | `make build/synth/pnj_update_trie.log` |
 | Setup slack of the host updater at 575 MHz | 0 or more | +13.3 ps | `make build/synth/pnj_update_host.log` |
 | Setup slack of the ACL rule updater at 575 MHz | 0 or more | +78.8 ps | `make build/synth/pnj_update_acl.log` |
-| Setup slack of the ECMP group updater at 575 MHz | 0 or more | +446.5 ps | `make build/synth/pnj_update_ecmp.log` |
+| Setup slack of the ECMP group updater at 575 MHz | 0 or more | +19.3 ps | `make build/synth/pnj_update_ecmp.log` |
 | Setup slack of the allocator (full size) at 575 MHz | 0 or more | +7.9 ps | `make build/synth/pnj_alloc.log` |
 
 The memory-per-prefix line of every one of the nine IPv4 cases and of the IPv6 cases is printed by the
@@ -150,8 +150,11 @@ corner with RVT cells and the platform's RAM macros, constrained to 575 MHz by `
 lists the macros of every RAM (`syn/macro_table.py`). It is not part of CI, because the run takes over
 half an hour and about 8 GB. The commands and the run's own figures are in `tools/`.
 
-The last run was made on the RTL of this version. The synthesis tool's own self-check of the netlist
-ended open, not as a proof, and no equivalence check of the whole netlist was run.
+The last run was made before this version took out the member copy path of the next-hop resolver, the
+read enable of the register file and the constant bits of the return, parity-event, completion and slot
+op registers. It has not been repeated since, and the units that changed were synthesized alone instead
+(see the table above). The synthesis tool's own self-check of the netlist ended open, not as a proof,
+and no equivalence check of the whole netlist was run.
 
 | Figure | Value |
 |---|---|
