@@ -151,13 +151,16 @@ module pnj_update_decode
   len_t                dst_len_q;
   logic                upper_q;
   len_t                mask_len_q;
-  completion_t         cpl_q;
+  logic         [ 7:0] cpl_detail_q;
+  status_e             cpl_status_q;
+  logic         [15:0] cpl_cmd_id_q;
+  opcode_e             cpl_opcode_q;
+  completion_t         completion;
   route_cmd_t          command;
   acl_cmd_t            acl_q;
   logic [GroupWidth-1:0] group_q;
   count_t              member_count_q;
   logic [MaxMembers-1:0][NextHopWidth-1:0] members_q;
-  logic                to_updater;
 
   cmd_header_t         header;
   route_body_t         header_route;
@@ -380,8 +383,6 @@ module pnj_update_decode
     endcase
   end
 
-  assign to_updater = ((state_q == StHeader) ? header_kind : kind_q) != KindUnknown;
-
   assign collecting = (state_q == StHeader) || (state_q == StBody) || (state_q == StDrop);
   assign cmd_tready_o = sweep_done_i && collecting && !cpl_valid_q;
   assign beat = cmd_tvalid_i && cmd_tready_o;
@@ -398,13 +399,8 @@ module pnj_update_decode
           if (reason != ReasonNone) begin
             complete = 1'b1;
             state_d  = StHeader;
-          end else if (to_updater) begin
-            state_d = StIssue;
           end else begin
-            complete = 1'b1;
-            complete_status = StatusUnsupported;
-            complete_detail = '0;
-            state_d = StHeader;
+            state_d = StIssue;
           end
         end else if (beat) begin
           state_d = final_fault ? StDrop : StBody;
@@ -541,11 +537,10 @@ module pnj_update_decode
       end
     end
     if (complete) begin
-      cpl_q <= '0;
-      cpl_q.detail <= complete_detail;
-      cpl_q.status <= complete_status;
-      cpl_q.cmd_id <= (state_q == StHeader) ? header.cmd_id : cmd_id_q;
-      cpl_q.opcode <= (state_q == StHeader) ? header.opcode : opcode_e'(opcode_q);
+      cpl_detail_q <= complete_detail;
+      cpl_status_q <= complete_status;
+      cpl_cmd_id_q <= (state_q == StHeader) ? header.cmd_id : cmd_id_q;
+      cpl_opcode_q <= (state_q == StHeader) ? header.opcode : opcode_e'(opcode_q);
     end
   end
 
@@ -569,11 +564,19 @@ module pnj_update_decode
   assign ecmp_o.count = member_count_q;
   assign ecmp_o.members = members_q;
 
+  always_comb begin
+    completion = '0;
+    completion.detail = cpl_detail_q;
+    completion.status = cpl_status_q;
+    completion.cmd_id = cpl_cmd_id_q;
+    completion.opcode = cpl_opcode_q;
+  end
+
   assign cpl_tvalid_o = cpl_valid_q;
-  assign cpl_tdata_o = cpl_q;
+  assign cpl_tdata_o = completion;
   assign cpl_tlast_o = 1'b1;
   assign cpl_event_o = cpl_event_q;
-  assign cpl_event_status_o = cpl_q.status;
+  assign cpl_event_status_o = cpl_status_q;
   assign busy_o = (state_q != StHeader) || cpl_valid_q;
 
   // handshakes
@@ -594,6 +597,7 @@ module pnj_update_decode
                     && (state_q == StWait || (state_q == StIssue && acl_ready_i))))
   `PNJ_ASSUME_NEVER(ecmp_done_unexpected_a, ecmp_done_i && !(kind_q == KindEcmp
                     && (state_q == StWait || (state_q == StIssue && ecmp_ready_i))))
+  `PNJ_ASSERT(issue_kind_a, state_q == StIssue |-> kind_q != KindUnknown)
   `PNJ_ASSERT(one_updater_a, $onehot0({route_valid_o, host_valid_o, acl_valid_o, ecmp_valid_o}))
   `PNJ_ASSUME_NEVER(beat_during_completion_a, beat && cpl_valid_q)
   `PNJ_ASSUME_NEVER(completion_overrun_a, complete && cpl_valid_q)
