@@ -6,9 +6,17 @@ SHELL := /bin/bash
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
-SEEDS ?= 1 2
+# a case runs seed 1 in Verilator, whose runs feed coverage, and seed 2 in the team simulator;
+# SEEDS runs the seeds it lists in every simulator
+SEEDS ?=
+VERILATOR_SEEDS = $(or $(SEEDS),1)
+SIM_SEEDS = $(or $(SEEDS),2)
 TEST_TIMEOUT ?= 1200
 MAKEFLAGS += --jobs=$(JOBS) --output-sync=target --no-print-directory
+
+# every job leaves its wall, user and system seconds in a .time file beside its log
+TIMED = /usr/bin/time -q -f '%e %U %S' -o
+time_taken = $$(awk '{ printf "%.0f s, %.0f s CPU", $$1, $$2 + $$3 }' $(1))
 
 # slow-corner libraries, macros last
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -27,7 +35,8 @@ has_top = $(filter rtl/pnj_lpm.sv,$(call list_files,$(1)))
 list_tops = $(if $(call has_top,$(1)),pnj_lpm,$(call list_modules,$(call list_files,$(1))))
 macro_tops = $(if $(call has_top,rtl/lpm.f),pnj_lpm,pnj_ram_sp pnj_rf_1r1w)
 
-.PHONY: all check-tools lint test test-long elab formal model mutants figures figures-full host-fill coverage synth-stage synth-units synth FORCE
+.PHONY: all check-tools lint test test-long elab formal model mutants figures figures-full host-fill coverage times \
+  synth-stage synth-units synth FORCE
 all: lint test elab
 
 check-tools:
@@ -49,14 +58,15 @@ lint: $(addprefix $(BUILD)/lint/,$(addsuffix .log,$(LINT_RUNS)))
 
 $(BUILD)/lint/%.log: FORCE
 	@mkdir -p $(@D)
-	@if $(LINT_VERILATOR) $(addprefix -f ,$(call lint_lists,$*)) $(addprefix -v ,$(call build_models,$*)) \
-	    --top-module $(notdir $*) > $@ 2>&1 && \
+	@if $(TIMED) $(BUILD)/lint/$*.time $(SHELL) -c '$(LINT_VERILATOR) $(addprefix -f ,$(call lint_lists,$*)) \
+	    $(addprefix -v ,$(call build_models,$*)) --top-module $(notdir $*) > $@ 2>&1 && \
 	  $(LINT_SLANG) $(addprefix -f ,$(call lint_lists,$*)) $(addprefix -v ,$(call build_models,$*)) \
-	    --top $(notdir $*) >> $@ 2>&1; then \
-	  echo "lint $*: clean"; \
+	    --top $(notdir $*) >> $@ 2>&1'; then \
+	  echo "lint $*: clean in $(call time_taken,$(BUILD)/lint/$*.time)"; \
 	else \
 	  cat $@; echo "lint $*: FAILED"; exit 1; \
 	fi
+
 
 # unit and top-level tests: a folder with tb.f is one test, or one per line of its tests.txt
 # (the case name, then plusargs), run with +test=NAME
@@ -99,8 +109,9 @@ coverage_file = $(if $(filter $(call test_folder,$(1)),$(COVERAGE_FOLDERS)),\
 # run_one: test, simulator, seed, command; prints one status line. The verilator notice after
 # $$finish is dropped so that the test's own last line is judged.
 define run_one
-log=$(BUILD)/test/$(1)/$(2)-$(3).log; rc=0; start=$$SECONDS; \
-timeout $(TEST_TIMEOUT) $(4) > $$log 2> $$log.err || rc=$$?; time="$$((SECONDS - start)) s"; \
+log=$(BUILD)/test/$(1)/$(2)-$(3).log; rc=0; \
+$(TIMED) $(BUILD)/test/$(1)/$(2)-$(3).time timeout $(TEST_TIMEOUT) $(4) > $$log 2> $$log.err || rc=$$?; \
+time="$(call time_taken,$(BUILD)/test/$(1)/$(2)-$(3).time)"; \
 last=$$(grep -v -e '^- .*: Verilog \$$finish$$' $$log | tail -n 1 || true); \
 if [ $$rc -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then echo "PASS $(1) $(2) seed $(3) in $$time"; \
 elif [ $$rc -eq 124 ]; then echo "FAIL $(1) $(2) seed $(3): time-out after $(TEST_TIMEOUT) s"; \
@@ -129,20 +140,20 @@ test: $(foreach test,$(LONG_FIRST),$(filter %/$(call test_folder,$(test))/verila
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# the long random and load cases at the counts of dv/tb/long.txt, outside CI, with the build of make test
+# the long random and load cases at the counts of dv/tb/long.txt, both seeds in both simulators, outside
+# CI, with the build of make test
 LONG_TIMEOUT ?= 7200
 
 test-long:
 	@$(MAKE) test BUILD=$(BUILD)/long VERILATOR_BUILDS=$(BUILD)/test TEST_LIST=long.txt \
-	  TESTS="$(call folder_tests,tb,long.txt)" TEST_TIMEOUT=$(LONG_TIMEOUT)
+	  TESTS="$(call folder_tests,tb,long.txt)" TEST_TIMEOUT=$(LONG_TIMEOUT) SEEDS="$(or $(SEEDS),1 2)"
 
 # one verilator build a folder; a build that fails is reported by every test of the folder
 $(VERILATOR_BUILDS)/%/verilator/build.status: FORCE
 	@mkdir -p $(@D)
-	@start=$$SECONDS; \
-	if $(VERILATOR_TEST) $(call coverage_build,$*) -f dv/$*/tb.f $(call c_sources,$*) -Mdir $(@D) \
-	    > $(@D)/build.log 2>&1; then \
-	  echo "BUILT $* verilator in $$((SECONDS - start)) s"; \
+	@if $(TIMED) $(@D)/build.time $(VERILATOR_TEST) $(call coverage_build,$*) -f dv/$*/tb.f $(call c_sources,$*) \
+	    -Mdir $(@D) > $(@D)/build.log 2>&1; then \
+	  echo "BUILT $* verilator in $(call time_taken,$(@D)/build.time)"; \
 	else \
 	  echo "FAILED $* verilator build, see $(@D)/build.log"; \
 	fi > $@
@@ -161,10 +172,10 @@ run_command = $(call $(if $(filter verilator,$(call run_simulator,$(1))),verilat
   run_case,$(1)),$(call run_seed,$(1)))
 
 .SECONDEXPANSION:
-$(BUILD)/test/%/verilator.status: $$(foreach seed,$$(SEEDS),$$(@D)/verilator-$$(seed).run)
+$(BUILD)/test/%/verilator.status: $$(foreach seed,$$(VERILATOR_SEEDS),$$(@D)/verilator-$$(seed).run)
 	@cat $^ > $@
 
-$(BUILD)/test/%/$(SIM_NAME).status: $$(foreach seed,$$(SEEDS),$$(@D)/$(SIM_NAME)-$$(seed).run)
+$(BUILD)/test/%/$(SIM_NAME).status: $$(foreach seed,$$(SIM_SEEDS),$$(@D)/$(SIM_NAME)-$$(seed).run)
 	@cat $^ > $@
 
 $(BUILD)/test/%.run: $$(call run_build,$$*) FORCE
@@ -256,7 +267,8 @@ COVER_POINTS := rsp_backpressure cpl_backpressure req_stall lookups_outstanding_
     member_last every_member_of_64 unwritten_miss empty_miss hit_after_write write_after_no_memory) \
   $(addprefix host_,hit_way0 hit_way1 hit_stash two_move_chain lookup_during_move stash_delete)
 COVERAGE_TESTS = $(foreach test,$(TESTS),$(if $(filter $(call test_folder,$(test)),$(COVERAGE_FOLDERS)),$(test)))
-COVERAGE_RUNS = $(foreach test,$(COVERAGE_TESTS),$(foreach seed,$(SEEDS),$(BUILD)/test/$(test)/verilator-$(seed)))
+COVERAGE_RUNS = $(foreach test,$(COVERAGE_TESTS),$(foreach seed,$(VERILATOR_SEEDS),\
+  $(BUILD)/test/$(test)/verilator-$(seed)))
 
 coverage: $(foreach test,$(COVERAGE_TESTS),$(BUILD)/test/$(test)/verilator.status)
 	@mkdir -p $(BUILD)/coverage
@@ -264,11 +276,12 @@ coverage: $(foreach test,$(COVERAGE_TESTS),$(BUILD)/test/$(test)/verilator.statu
 	  if [ -s $$run.dat ]; then data="$$data $$run.dat"; else echo "coverage: no data from $$run"; fi; \
 	done; \
 	[ -n "$$data" ] || { echo "coverage: no run wrote coverage data"; exit 1; }; \
-	verilator_coverage --write $(BUILD)/coverage/merged.dat $$data > $(BUILD)/coverage/merge.log 2>&1; \
-	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat \
-	  >> $(BUILD)/coverage/merge.log 2>&1; \
-	perl dv/coverage.pl $(BUILD)/coverage/merged.dat $(COVERAGE_WAIVERS) $(COVERAGE_LIMIT) "$(COVER_POINTS)" \
-	  $(addsuffix .log,$(COVERAGE_RUNS)) | tee $(BUILD)/coverage/summary.txt
+	$(TIMED) $(BUILD)/coverage/merge.time verilator_coverage --write $(BUILD)/coverage/merged.dat $$data \
+	  > $(BUILD)/coverage/merge.log 2>&1; \
+	$(TIMED) $(BUILD)/coverage/annotate.time verilator_coverage --annotate $(BUILD)/coverage/annotated \
+	  $(BUILD)/coverage/merged.dat >> $(BUILD)/coverage/merge.log 2>&1; \
+	$(TIMED) $(BUILD)/coverage/check.time perl dv/coverage.pl $(BUILD)/coverage/merged.dat $(COVERAGE_WAIVERS) \
+	  $(COVERAGE_LIMIT) "$(COVER_POINTS)" $(addsuffix .log,$(COVERAGE_RUNS)) | tee $(BUILD)/coverage/summary.txt
 
 # elaboration: no latch, loop, undriven or multiply driven net
 ELAB_RUNS := $(foreach top,$(call list_tops,rtl/lpm.f),lpm/$(top)) $(foreach top,$(call macro_tops),macros/$(top))
@@ -278,8 +291,9 @@ elab: $(addprefix $(BUILD)/elab/,$(addsuffix .log,$(ELAB_RUNS)))
 
 $(BUILD)/elab/%.log: FORCE
 	@mkdir -p $(@D)
-	@if $(call ELAB,$(notdir $*),$(call lint_lists,$*),$(call build_models,$*)) > $@ 2>&1; then \
-	  echo "elab $*: clean"; \
+	@if $(TIMED) $(BUILD)/elab/$*.time $(call ELAB,$(notdir $*),$(call lint_lists,$*),$(call build_models,$*)) \
+	    > $@ 2>&1; then \
+	  echo "elab $*: clean in $(call time_taken,$(BUILD)/elab/$*.time)"; \
 	else \
 	  cat $@; echo "elab $*: FAILED"; exit 1; \
 	fi
@@ -314,13 +328,31 @@ $(BUILD)/formal/%.status: $(BUILD)/formal/pnj_pkg.sv FORCE
 	case "$$mode/$$engine" in prove/pdr) how="unbounded (PDR)";; prove/*) how="depth $$depth (k-induction)";; \
 	  *) how="depth $$depth (bounded)";; esac; \
 	sed 's|@BUILD@|$(BUILD)|' dv/formal/$$name/$$name.sby > $(BUILD)/formal/$*.sby; \
-	start=$$SECONDS; rc=0; \
-	timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$*.work $(BUILD)/formal/$*.sby $$task \
-	  > $(BUILD)/formal/$*.log 2>&1 || rc=$$?; time="$$((SECONDS - start)) s"; \
+	rc=0; $(TIMED) $(BUILD)/formal/$*.time \
+	  timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$*.work $(BUILD)/formal/$*.sby $$task \
+	  > $(BUILD)/formal/$*.log 2>&1 || rc=$$?; time="$(call time_taken,$(BUILD)/formal/$*.time)"; \
 	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $(BUILD)/formal/$*.log; then echo "PASS $* $$how in $$time"; \
 	elif [ $$rc -eq 124 ]; then echo "FAIL $*: time-out after $(FORMAL_TIMEOUT) s, see $(BUILD)/formal/$*.log"; \
 	else echo "FAIL $* in $$time: $$(grep -o 'DONE ([A-Z]*' $(BUILD)/formal/$*.log | tail -n 1 \
 	  | sed 's/DONE (//;s/^$$/no result/'), see $(BUILD)/formal/$*.log"; fi > $@
+
+# CPU and wall time per target, summed over the .time files of its jobs. Targets run side by side,
+# so the wall column is the span from the start of a target's first job to the end of its last.
+TIMED_TARGETS := lint test elab formal mutants coverage
+
+times:
+	@for target in $(TIMED_TARGETS); do \
+	  [ ! -d $(BUILD)/$$target ] || find $(BUILD)/$$target -name '*.time' -not -path '$(BUILD)/mutants/*/*' \
+	    -printf "$$target %T@ " -exec cat {} \; ; \
+	done | awk ' \
+	  !($$1 in jobs) { order[++targets] = $$1 } \
+	  { jobs[$$1]++; cpu[$$1] += $$4 + $$5; total += $$4 + $$5; start = $$2 - $$3; \
+	    if (!($$1 in first) || start < first[$$1]) first[$$1] = start; if ($$2 > last[$$1]) last[$$1] = $$2; \
+	    if (!all_first || start < all_first) all_first = start; if ($$2 > all_last) all_last = $$2 } \
+	  END { printf "%-10s %6s %10s %10s\n", "target", "jobs", "CPU min", "wall min"; \
+	    for (i = 1; i <= targets; i++) { t = order[i]; \
+	      printf "%-10s %6d %10.1f %10.1f\n", t, jobs[t], cpu[t] / 60, (last[t] - first[t]) / 60 } \
+	    printf "%-10s %6s %10.1f %10.1f\n", "all", "", total / 60, (all_last - all_first) / 60 }'
 
 # murphi models, outside CI; the models' own script checks each model and its variants
 model:
@@ -345,7 +377,7 @@ mutants: $(foreach row,$(shell seq 1 $(MUTANT_ROWS)),$(BUILD)/mutants/$(row).sta
 
 $(BUILD)/mutants/%.status: FORCE
 	@mkdir -p $(@D)
-	@dv/mutants/run $* $(BUILD)/mutants/$* $(MUTANT_SIMULATOR) $(MUTANT_TIMEOUT) > $@
+	@$(TIMED) $(BUILD)/mutants/$*.time dv/mutants/run $* $(BUILD)/mutants/$* $(MUTANT_SIMULATOR) $(MUTANT_TIMEOUT) > $@
 
 # synthesis at the slow corner; modules that the shipped list lacks are taken from rtl/NAME.sv
 define synthesize
