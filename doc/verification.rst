@@ -609,12 +609,18 @@ wide_for_compact             the walker finds a wide node in place of a
 Regression runs
 ---------------
 
-CI runs ``make lint test elab mutants coverage`` on a fresh clone. ``make
-test`` runs the unit and top-level tests, ``make lint`` and ``make elab`` the
-static checks, ``make mutants`` the mutation table and ``make coverage`` the
-coverage check below. ``make formal`` runs the bounded proofs. ``make synth``
+CI runs ``make lint test elab formal mutants coverage`` on a fresh clone.
+``make test`` runs the unit and top-level tests, ``make lint`` and ``make
+elab`` the static checks, ``make formal`` the proofs, ``make mutants`` the
+mutation table and ``make coverage`` the coverage check below. ``make synth``
 synthesizes the whole block outside CI. Place and route has no make target
 yet.
+
+Every case of ``make test`` runs once in each simulator, with seed 1 in
+Verilator, whose runs give the coverage data, and seed 2 in the team
+simulator. Each case therefore sees both seeds and both simulators in two
+runs. ``SEEDS`` overrides the split: ``make test SEEDS="1 2"`` runs both
+seeds in both simulators, as ``make test-long`` does.
 
 Within ``make test`` the longest random and load cases run with smaller
 counts. ``make test-long`` runs the same cases outside CI at the counts of
@@ -629,9 +635,16 @@ acl_update_slots   64 rules (130 boundaries 254 rules (508 boundaries per
                                             derived worst case
 ================== ======================== ==============================
 
-Every seed of a case is a job of its own, and the slowest cases are started
-first. The Verilator build of the top-level testbench is shared by all its
-cases and by the coverage check.
+Every run is a job of its own, and the slowest runs are started first, so
+that no long run is left alone at the end. Each testbench is built once for
+Verilator and the build is shared by all its cases, while the team simulator
+compiles each run on its own (see ``tools/``). A mutation row runs its test
+with seed 1, and with seed 2 only when seed 1 does not kill the mutant. Its
+test is the fastest case found to kill it.
+
+Every job prints its wall and CPU seconds on its status line and leaves them
+in a ``.time`` file beside its log. ``make times`` sums them per target of the
+last run, and ``.ci/run`` prints that table at the end.
 
 Coverage
 --------
@@ -639,7 +652,7 @@ Coverage
 The top-level testbench is built for Verilator with line coverage, which
 gives both line and branch points, and each Verilator run of a case of
 ``dv/tb/tests.txt`` in ``make test`` writes its own coverage data. ``make
-coverage`` merges the data of every case and seed, counts each point of
+coverage`` merges the data of every case, counts each point of
 ``rtl/`` once per source position over all instances, and fails when fewer
 than 90% of the line points or of the branch points are hit. It also sums the
 ``COVER`` counts of the same runs and fails on any count of the list above

@@ -62,11 +62,12 @@ Built and tested at the top level:
 ```
 .ci/run                  # what CI runs: make lint test elab formal mutants coverage
 make lint                # Verilator -Wall and slang on every shipped file list
-make test                # unit and top-level tests, two seeds, in Verilator and the team simulator
+make test                # unit and top-level tests, seed 1 in Verilator and seed 2 in the team simulator
 make elab                # synthesis lint: no latch, loop, undriven or multiply driven net
 make formal              # SymbiYosys proofs of dv/formal at small sizes, one line per proof with its depth
 make mutants             # the mutation table in dv/mutants/mutants.tsv
 make coverage            # line and branch coverage of rtl/ and the cover points, from the runs of make test
+make times               # CPU and wall minutes per target of the last run, from the .time file of each job
 make test-long           # the long ACL cases at their full counts, both simulators (outside CI)
 make figures             # the measurement cases of the top-level testbench, FIGURE lines
 make figures-full        # the 200,000-cycle rate runs and the memory runs at 262,144 prefixes (outside CI)
@@ -84,6 +85,10 @@ in `dv/known_failures.txt` are run and reported but do not fail `make test`. Eac
 a count of every scenario it claims to reach and fails when one stays at 0. Every random top-level case
 resets the block once in the middle of its traffic, rebuilds its tables and carries on against the
 reference model.
+
+`make test` runs each case once in each simulator, seed 1 in Verilator and seed 2 in the team
+simulator, and `make test SEEDS="1 2"` runs both seeds in both. Every job prints its wall and CPU
+seconds, and `.ci/run` ends with `make times`, which sums them per target.
 
 `make coverage` reads the coverage data that the Verilator runs of the top-level cases write in
 `make test`, and fails under 90% of the line or of the branch points of `rtl/`, on a cover point of the
@@ -219,8 +224,6 @@ the macro rows of a bank, which placement buffers.
   CI run.
 - Line coverage in Verilator adds about 64% to the run time of a top-level case (measured on a short
   ACL case), which still costs less than a second build with its own runs of the cases.
-- In `make mutants` the rows of the ACL rule updater take longest, because their build check
-  elaborates that unit's testbench in Verilator.
 - The formal proofs are bounded where the order of a queue or register file is checked, and the
   allocator's exclusive ownership, the allocator sharing of the trie and ECMP updaters and the
   response bound at the block's ports are not proved. Each of these is checked by a concurrent
