@@ -6,6 +6,8 @@ SIM_RUN = poppy sim -f $(1) $(2) --top tb --seed $(3) +seed=$(3) \
   --two-state=random:$(3) $(addprefix --two-state-module ,$(4))
 # a parameter of the testbench top: $(call SIM_PARAM,name,value)
 SIM_PARAM = -G$(1)=$(2)
+# compile without a run: $(call SIM_COMPILE,file list,c sources)
+SIM_COMPILE = poppy sim --lint-only -f $(1) $(2) --top tb
 
 # elaboration check: $(call ELAB,top,file lists,macro models)
 ELAB = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix -f ,$(2)) $(addprefix --ours ,$(3))
