@@ -378,6 +378,11 @@ mutants: $(foreach row,$(shell seq 1 $(MUTANT_ROWS)),$(BUILD)/mutants/$(row).sta
 	echo "mutants: $$killed killed, $$waived waived, $$other survived or not run"; \
 	[ $$other -eq 0 ] && [ $$waived -le 2 ]
 
+# a testbench compiled in the team simulator and not run, the mutants' build check
+$(BUILD)/test/%/$(SIM_NAME).compile: FORCE
+	@mkdir -p $(@D)
+	@$(call SIM_COMPILE,dv/$*/tb.f,$(call c_sources,$*)) > $@ 2>&1 || { cat $@; exit 1; }
+
 $(BUILD)/mutants/%.status: FORCE
 	@mkdir -p $(@D)
 	@$(TIMED) $(BUILD)/mutants/$*.time dv/mutants/run $* $(BUILD)/mutants/$* $(MUTANT_SIMULATOR) $(MUTANT_TIMEOUT) > $@
