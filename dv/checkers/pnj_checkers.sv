@@ -299,27 +299,36 @@ module pnj_defer_checker
 
 endmodule
 
-// no allocator block is handed out while a word of it is still owned. A block is owned from its
-// allocation until the commit slot of the command that freed it retires, or until its own
-// command aborts. Frees of blocks not seen allocated are ignored.
+// an allocator block is owned from its allocation until the release of the free that names it
+// starts, or until its own command aborts. Frees of blocks not seen allocated are ignored.
 module pnj_alloc_checker
   import pnj_pkg::*;
-(
-    input logic       clk_i,
-    input logic       rst_ni,
-    input logic       alloc_valid_i,
-    input logic       alloc_ready_o,
-    input alloc_req_t alloc_i,
-    input logic       alloc_rsp_valid_o,
-    input alloc_rsp_t alloc_rsp_o,
-    input logic       free_valid_i,
-    input logic       free_ready_o,
-    input free_req_t  free_i,
-    input logic       cmd_start_i,
-    input logic       cmd_commit_i,
-    input mtag_t      commit_mtag_i,
-    input logic       cmd_abort_i,
-    input retire_t    mretire_i
+#(
+    parameter int unsigned AnswerBound = 24
+) (
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   alloc_valid_i,
+    input logic                   alloc_ready_o,
+    input alloc_req_t             alloc_i,
+    input logic                   alloc_rsp_valid_o,
+    input alloc_rsp_t             alloc_rsp_o,
+    input logic                   free_valid_i,
+    input logic                   free_ready_o,
+    input free_req_t              free_i,
+    input logic                   cmd_start_i,
+    input logic                   cmd_commit_i,
+    input mtag_t                  commit_mtag_i,
+    input logic                   cmd_abort_i,
+    input retire_t                mretire_i,
+    input logic                   req_valid_o,
+    input logic                   req_ready_i,
+    input maint_op_t              req_op_o,
+    input logic      [       1:0] rider_take_i,
+    input mret_t     [NumRet-1:0] ret_i,
+    input logic                   release_start,
+    input free_req_t              release_block,
+    input logic                   other_refill
 );
 
   typedef struct {
@@ -327,22 +336,46 @@ module pnj_alloc_checker
     int unsigned size;
   } block_t;
 
-  bit          owned        [longint];
-  alloc_req_t  pending      [$];
-  block_t      taken        [$];
-  block_t      open_frees   [$];
-  block_t      committed    [$];
-  mtag_t       group_mtag   [$];
-  int unsigned group_size   [$];
+  bit          owned          [longint];
+  alloc_req_t  pending        [$];
+  block_t      taken          [$];
+  block_t      open_frees     [$];
+  block_t      committed      [$];
+  block_t      retired        [$];
+  mtag_t       group_mtag     [$];
+  int unsigned group_size     [$];
   logic        twice_q;
   longint      twice_word_q;
+  logic        early_q;
+  logic        foreign_q;
+  longint      foreign_word_q;
+  logic        waiting_q;
+  int unsigned answer_age_q;
+  int          reads_q;
 
   function automatic longint word_key(alloc_id_t mem, ptr_t addr);
     return (longint'(mem) << PtrWidth) + longint'(addr);
   endfunction
 
+  function automatic alloc_id_t alloc_of(mem_id_t mem);
+    return (mem == MemMember) ? alloc_id_t'(AllocMember) : alloc_id_t'(mem - 1'b1);
+  endfunction
+
   function automatic void disown(block_t block);
     for (int unsigned w = 0; w < block.size; w++) owned.delete(block.first + w);
+  endfunction
+
+  // reads of the allocator in flight, from its own slots and from carrier slots
+  function automatic int returns(mret_t [NumRet-1:0] rets);
+    int count;
+    count = 0;
+    for (int s = 0; s < NumRet; s++) begin
+      if (rets[s].valid && !rets[s].walk &&
+          (mtag_requester(rets[s].mtag) == RequesterWidth'(ReqAlloc))) begin
+        count++;
+      end
+    end
+    return count;
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -352,11 +385,19 @@ module pnj_alloc_checker
       taken.delete();
       open_frees.delete();
       committed.delete();
+      retired.delete();
       group_mtag.delete();
       group_size.delete();
       twice_q <= 1'b0;
+      early_q <= 1'b0;
+      foreign_q <= 1'b0;
+      waiting_q <= 1'b0;
+      answer_age_q <= 0;
+      reads_q <= 0;
     end else begin
       twice_q <= 1'b0;
+      early_q <= 1'b0;
+      foreign_q <= 1'b0;
       if (cmd_start_i) taken.delete();
       if (alloc_valid_i && alloc_ready_o) pending.push_back(alloc_i);
       if (alloc_rsp_valid_o && pending.size() != 0) begin
@@ -394,9 +435,47 @@ module pnj_alloc_checker
         open_frees.delete();
       end
       if (mretire_i.valid && group_mtag.size() != 0 && group_mtag[0] == mretire_i.mtag) begin
-        for (int unsigned b = 0; b < group_size[0]; b++) disown(committed.pop_front());
+        for (int unsigned b = 0; b < group_size[0]; b++) retired.push_back(committed.pop_front());
         void'(group_mtag.pop_front());
         void'(group_size.pop_front());
+      end
+
+      // a release starts only on a free whose commit slot has retired
+      if (release_start) begin
+        int found[$];
+        found = retired.find_first_index(block) with (
+            block.first == word_key(release_block.mem, release_block.addr) &&
+            block.size == int'(release_block.size));
+        if (found.size() == 0) begin
+          early_q <= 1'b1;
+        end else begin
+          disown(retired[found[0]]);
+          retired.delete(found[0]);
+        end
+      end
+
+      // tag writes land only on words the allocator holds
+      if (req_valid_o && req_ready_i && req_op_o.wr_en) begin
+        longint word;
+        word = word_key(alloc_of(req_op_o.wr_mem), req_op_o.wr_addr);
+        if (owned.exists(word)) begin
+          foreign_q <= 1'b1;
+          foreign_word_q <= word;
+        end
+      end
+
+      // cycles of its own that the allocator takes to answer, leaving out waits for the slot
+      // issuer and for reads, and refills of other memories
+      reads_q <= reads_q + int'(req_valid_o && req_ready_i && req_op_o.rd_en) +
+                 int'(rider_take_i[0]) + int'(rider_take_i[1]) - returns(ret_i);
+      if (alloc_valid_i && alloc_ready_o) begin
+        waiting_q <= 1'b1;
+        answer_age_q <= 0;
+      end else if (alloc_rsp_valid_o) begin
+        waiting_q <= 1'b0;
+      end else if (waiting_q && !(req_valid_o && !req_ready_i) && reads_q == 0 &&
+                   !other_refill) begin
+        answer_age_q <= answer_age_q + 1;
       end
     end
   end
@@ -409,6 +488,25 @@ module pnj_alloc_checker
         twice_word_q & ((64'd1 << PtrWidth) - 1),
         twice_word_q >> PtrWidth
     );
+
+  release_retired_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !early_q)
+  else $error("allocator released a block before the commit slot of its free retired");
+
+  write_unowned_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !foreign_q)
+  else
+    $error(
+        "allocator wrote a tag into word %0d of memory %0d while it was owned",
+        foreign_word_q & ((64'd1 << PtrWidth) - 1),
+        foreign_word_q >> PtrWidth
+    );
+
+  answer_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !waiting_q || answer_age_q <= AnswerBound)
+  else
+    $error("allocator took %0d cycles of its own to answer, over %0d", answer_age_q, AnswerBound);
 
 endmodule
 
@@ -592,7 +690,15 @@ bind pnj_alloc pnj_alloc_checker u_alloc_checker (
     .cmd_commit_i     (cmd_commit_i),
     .commit_mtag_i    (commit_mtag_i),
     .cmd_abort_i      (cmd_abort_i),
-    .mretire_i        (mretire_i)
+    .mretire_i        (mretire_i),
+    .req_valid_o      (req_valid_o),
+    .req_ready_i      (req_ready_i),
+    .req_op_o         (req_op_o),
+    .rider_take_i     (rider_take_i),
+    .ret_i            (ret_i),
+    .release_start    (rel_start),
+    .release_block    ({rel_start_mem, rel_start_addr, rel_start_size}),
+    .other_refill     (((refill_busy | refill_grant) & ~(NumAlloc'(1) << waiting_req.mem)) != '0)
 );
 
 bind pnj_update pnj_alloc_share_checker u_alloc_share_checker (
