@@ -285,7 +285,8 @@ $(BUILD)/elab/%.log: FORCE
 	fi
 
 # formal proofs: a folder of dv/formal is one proof, or one per task of its .sby file. The
-# scheduler and reorder proofs read a package with 2-bit sequence numbers, written here.
+# scheduler and reorder proofs read a package with 2-bit sequence numbers, and the allocator
+# proof one with two allocatable memories of 32 words and blocks of at most 4 words, written here.
 FORMAL_TIMEOUT ?= 600
 FORMAL_NAMES := $(notdir $(wildcard dv/formal/*))
 formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^[A-Za-z0-9_]\{1,\}$$/p}' dv/formal/$(1)/$(1).sby)
@@ -305,7 +306,14 @@ $(BUILD)/formal/pnj_pkg.sv: rtl/pnj_pkg.sv
 	@sed 's/SeqWidth = 7;/SeqWidth = 2;/' $< > $@
 	@grep -q 'SeqWidth = 2;' $@ || { echo "formal: no SeqWidth in $<"; rm -f $@; exit 1; }
 
-$(BUILD)/formal/%.status: $(BUILD)/formal/pnj_pkg.sv FORCE
+$(BUILD)/formal/alloc/pnj_pkg.sv: rtl/pnj_pkg.sv
+	@mkdir -p $(@D)
+	@sed -e 's/MaxBlock = 64;/MaxBlock = 4;/' -e 's/NumAlloc = 23;/NumAlloc = 2;/' \
+	  -e '/function automatic int unsigned alloc_depth/a\    if (reduced) return 32;' $< > $@
+	@[ $$(grep -c 'MaxBlock = 4;\|NumAlloc = 2;\|if (reduced) return 32;' $@) -eq 3 ] || \
+	  { echo "formal: no MaxBlock, NumAlloc or alloc_depth in $<"; rm -f $@; exit 1; }
+
+$(BUILD)/formal/%.status: $(BUILD)/formal/pnj_pkg.sv $(BUILD)/formal/alloc/pnj_pkg.sv FORCE
 	@mkdir -p $(@D)
 	@name=$(call formal_name,$*); task=$(call formal_task,$*); \
 	mode=$(call formal_option,$(call formal_name,$*),$(call formal_task,$*),mode); \
