@@ -188,7 +188,9 @@ the macro rows of a bank, which placement buffers.
 
 `make gate` synthesizes the whole block in the test configuration and runs one top-level case on the
 netlist from an unknown start, without the RTL's assertions, checkers and backdoor. The last run was
-made on the RTL of this version, with `tb/mixed_churn` cut to 20 prefixes and 24 updates, seed 1.
+made with `tb/mixed_churn` cut to 20 prefixes and 24 updates, seed 1, on the RTL before this version's
+removal of dead logic, with the one-bank member RAM already in. A synthesis of this version's RTL in
+the test configuration was stopped when the shared machine ran out of memory.
 
 | Figure | Value |
 |---|---|
@@ -269,10 +271,10 @@ its one-bank member RAM.
 - The allocator's netlist was proven in parts, each synthesized alone. The flat netlist of the whole
   allocator was not proven, because the checker ran out of memory on it, with a budget of 6 GB and,
   in an earlier run, at 9 GB.
-- Only one short gate-level case has been run, on one seed. The gate-level run checks lookups and
-  completions against the model but not the assertions and checkers of the RTL (see the verification
-  plan, Gate-level test). No equivalence check of the whole block's netlist has been run, and of the
-  routed units only the ten in the table above were checked. The next-hop resolver must be laid out
-  again from this version's RTL and proven.
+- Only one short gate-level case has been run, on one seed, and not on the RTL of this version. The
+  gate-level run checks lookups and completions against the model but not the assertions and checkers
+  of the RTL (see the verification plan, Gate-level test). No equivalence check of the whole block's
+  netlist has been run, and of the routed units only the ten in the table above were checked. The
+  next-hop resolver must be laid out again from this version's RTL and proven.
 - The testbench repeats some scaffolding between the unit testbenches that a shared package would
   remove.
