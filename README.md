@@ -208,7 +208,7 @@ its one-bank member RAM.
 
 | Netlist | Cells | Result | Time | Make target |
 |---|---|---|---|---|
-| ACL rule updater, synthesized alone | 58,174 | proven | 96 s | `make equiv-synth` |
+| ACL rule updater, synthesized alone | 58,174 | proven | 96 s, 338 s in a second run | `make equiv-synth` |
 | allocator, synthesized alone, whole | 518,145 | no answer: its 6 GB memory budget ran out | 370 s | `make equiv-synth EQUIV_UNITS=pnj_alloc EQUIV_MEMORY=6` |
 | allocator logic outside its sub-modules | 8,435 | proven | 44 s | `make equiv-synth` |
 | allocator sub-modules, six, each alone | 370 to 7,729 | proven | 8 to 32 s | `make equiv-synth` |
