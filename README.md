@@ -115,7 +115,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
 | Maintenance slots of one host update, most seen at full size | none set (derived: 71) | 71 | `make host-fill` |
 | Cycles of one host update, every slot taken at once (read latency 6 cycles) | none set (derived: 116) | 116 | `make host-fill` (every_slot) |
-| Setup slack of the whole block (full size) at 575 MHz | 0 or more | +7.1 ps (see Synthesis) | `make synth` |
+| Setup slack of the whole block (full size) at 575 MHz | 0 or more | -28.5 ps (missed, see Synthesis) | `make synth` |
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +15.1 ps | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +42.0 ps | `make synth-stage` |
 | Setup slack of the scheduler at 575 MHz | 0 or more | +4.9 ps | `make synth-units` |
@@ -150,36 +150,39 @@ corner with RVT cells and the platform's RAM macros, constrained to 575 MHz by `
 lists the macros of every RAM (`syn/macro_table.py`). It is not part of CI, because the run takes over
 half an hour and about 8 GB. The commands and the run's own figures are in `tools/`.
 
-The last run was made before this version took out the member copy path of the next-hop resolver, the
-read enable of the register file and the constant bits of the return, parity-event, completion and slot
-op registers. It has not been repeated since, and the units that changed were synthesized alone instead
-(see the table above). The synthesis tool's own self-check of the netlist ended open, not as a proof,
-and no equivalence check of the whole netlist was run.
+The last run was made on the RTL of this version, after the member copy path of the next-hop resolver,
+the read enable of the register file and the constant bits of the return, parity-event, completion and
+slot op registers were taken out. The synthesis tool then reported 1,897 register bits as constant,
+where the run before these removals reported 4,886. The synthesis tool's own self-check of the netlist
+ended open, not as a proof, and no equivalence check of the whole netlist was run.
 
 | Figure | Value |
 |---|---|
-| Cells | 1,298,692, of which 249,436 are registers |
-| Standard-cell area | 193,858 um2 |
+| Cells | 1,289,739, of which 249,352 are registers |
+| Standard-cell area | 192,639 um2 |
 | Macros | 1,414 (944 x 2048x39, 462 x 256x256, 8 x 128x64 register file) |
 | Macro area | 4,439,613 um2 |
-| Total cell area | 4,633,470 um2 |
+| Total cell area | 4,632,251 um2 |
 | Macro bits | 105.7 Mbit, which hold the 78.3 Mbit of stored words of the macro map |
-| Worst setup slack, layout estimate | +7.1 ps |
-| Worst setup slack, netlist before buffer repair | -3,400.3 ps |
+| Worst setup slack, layout estimate | -28.5 ps |
+| Worst setup slack, netlist before buffer repair | -4,202.7 ps |
 
-The worst path by the layout estimate runs in the allocator, from the address register of the release
-unit to the known flag of one size class's list. The next is the wide RAM read path of S1, from the
-row select register of the read mux through the bitmap count and the child address add into the stage
-output register (+12.0 ps). On the netlist before repair the worst paths run over nets that fan out to
-the macro rows of a bank, which placement buffers.
+The worst path by the layout estimate is the wide RAM read path of S1, from the row select register of
+the read mux through the bitmap count and the child address add into the stage output register
+(-28.5 ps). The next runs in the allocator, from the size register of one size class to the wait flag
+of another (-24.3 ps). In the run before the removals these two paths had +12.0 ps and +7.1 ps,
+although the logic of neither path has changed since. On the netlist before repair the worst paths run
+over nets that fan out to the macro rows of a bank, which placement buffers.
 
 ## Known issues
 
 - Under insert and delete churn the first NO_MEMORY came at 84.9% occupancy with seed 1 of
   `tb/alloc_fill`, under the 85% target, after two attempts at the allocator's placement. Seed 2 gives
   85.7%, and seeds 3 to 6, run by hand, gave 89.9%, 84.7%, 84.4% and 86.3%.
-- The whole block meets 575 MHz by only 7.1 ps by the layout estimate. Placement has not been run to
-  confirm it.
+- The whole block misses 575 MHz by 28.5 ps by the layout estimate, on the S1 wide RAM read path and
+  in the allocator. Both paths met in the run before the removals of this version (by 12.0 ps and
+  7.1 ps) with the same logic, so the margin of the block is smaller than the change that a small edit
+  elsewhere makes to the synthesis result. Placement has not been run.
 - The ACL cases are the longest of `make test`. Loading takes 10.1 million cycles for the 1,024 rules
   of `tb/acl_random_scan` (about 9,900 a rule, at about 2,000 slots each) and 3.6 million for the 255
   rules of `tb/acl_table_full`. A write stays within its slot figure but takes three to five cycles a
