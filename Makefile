@@ -346,7 +346,7 @@ TIMED_TARGETS := lint test elab formal mutants coverage
 
 times:
 	@for target in $(TIMED_TARGETS); do \
-	  [ ! -d $(BUILD)/$$target ] || find $(BUILD)/$$target -name '*.time' -not -path '$(BUILD)/mutants/*/*' \
+	  [ ! -d $(BUILD)/$$target ] || find $(BUILD)/$$target -name '*.time' -size +0 -not -path '$(BUILD)/mutants/*/*' \
 	    -printf "$$target %T@ " -exec cat {} \; ; \
 	done | awk ' \
 	  !($$1 in jobs) { order[++targets] = $$1 } \
