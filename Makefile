@@ -263,7 +263,7 @@ COVERAGE_LIMIT := 90
 COVERAGE_WAIVERS := dv/coverage_waivers.tsv
 COVER_POINTS := rsp_backpressure cpl_backpressure req_stall lookups_outstanding_152 recirculated_lookup \
   recirc_in_update commit_between_lookups delete_removes_node reset_in_traffic \
-  $(addprefix status_,OK MALFORMED NOT_FOUND NO_MEMORY TABLE_FULL IN_USE PARITY UNSUPPORTED) \
+  $(addprefix status_,OK MALFORMED NOT_FOUND NO_MEMORY TABLE_FULL IN_USE PARITY) \
   $(addprefix malformed_reason_,1 2 3 4 5 6 7 8) \
   $(addprefix lookup_parity_,vrf root wide_node compact_node result ecmp host acl) \
   $(addprefix reset_during_,route_add route_delete host_add host_delete ecmp_write acl_write acl_delete) \
@@ -303,7 +303,8 @@ $(BUILD)/elab/%.log: FORCE
 	fi
 
 # formal proofs: a folder of dv/formal is one proof, or one per task of its .sby file. The
-# scheduler and reorder proofs read a package with 2-bit sequence numbers, written here.
+# scheduler and reorder proofs read a package with 2-bit sequence numbers, and the allocator
+# proof one with two allocatable memories of 32 words and blocks of at most 4 words, written here.
 FORMAL_TIMEOUT ?= 600
 FORMAL_NAMES := $(notdir $(wildcard dv/formal/*))
 formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^[A-Za-z0-9_]\{1,\}$$/p}' dv/formal/$(1)/$(1).sby)
@@ -323,7 +324,14 @@ $(BUILD)/formal/pnj_pkg.sv: rtl/pnj_pkg.sv
 	@sed 's/SeqWidth = 7;/SeqWidth = 2;/' $< > $@
 	@grep -q 'SeqWidth = 2;' $@ || { echo "formal: no SeqWidth in $<"; rm -f $@; exit 1; }
 
-$(BUILD)/formal/%.status: $(BUILD)/formal/pnj_pkg.sv FORCE
+$(BUILD)/formal/alloc/pnj_pkg.sv: rtl/pnj_pkg.sv
+	@mkdir -p $(@D)
+	@sed -e 's/MaxBlock = 64;/MaxBlock = 4;/' -e 's/NumAlloc = 23;/NumAlloc = 2;/' \
+	  -e '/function automatic int unsigned alloc_depth/a\    if (reduced) return 32;' $< > $@
+	@[ $$(grep -c 'MaxBlock = 4;\|NumAlloc = 2;\|if (reduced) return 32;' $@) -eq 3 ] || \
+	  { echo "formal: no MaxBlock, NumAlloc or alloc_depth in $<"; rm -f $@; exit 1; }
+
+$(BUILD)/formal/%.status: $(BUILD)/formal/pnj_pkg.sv $(BUILD)/formal/alloc/pnj_pkg.sv FORCE
 	@mkdir -p $(@D)
 	@name=$(call formal_name,$*); task=$(call formal_task,$*); \
 	mode=$(call formal_option,$(call formal_name,$*),$(call formal_task,$*),mode); \

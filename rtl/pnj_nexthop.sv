@@ -32,12 +32,15 @@ module pnj_nexthop
   localparam int unsigned ReserveWidth = $clog2(OutputDepth + 1);
   localparam int unsigned GroupCountWidth = GroupWordWidth - 1 - MemberPtrWidth;
   localparam int unsigned ProductWidth = HashWidth + GroupCountWidth;
+  localparam int unsigned TripleWidth = HashWidth + 2;
   localparam int unsigned CountDigits = (GroupCountWidth - 1) / 2;
   localparam int unsigned MemberDepth = alloc_depth(AllocMember, Reduced);
   localparam int unsigned MemberAddrWidth = $clog2(MemberDepth);
   localparam int unsigned NumBanks = 2;
   localparam int unsigned BankDepth = MemberDepth / NumBanks;
   localparam int unsigned BankAddrWidth = MemberAddrWidth - 1;
+  localparam int unsigned PerrAddrWidth =
+      (MemberAddrWidth > GroupWidth) ? MemberAddrWidth : GroupWidth;
   localparam int unsigned PopGroup = 0;
   localparam int unsigned PopMember = 1;
   localparam len_t HostLenIpv4 = len_t'(32);
@@ -68,17 +71,10 @@ module pnj_nexthop
     logic group_perr;
     offset_t offset;
     logic member_read;
-    logic member_copy;
     logic member_bank;
     logic member_odd;
     member_addr_t member_addr;
   } stage_t;
-
-  // copy register entry
-  typedef struct packed {
-    member_word_t word;
-    logic perr;
-  } copy_word_t;
 
   logic         [     PipeDepth-1:0] valid_q;
   stage_t                            stage_q           [  PipeDepth];
@@ -107,7 +103,7 @@ module pnj_nexthop
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [  ProductWidth-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [  ProductWidth-1:0] hash_triple_q;
+  logic         [   TripleWidth-1:0] hash_triple_q;
   logic         [  ProductWidth-1:0] partial           [CountDigits];
 
   stage_t                            member_stage;
@@ -120,11 +116,6 @@ module pnj_nexthop
   member_addr_t                      write_addr;
   logic                              read_bank;
   logic                              write_bank;
-  copy_word_t                        copy_q            [          2];
-  copy_word_t                        copy_last;
-  copy_word_t                        copy_prev;
-  copy_word_t                        member_wsource;
-  logic                              copy_forward;
   logic         [      NumBanks-1:0] bank_req;
   logic         [      NumBanks-1:0] bank_we;
   bank_addr_t                        bank_addr         [   NumBanks];
@@ -160,10 +151,9 @@ module pnj_nexthop
   logic                              ret_perr_q;
   member_word_t                      ret_data_q;
   logic                              mretire_valid_q;
-  mtag_t                             mretire_mtag_q;
   logic                              perr_valid_q;
-  mem_id_t                           perr_mem_q;
-  ptr_t                              perr_addr_q;
+  logic                              perr_group_q;
+  logic         [ PerrAddrWidth-1:0] perr_addr_q;
 
   // slot decode; a host hit wins over the trie
   always_comb begin
@@ -194,7 +184,7 @@ module pnj_nexthop
 
   always_ff @(posedge clk_i) begin
     stage_q[StageProduct] <= entry;
-    hash_triple_q <= 3 * ProductWidth'(entry.hash);
+    hash_triple_q <= 3 * TripleWidth'(entry.hash);
 
     stage_q[StageMember] <= stage_q[StageProduct];
     stage_q[StageMember].group <= group_word;
@@ -203,7 +193,6 @@ module pnj_nexthop
 
     stage_q[StageOut] <= member_stage;
     stage_q[StageOut].member_read <= member_read;
-    stage_q[StageOut].member_copy <= member_maint_read && member_stage.op.rd_copy;
     stage_q[StageOut].member_bank <= read_bank;
     stage_q[StageOut].member_odd <= member_index[0];
     stage_q[StageOut].member_addr <= read_addr;
@@ -260,7 +249,7 @@ module pnj_nexthop
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign group_pop  = retire_valid_i && entry.group_write;
-  assign member_pop = member_write && (member_stage.op.wr_src == WsrcFifo);
+  assign member_pop = member_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,7 +310,7 @@ module pnj_nexthop
       case (group_word.count[2*digit+:2])
         2'd1: partial[digit] = ProductWidth'(stage_q[StageProduct].hash) << (2 * digit);
         2'd2: partial[digit] = ProductWidth'(stage_q[StageProduct].hash) << (2 * digit + 1);
-        2'd3: partial[digit] = hash_triple_q << (2 * digit);
+        2'd3: partial[digit] = ProductWidth'(hash_triple_q) << (2 * digit);
         default: partial[digit] = '0;
       endcase
       product = product + partial[digit];
@@ -344,19 +333,6 @@ module pnj_nexthop
   assign read_bank = read_addr[0];
   assign write_bank = write_addr[0];
 
-  // a copy read landing this cycle is forwarded to a copy write right behind it
-  assign copy_forward = valid_q[StageOut] && out_stage.member_copy;
-  assign copy_last = copy_forward ? '{word: member_rdata, perr: member_rperr} : copy_q[0];
-  assign copy_prev = copy_forward ? copy_q[0] : copy_q[1];
-
-  always_comb begin
-    case (member_stage.op.wr_src)
-      WsrcCopyLast: member_wsource = copy_last;
-      WsrcCopyPrev: member_wsource = copy_prev;
-      default: member_wsource = '{word: member_fifo_data, perr: 1'b0};
-    endcase
-  end
-
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
     assign bank_we[bank] = member_write && (write_bank == bank[0]);
     assign bank_req[bank] = bank_we[bank] || (member_read && (read_bank == bank[0]));
@@ -372,19 +348,11 @@ module pnj_nexthop
         .req_i    (bank_req[bank]),
         .we_i     (bank_we[bank]),
         .addr_i   (bank_addr[bank]),
-        .wdata_i  (member_wsource.word),
-        .wpoison_i(member_wsource.perr),
+        .wdata_i  (member_fifo_data),
+        .wpoison_i(1'b0),
         .rdata_o  (bank_rdata[bank]),
         .rperr_o  (bank_rperr[bank])
     );
-  end
-
-  // copy register, shifted only by copy reads
-  always_ff @(posedge clk_i) begin
-    if (copy_forward) begin
-      copy_q[1] <= copy_q[0];
-      copy_q[0] <= '{word: member_rdata, perr: member_rperr};
-    end
   end
 
   // response
@@ -468,10 +436,9 @@ module pnj_nexthop
     ret_addr_q <= out_stage.op.rd_addr;
     ret_perr_q <= out_stage.group_read ? out_stage.group_perr : member_rperr;
     ret_data_q <= out_stage.group_read ? member_word_t'(out_stage.group) : member_rdata;
-    mretire_mtag_q <= out_stage.op.mtag;
-    perr_mem_q <= out_stage.group_perr ? MemGroup : MemMember;
-    perr_addr_q <= out_stage.group_perr ? ptr_t'(out_stage.result.value[GroupWidth-1:0]) :
-        ptr_t'(out_stage.member_addr);
+    perr_group_q <= out_stage.group_perr;
+    perr_addr_q <= out_stage.group_perr ? PerrAddrWidth'(out_stage.result.value[GroupWidth-1:0]) :
+        PerrAddrWidth'(out_stage.member_addr);
   end
 
   always_comb begin
@@ -485,8 +452,12 @@ module pnj_nexthop
     ret_o.data = RetDataWidth'(ret_data_q);
   end
 
-  assign mretire_o = '{valid: mretire_valid_q, mtag: mretire_mtag_q};
-  assign perr_o = '{valid: perr_valid_q, mem: perr_mem_q, addr: perr_addr_q};
+  assign mretire_o = '{valid: mretire_valid_q, mtag: ret_mtag_q};
+  assign perr_o = '{
+          valid: perr_valid_q,
+          mem: perr_group_q ? MemGroup : MemMember,
+          addr: ptr_t'(perr_addr_q)
+      };
 
   always_comb begin
     for (int unsigned stage = 0; stage < PipeDepth; stage++) begin
@@ -516,9 +487,8 @@ module pnj_nexthop
                     member_write && (member_stage.op.wr_addr >= ptr_t'(MemberDepth)))
   `PNJ_ASSUME_NEVER(member_read_range_a,
                     member_maint_read && (member_stage.op.rd_addr >= ptr_t'(MemberDepth)))
-  `PNJ_ASSUME_NEVER(
-      member_wsrc_a,
-      member_write && (member_stage.op.wr_src != WsrcFifo) && (member_stage.op.wr_src != WsrcCopyLast) && (member_stage.op.wr_src != WsrcCopyPrev))
+  `PNJ_ASSUME_NEVER(member_wsrc_a, member_write && (member_stage.op.wr_src != WsrcFifo))
+  `PNJ_ASSUME_NEVER(member_copy_a, member_maint_read && member_stage.op.rd_copy)
   `PNJ_ASSERT(member_lookup_range_a, member_lookup |-> (32'(member_index >> 1) < MemberDepth))
 
   // write-data fifos hold the word of every write slot
