@@ -306,29 +306,29 @@ module pnj_alloc_checker
 #(
     parameter int unsigned AnswerBound = 24
 ) (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input logic                   alloc_valid_i,
-    input logic                   alloc_ready_o,
-    input alloc_req_t             alloc_i,
-    input logic                   alloc_rsp_valid_o,
-    input alloc_rsp_t             alloc_rsp_o,
-    input logic                   free_valid_i,
-    input logic                   free_ready_o,
-    input free_req_t              free_i,
-    input logic                   cmd_start_i,
-    input logic                   cmd_commit_i,
-    input mtag_t                  commit_mtag_i,
-    input logic                   cmd_abort_i,
-    input retire_t                mretire_i,
-    input logic                   req_valid_o,
-    input logic                   req_ready_i,
-    input maint_op_t              req_op_o,
-    input logic      [       1:0] rider_take_i,
-    input mret_t     [NumRet-1:0] ret_i,
-    input logic                   release_start,
-    input free_req_t              release_block,
-    input logic                   other_refill
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    alloc_valid_i,
+    input logic                    alloc_ready_o,
+    input alloc_req_t              alloc_i,
+    input logic                    alloc_rsp_valid_o,
+    input alloc_rsp_t              alloc_rsp_o,
+    input logic                    free_valid_i,
+    input logic                    free_ready_o,
+    input free_req_t               free_i,
+    input logic                    cmd_start_i,
+    input logic                    cmd_commit_i,
+    input mtag_t                   commit_mtag_i,
+    input logic                    cmd_abort_i,
+    input retire_t                 mretire_i,
+    input logic                    req_valid_o,
+    input logic                    req_ready_i,
+    input maint_op_t               req_op_o,
+    input logic       [       1:0] rider_take_i,
+    input mret_t      [NumRet-1:0] ret_i,
+    input logic                    release_start,
+    input free_req_t               release_block,
+    input logic                    other_refill
 );
 
   typedef struct {
@@ -370,8 +370,9 @@ module pnj_alloc_checker
     int count;
     count = 0;
     for (int s = 0; s < NumRet; s++) begin
-      if (rets[s].valid && !rets[s].walk &&
-          (mtag_requester(rets[s].mtag) == RequesterWidth'(ReqAlloc))) begin
+      if (rets[s].valid && !rets[s].walk && (mtag_requester(
+              rets[s].mtag
+          ) == RequesterWidth'(ReqAlloc))) begin
         count++;
       end
     end
@@ -395,8 +396,8 @@ module pnj_alloc_checker
       answer_age_q <= 0;
       reads_q <= 0;
     end else begin
-      twice_q <= 1'b0;
-      early_q <= 1'b0;
+      twice_q   <= 1'b0;
+      early_q   <= 1'b0;
       foreign_q <= 1'b0;
       if (cmd_start_i) taken.delete();
       if (alloc_valid_i && alloc_ready_o) pending.push_back(alloc_i);
@@ -443,9 +444,9 @@ module pnj_alloc_checker
       // a release starts only on a free whose commit slot has retired
       if (release_start) begin
         int found[$];
-        found = retired.find_first_index(block) with (
-            block.first == word_key(release_block.mem, release_block.addr) &&
-            block.size == int'(release_block.size));
+        found = retired.find_first_index(block)
+            with (block.first == word_key(release_block.mem, release_block.addr) &&
+                  block.size == int'(release_block.size));
         if (found.size() == 0) begin
           early_q <= 1'b1;
         end else begin
@@ -467,7 +468,9 @@ module pnj_alloc_checker
       // cycles of its own that the allocator takes to answer, leaving out waits for the slot
       // issuer and for reads, and refills of other memories
       reads_q <= reads_q + int'(req_valid_o && req_ready_i && req_op_o.rd_en) +
-                 int'(rider_take_i[0]) + int'(rider_take_i[1]) - returns(ret_i);
+                 int'(rider_take_i[0]) + int'(rider_take_i[1]) - returns(
+          ret_i
+      );
       if (alloc_valid_i && alloc_ready_o) begin
         waiting_q <= 1'b1;
         answer_age_q <= 0;
@@ -503,8 +506,7 @@ module pnj_alloc_checker
     );
 
   answer_bound_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !waiting_q || answer_age_q <= AnswerBound)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !waiting_q || answer_age_q <= AnswerBound)
   else
     $error("allocator took %0d cycles of its own to answer, over %0d", answer_age_q, AnswerBound);
 
