@@ -4,9 +4,9 @@ release
 
 [options]
 lists: mode bmc
-lists: depth 230
+lists: depth 271
 release: mode bmc
-release: depth 235
+release: depth 292
 
 [engines]
 lists: abc bmc3

@@ -5,20 +5,20 @@ module alloc_proof
     localparam int unsigned WordWidth = $clog2(Depth),
     localparam int unsigned FreeTagWidth = SizeWidth + PtrWidth
 ) (
-    input logic                    clk_i,
-    input logic                    start_i,
-    input logic                    ask_i,
-    input size_t                   ask_size_i,
-    input logic                    free_i,
-    input logic [   WordWidth-1:0] free_addr_i,
-    input logic                    commit_i,
-    input logic                    abort_i,
-    input logic [             1:0] grant_i,
-    input logic [   WordWidth-1:0] build_addr_i,
-    input logic                    rider_i,
-    input logic                    ride_i,
-    input logic                    leave_i,
-    input logic                    parity_i
+    input logic                  clk_i,
+    input logic                  start_i,
+    input logic                  ask_i,
+    input size_t                 ask_size_i,
+    input logic                  free_i,
+    input logic  [WordWidth-1:0] free_addr_i,
+    input logic                  commit_i,
+    input logic                  abort_i,
+    input logic  [          1:0] grant_i,
+    input logic  [WordWidth-1:0] build_addr_i,
+    input logic                  rider_i,
+    input logic                  ride_i,
+    input logic                  leave_i,
+    input logic                  parity_i
 );
 
   localparam int unsigned Mem = AllocWideBase;
@@ -28,7 +28,7 @@ module alloc_proof
   localparam int unsigned DeferDepth = 4;
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned AnswerBound = 24;
-  localparam int unsigned ScriptBlocks = 12;
+  localparam int unsigned ScriptBlocks = 13;
   localparam mem_id_t MemOwn = MemWideBase;
 
   typedef logic [WordWidth-1:0] word_t;
@@ -67,6 +67,7 @@ module alloc_proof
     StepFree,
     StepCommit,
     StepIdle,
+    StepUnlink,
     StepDone
   } step_e;
 
@@ -75,106 +76,106 @@ module alloc_proof
     logic [3:0] value;
   } step_t;
 
-  logic                                rst_ni;
-  logic                                alloc_ready;
-  alloc_req_t                          alloc_req;
-  logic                                alloc_rsp_valid;
-  alloc_rsp_t                          alloc_rsp;
-  logic                                free_ready;
-  free_req_t                           free_req;
-  mtag_t                               commit_mtag;
-  logic                                busy;
-  logic                                req_valid;
-  logic                                req_ready;
-  maint_op_t                           req_op;
-  key_t                                req_key;
-  logic        [  WdataWidth-1:0]      req_wdata;
-  logic        [             1:0]      rider_valid;
-  mem_id_t     [             1:0]      rider_mem;
-  ptr_t        [             1:0]      rider_addr;
-  logic        [             1:0]      rider_take;
-  mret_t       [      NumRet-1:0]      ret;
-  retire_t                             retire;
-  logic        [    NumAlloc-1:0][31:0] occupancy;
-  logic                                lost_valid;
-  logic        [            15:0]      lost_words;
+  logic                               rst_ni;
+  logic                               alloc_ready;
+  alloc_req_t                         alloc_req;
+  logic                               alloc_rsp_valid;
+  alloc_rsp_t                         alloc_rsp;
+  logic                               free_ready;
+  free_req_t                          free_req;
+  mtag_t                              commit_mtag;
+  logic                               busy;
+  logic                               req_valid;
+  logic                               req_ready;
+  maint_op_t                          req_op;
+  key_t                               req_key;
+  logic        [WdataWidth-1:0]       req_wdata;
+  logic        [           1:0]       rider_valid;
+  mem_id_t     [           1:0]       rider_mem;
+  ptr_t        [           1:0]       rider_addr;
+  logic        [           1:0]       rider_take;
+  mret_t       [    NumRet-1:0]       ret;
+  retire_t                            retire;
+  logic        [  NumAlloc-1:0][31:0] occupancy;
+  logic                               lost_valid;
+  logic        [          15:0]       lost_words;
 
-  logic        [             1:0]      cycle_q = '0;
-  logic        [             5:0]      step_q;
-  logic        [             3:0]      script_block_q;
-  word_t                               script_addr_q     [ScriptBlocks];
-  logic                                open_q;
-  logic                                failed_q;
-  logic                                asking_q;
-  size_t                               ask_size_q;
-  logic                                waiting_q;
-  logic                                freeing_q;
-  word_t                               free_addr_q;
-  size_t                               free_size_q;
-  count_t                              commit_count_q;
-  count_t                              deferred_count_q;
-  word_state_e                         state_q           [Depth];
-  words_t                              first_q;
-  size_t                               size_q            [Depth];
-  words_t                              written_q;
-  words_t                              ram_mark_q;
-  free_tag_t                           ram_tag_q         [Depth];
-  access_t                             queue_q           [QueueDepth];
-  logic        [             2:0]      queue_count_q;
-  logic                                ret_valid_q;
-  word_t                               ret_addr_q;
-  logic                                ret_mark_q;
-  free_tag_t                           ret_tag_q;
-  logic                                ret_perr_q;
-  logic                                retire_valid_q;
-  count_t                              retire_count_q;
-  logic        [             7:0]      answer_age_q;
+  logic        [           1:0]       cycle_q = '0;
+  logic        [           5:0]       step_q;
+  logic        [           3:0]       script_block_q;
+  word_t                              script_addr_q    [ScriptBlocks];
+  logic                               open_q;
+  logic                               failed_q;
+  logic                               asking_q;
+  size_t                              ask_size_q;
+  logic                               waiting_q;
+  logic                               freeing_q;
+  word_t                              free_addr_q;
+  size_t                              free_size_q;
+  count_t                             commit_count_q;
+  count_t                             deferred_count_q;
+  word_state_e                        state_q          [       Depth];
+  words_t                             first_q;
+  size_t                              size_q           [       Depth];
+  words_t                             written_q;
+  words_t                             ram_mark_q;
+  free_tag_t                          ram_tag_q        [       Depth];
+  access_t                            queue_q          [  QueueDepth];
+  logic        [           2:0]       queue_count_q;
+  logic                               ret_valid_q;
+  word_t                              ret_addr_q;
+  logic                               ret_mark_q;
+  free_tag_t                          ret_tag_q;
+  logic                               ret_perr_q;
+  logic                               retire_valid_q;
+  count_t                             retire_count_q;
+  logic        [           7:0]       answer_age_q;
 
-  step_t                               step;
-  logic                                scripted;
-  logic                                idle;
-  logic                                quiet;
-  logic                                step_ready;
-  logic                                step_fire;
-  logic                                start;
-  logic                                ask;
-  size_t                               ask_size;
-  logic                                accept;
-  logic                                free_pick;
-  word_t                               free_addr;
-  logic                                free_push;
-  logic                                unwritten;
-  word_t                               unwritten_word;
-  logic                                room;
-  logic                                commit;
-  logic                                abort;
-  logic        [             1:0]      grant;
-  word_t                               build_word;
-  logic                                rider;
-  logic                                ride;
-  logic                                leave;
-  logic                                parity;
-  logic                                issue;
-  logic                                build;
-  logic                                take;
-  logic                                push;
-  access_t                             pushed;
-  access_t                             head;
-  logic        [             2:0]      reads_in_flight;
-  logic                                stall;
-  logic                                given;
-  words_t                              given_words;
-  logic                                given_outside;
-  words_t                              freed_words;
-  words_t                              released_words;
-  logic                                released_outside;
-  words_t                              listed_words;
-  logic                                listed_outside;
-  words_t                              replaced_words;
-  logic                                replaced_outside;
-  words_t                              lowered_words;
-  words_t                              own_words;
-  words_t                              free_words;
+  step_t                              step;
+  logic                               scripted;
+  logic                               idle;
+  logic                               quiet;
+  logic                               step_ready;
+  logic                               step_fire;
+  logic                               start;
+  logic                               ask;
+  size_t                              ask_size;
+  logic                               accept;
+  logic                               free_pick;
+  word_t                              free_addr;
+  logic                               free_push;
+  logic                               unwritten;
+  word_t                              unwritten_word;
+  logic                               room;
+  logic                               commit;
+  logic                               abort;
+  logic        [           1:0]       grant;
+  word_t                              build_word;
+  logic                               rider;
+  logic                               ride;
+  logic                               leave;
+  logic                               parity;
+  logic                               issue;
+  logic                               build;
+  logic                               take;
+  logic                               push;
+  access_t                            pushed;
+  access_t                            head;
+  logic        [           2:0]       reads_in_flight;
+  logic                               stall;
+  logic                               given;
+  words_t                             given_words;
+  logic                               given_outside;
+  words_t                             freed_words;
+  words_t                             released_words;
+  logic                               released_outside;
+  words_t                             listed_words;
+  logic                               listed_outside;
+  words_t                             replaced_words;
+  logic                               replaced_outside;
+  words_t                             lowered_words;
+  words_t                             own_words;
+  words_t                             free_words;
 
   pnj_alloc #(
       .Reduced   (1'b1),
@@ -238,10 +239,11 @@ module alloc_proof
     if (cycle_q != '1) cycle_q <= cycle_q + 1'b1;
   end
 
-  // a fixed start that leaves a block on every list: [0,1] on the two-word list, [6,9] on the
-  // four-word list, [13,15] on the three-word list (a freed pair and the lead word below it),
-  // word 31 on the single list and [18,23] on the large list, all between live blocks. With
-  // RELEASE it goes on to free [2,5] and [16,17], which merge with the lists on both sides.
+  // a fixed start: [0,1], [4,5] and [8,9] on the two-word list, so that a pop needs a refill,
+  // [21,23] on the three-word list (a pair and the lead word below it, so its head is odd), word
+  // 31 on the single list and [12,17] on the large list (first on the four-word list, then merged
+  // with [16,17]), all between live blocks. With RELEASE it goes on to free [2,3] and [10,11],
+  // which merge with list blocks on both sides, and stops once the first release unlinks.
 `ifdef RELEASE
   localparam bit Release = 1'b1;
 `else
@@ -252,9 +254,9 @@ module alloc_proof
     case (index)
       6'd0: return '{StepStart, 4'd0};
       6'd1: return '{StepAsk, 4'd2};
-      6'd2: return '{StepAsk, 4'd4};
-      6'd3: return '{StepAsk, 4'd4};
-      6'd4: return '{StepAsk, 4'd3};
+      6'd2: return '{StepAsk, 4'd2};
+      6'd3: return '{StepAsk, 4'd2};
+      6'd4: return '{StepAsk, 4'd2};
       6'd5: return '{StepCommit, 4'd0};
       6'd6: return '{StepStart, 4'd0};
       6'd7: return '{StepAsk, 4'd2};
@@ -263,24 +265,30 @@ module alloc_proof
       6'd10: return '{StepAsk, 4'd2};
       6'd11: return '{StepCommit, 4'd0};
       6'd12: return '{StepStart, 4'd0};
-      6'd13: return '{StepAsk, 4'd2};
-      6'd14: return '{StepAsk, 4'd1};
-      6'd15: return '{StepAsk, 4'd1};
-      6'd16: return '{StepCommit, 4'd0};
-      6'd17: return '{StepStart, 4'd0};
-      6'd18: return '{StepFree, 4'd0};
-      6'd19: return '{StepFree, 4'd2};
-      6'd20: return '{StepFree, 4'd4};
-      6'd21: return '{StepFree, 4'd9};
-      6'd22: return '{StepCommit, 4'd0};
-      6'd23: return '{StepStart, 4'd0};
-      6'd24: return '{StepFree, 4'd6};
-      6'd25: return '{StepFree, 4'd7};
-      6'd26: return '{StepCommit, 4'd0};
-      6'd27: return '{Release ? StepStart : StepIdle, 4'd0};
-      6'd28: return '{Release ? StepFree : StepDone, 4'd1};
-      6'd29: return '{StepFree, 4'd5};
-      6'd30: return '{StepCommit, 4'd0};
+      6'd13: return '{StepAsk, 4'd3};
+      6'd14: return '{StepAsk, 4'd2};
+      6'd15: return '{StepAsk, 4'd2};
+      6'd16: return '{StepAsk, 4'd1};
+      6'd17: return '{StepCommit, 4'd0};
+      6'd18: return '{StepStart, 4'd0};
+      6'd19: return '{StepAsk, 4'd1};
+      6'd20: return '{StepFree, 4'd0};
+      6'd21: return '{StepFree, 4'd2};
+      6'd22: return '{StepFree, 4'd4};
+      6'd23: return '{StepCommit, 4'd0};
+      6'd24: return '{StepStart, 4'd0};
+      6'd25: return '{StepFree, 4'd6};
+      6'd26: return '{StepFree, 4'd9};
+      6'd27: return '{StepFree, 4'd11};
+      6'd28: return '{StepCommit, 4'd0};
+      6'd29: return '{StepStart, 4'd0};
+      6'd30: return '{StepFree, 4'd7};
+      6'd31: return '{StepCommit, 4'd0};
+      6'd32: return '{Release ? StepStart : StepIdle, 4'd0};
+      6'd33: return '{Release ? StepFree : StepDone, 4'd1};
+      6'd34: return '{StepFree, 4'd5};
+      6'd35: return '{StepCommit, 4'd0};
+      6'd36: return '{StepUnlink, 4'd0};
       default: return '{StepDone, 4'd0};
     endcase
   endfunction
@@ -295,6 +303,7 @@ module alloc_proof
       StepStart, StepIdle: step_ready = idle;
       StepAsk, StepFree: step_ready = quiet;
       StepCommit: step_ready = quiet && !unwritten && room;
+      StepUnlink: step_ready = dut.rel_unlink_valid;
       default: step_ready = 1'b0;
     endcase
   end
@@ -543,7 +552,7 @@ module alloc_proof
 
   always_comb begin
     for (int w = 0; w < Depth; w++) begin
-      own_words[w] = (state_q[w] == WordFree) || (state_q[w] == WordReleasing);
+      own_words[w]  = (state_q[w] == WordFree) || (state_q[w] == WordReleasing);
       free_words[w] = state_q[w] == WordFree;
     end
   end
@@ -552,10 +561,12 @@ module alloc_proof
   assign listed_words = block(dut.gen_class[Mem].push_addr, dut.gen_class[Mem].push_size);
   assign listed_outside = outside(dut.gen_class[Mem].push_addr, dut.gen_class[Mem].push_size);
   assign replaced_words = block(dut.gen_class[Mem].replace_addr, dut.gen_class[Mem].replace_size);
-  assign replaced_outside =
-      outside(dut.gen_class[Mem].replace_addr, dut.gen_class[Mem].replace_size);
-  assign lowered_words = block(dut.gen_class[Mem].u_class.bottom_i,
-                               dut.bottom[Mem] - dut.gen_class[Mem].u_class.bottom_i);
+  assign replaced_outside = outside(
+      dut.gen_class[Mem].replace_addr, dut.gen_class[Mem].replace_size
+  );
+  assign lowered_words = block(
+      dut.gen_class[Mem].u_class.bottom_i, dut.bottom[Mem] - dut.gen_class[Mem].u_class.bottom_i
+  );
 
   // cycles the answer bound leaves out: a slot waiting for the slot issuer, a read in flight
   // and a refill of another memory
