@@ -62,11 +62,12 @@ Built and tested at the top level:
 ```
 .ci/run                  # what CI runs: make lint test elab formal mutants coverage
 make lint                # Verilator -Wall and slang on every shipped file list
-make test                # unit and top-level tests, two seeds, in Verilator and the team simulator
+make test                # unit and top-level tests, seed 1 in Verilator and seed 2 in the team simulator
 make elab                # synthesis lint: no latch, loop, undriven or multiply driven net
 make formal              # SymbiYosys proofs of dv/formal at small sizes, one line per proof with its depth
 make mutants             # the mutation table in dv/mutants/mutants.tsv
 make coverage            # line and branch coverage of rtl/ and the cover points, from the runs of make test
+make times               # CPU and wall minutes per target of the last run, from the .time file of each job
 make test-long           # the long ACL cases at their full counts, both simulators (outside CI)
 make figures             # the measurement cases of the top-level testbench, FIGURE lines
 make figures-full        # the 200,000-cycle rate runs and the memory runs at 262,144 prefixes (outside CI)
@@ -84,6 +85,10 @@ in `dv/known_failures.txt` are run and reported but do not fail `make test`. Eac
 a count of every scenario it claims to reach and fails when one stays at 0. Every random top-level case
 resets the block once in the middle of its traffic, rebuilds its tables and carries on against the
 reference model.
+
+`make test` runs each case once in each simulator, seed 1 in Verilator and seed 2 in the team
+simulator, and `make test SEEDS="1 2"` runs both seeds in both. Every job prints its wall and CPU
+seconds, and `.ci/run` ends with `make times`, which sums them per target.
 
 `make coverage` reads the coverage data that the Verilator runs of the top-level cases write in
 `make test`, and fails under 90% of the line or of the branch points of `rtl/`, on a cover point of the
@@ -116,14 +121,14 @@ layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of one host update, most seen at full size | none set (derived: 71) | 71 | `make host-fill` |
 | Cycles of one host update, every slot taken at once (read latency 6 cycles) | none set (derived: 116) | 116 | `make host-fill` (every_slot) |
 | Setup slack of the whole block (full size) at 575 MHz | 0 or more | +7.1 ps (see Synthesis) | `make synth` |
-| Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +22.6 ps | `make synth-stage` |
-| Setup slack of the root stage (full size) at 575 MHz | 0 or more | +34.4 ps | `make synth-stage` |
+| Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +15.1 ps | `make synth-stage` |
+| Setup slack of the root stage (full size) at 575 MHz | 0 or more | +42.0 ps | `make synth-stage` |
 | Setup slack of the scheduler at 575 MHz | 0 or more | +4.9 ps | `make synth-units` |
-| Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +6.9 ps | `make synth-units` |
+| Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +18.8 ps | `make synth-units` |
 | Setup slack of the trie updater at 575 MHz | 0 or more | +19.5 ps | `make build/synth/pnj_update_trie.log` |
 | Setup slack of the host updater at 575 MHz | 0 or more | +13.3 ps | `make build/synth/pnj_update_host.log` |
 | Setup slack of the ACL rule updater at 575 MHz | 0 or more | +78.8 ps | `make build/synth/pnj_update_acl.log` |
-| Setup slack of the ECMP group updater at 575 MHz | 0 or more | +446.5 ps | `make build/synth/pnj_update_ecmp.log` |
+| Setup slack of the ECMP group updater at 575 MHz | 0 or more | +19.3 ps | `make build/synth/pnj_update_ecmp.log` |
 | Setup slack of the allocator (full size) at 575 MHz | 0 or more | +7.9 ps | `make build/synth/pnj_alloc.log` |
 
 The memory-per-prefix line of every one of the nine IPv4 cases and of the IPv6 cases is printed by the
@@ -150,8 +155,11 @@ corner with RVT cells and the platform's RAM macros, constrained to 575 MHz by `
 lists the macros of every RAM (`syn/macro_table.py`). It is not part of CI, because the run takes over
 half an hour and about 8 GB. The commands and the run's own figures are in `tools/`.
 
-The last run was made on the RTL of this version. The synthesis tool's own self-check of the netlist
-ended open, not as a proof, and no equivalence check of the whole netlist was run.
+The last run was made before this version took out the member copy path of the next-hop resolver, the
+read enable of the register file and the constant bits of the return, parity-event, completion and slot
+op registers. It has not been repeated since, and the units that changed were synthesized alone instead
+(see the table above). The synthesis tool's own self-check of the netlist ended open, not as a proof,
+and no equivalence check of the whole netlist was run.
 
 | Figure | Value |
 |---|---|
@@ -219,8 +227,6 @@ the macro rows of a bank, which placement buffers.
   CI run.
 - Line coverage in Verilator adds about 64% to the run time of a top-level case (measured on a short
   ACL case), which still costs less than a second build with its own runs of the cases.
-- In `make mutants` the rows of the ACL rule updater take longest, because their build check
-  elaborates that unit's testbench in Verilator.
 - The formal proofs are bounded where the order of a queue or register file is checked, and the
   allocator's exclusive ownership, the allocator sharing of the trie and ECMP updaters and the
   response bound at the block's ports are not proved. Each of these is checked by a concurrent
