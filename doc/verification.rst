@@ -425,40 +425,55 @@ target.
 
 The scheduler and reorder proofs read the package with ``SeqWidth = 2``, so
 the reorder buffer has four entries and the scheduler four credits. The
-package is written into the build folder by ``make formal``.
+allocator proof reads the package with ``MaxBlock = 4``, ``NumAlloc = 2`` and
+every reduced memory 32 words deep. Both packages are written into the build
+folder by ``make formal``.
 
-================ ================================ ============ =============
-Proof            Property                         Method       Depth
-================ ================================ ============ =============
-``defer``        a deferred free leaves the queue k-induction  5
-                 only after the commit slot of
-                 its command retired, once and in
-                 push order; an abort drops only
-                 the frees since the last commit;
-                 no group opens while every group
-                 is taken
-``wdata/credit`` a write-data FIFO is never       PDR          unbounded
-                 pushed full and never popped
-                 empty
-``wdata/data``   the word a write slot pops is    BMC          13
-                 the one pushed for that slot
-``sched/credit`` each lookup admitted once, none  k-induction  8
-                 held past the input queue,
-                 sequence numbers in issue
-                 order, never more slots out
-                 than reorder entries
-``sched/order``  lookups admitted in acceptance   BMC          28
-                 order
-``sched/bound``  an accepted lookup is admitted   BMC          24
-                 within 16 cycles
-``reorder``      retirement in admission order,   BMC          20
-                 each slot once with its own
-                 trie, host and ACL results, one
-                 credit per retirement, and a
-                 complete head retired within 3
-                 cycles while the resolver has
-                 room
-================ ================================ ============ =============
+================= ================================ ============ =============
+Proof             Property                         Method       Depth
+================= ================================ ============ =============
+``defer``         a deferred free leaves the queue k-induction  5
+                  only after the commit slot of
+                  its command retired, once and in
+                  push order; an abort drops only
+                  the frees since the last commit;
+                  no group opens while every group
+                  is taken
+``wdata/credit``  a write-data FIFO is never       PDR          unbounded
+                  pushed full and never popped
+                  empty
+``wdata/data``    the word a write slot pops is    BMC          13
+                  the one pushed for that slot
+``sched/credit``  each lookup admitted once, none  k-induction  8
+                  held past the input queue,
+                  sequence numbers in issue
+                  order, never more slots out
+                  than reorder entries
+``sched/order``   lookups admitted in acceptance   BMC          28
+                  order
+``sched/bound``   an accepted lookup is admitted   BMC          24
+                  within 16 cycles
+``reorder``       retirement in admission order,   BMC          20
+                  each slot once with its own
+                  trie, host and ACL results, one
+                  credit per retirement, and a
+                  complete head retired within 3
+                  cycles while the resolver has
+                  room
+``alloc/lists``   no word handed out while it is   BMC after a  271
+                  owned; tag writes only into      fixed start
+                  words the allocator holds; a
+                  release starts only on a whole
+                  block freed by a command whose
+                  commit slot has retired; words
+                  go back on a list or to a bump
+                  pointer only while the
+                  allocator holds them; every
+                  request answered within 24
+                  cycles of its own
+``alloc/release`` the same                         BMC after a  292
+                                                   fixed start
+================= ================================ ============ =============
 
 The sizes and environments are:
 
@@ -479,6 +494,36 @@ The sizes and environments are:
 * ``reorder``: ``pnj_reorder`` with 4 entries. Slots are admitted while a
   credit is free. Trie results come once per slot in any order, host and ACL
   results in admission order, each at least two cycles after admission.
+* ``alloc``: ``pnj_alloc`` with two allocatable memories (the root pool and the
+  wide RAM of S1) of 32 words each, blocks of at most 4 words, so that blocks
+  of 5 words or more go on the large list and the wide RAM keeps a reserve of
+  4, a relist log of 4 and a deferred-free queue of 4. Only the wide RAM, with
+  its two banks, is used. Its free-block tags are a 32-word RAM in the
+  harness, which the allocator reads and writes through its own slots,
+  carrier slots and returns, and whose words start with any value. A shadow
+  of every word holds it free, given to the open command, live, freed by the
+  open command, freed and committed, retired or being released.
+
+  The updater runs one command at a time, started while ``busy_o`` is low. It
+  frees whole live blocks and asks for 1 to 4 words, one at a time, commits
+  only once a build slot has written every word it was given (free mark 0)
+  and never after a refusal, and aborts only with no request open. The slot
+  issuer takes one slot a cycle, for the allocator, a build write, a carrier
+  slot with a rider, or the commit. Slots reach the memory in issue order
+  after any number of cycles through a queue of four, a commit slot retires
+  as it leaves, and a return may carry a parity error.
+
+  Both tasks start from reset with a fixed run of commands, with every slot
+  taken at once and every memory access a cycle later. It leaves blocks on
+  the lists between live blocks and words in both regions: [0,1], [4,5] and
+  [8,9] on the two-word list, so that a pop needs a refill, [21,23] on the
+  three-word list (a pair and the lead word below it, so its head is odd),
+  [12,17] on the large list (first on the four-word list, then merged with
+  [16,17]) and word 31 on the single list, with the gap at [26,29]. It ends
+  in cycle 257 with the allocator idle. ``alloc/release`` then frees [2,3]
+  and [10,11], which merge with list blocks on both sides, and ends in cycle
+  278, once the first of the two releases has unlinked its lower neighbour.
+  From there on every input is free for 14 cycles.
 
 No two reorder entries hold one sequence number because ``sched/credit``
 keeps the slots out within the four entries with consecutive sequence
@@ -487,14 +532,48 @@ checker ``admit_unique_a`` asserts it directly in simulation.
 
 Order in ``sched/order``, ``wdata/data`` and ``reorder`` needs the contents of
 the queues and register files, and neither k-induction without invariants on
-those arrays nor PDR closed within ten minutes, so these are bounded. Four
-properties are not proved:
+those arrays nor PDR closed within ten minutes, so these are bounded.
 
-* A block owned twice in the allocator. The allocator keeps its free lists in
-  the trie RAMs and reads links through maintenance slots, so a harness needs
-  a model of every allocatable memory, and the smallest configuration still
-  has 64 to 4,096 words per memory. The unit testbench checks it against a
-  bitmap of owned words, and ``owned_once_a`` in every top-level case.
+The allocator proof is bounded as well, and its free part is short. An
+inductive proof would need invariants that tie each list's head, next and
+count registers to the links held in the harness RAM, and these have not been
+written, so neither k-induction nor PDR was run on it. Bounded checking from
+reset with every input free reached 27 cycles in six minutes on an earlier
+version of the harness. That is short of the first release, which needs one
+command to take a block and a second to free it and have its commit slot
+retire, and which comes in cycle 140 of the fixed start. The fixed start moves
+the free cycles to states where the lists hold blocks. The properties are
+checked in every cycle of the fixed start too, but on that one trace only. The
+answer bound is longer than the free cycles, so the proof does not establish
+it.
+
+The cases that the free cycles reach were found by random simulation of the
+harness, 3,000 runs per task, each with the fixed start followed by random
+inputs for 14 cycles. The table gives the number of runs in which each case
+was seen.
+
+========================================== =============== =================
+Case in the free cycles                    ``alloc/lists`` ``alloc/release``
+========================================== =============== =================
+allocation answered                        1,683           0
+allocation from its own list               943             0
+allocation by a split, remainder pushed    920             0
+refill read sent                           308             0
+refill read riding in a carrier slot       7               0
+refill return taken                        6               0
+abort undone from the allocation log       34              0
+release started                            69              2,403
+release unlinking the next block of a list 0               2,928
+release pushing the merged block           0               2,520
+========================================== =============== =================
+
+Allocation from a bump pointer, a refused allocation, a return with a parity
+error, a list cut short by a bad link, an unlink from the middle of a list
+and an answer taking over 10 cycles of its own were not seen in the free
+cycles of either task.
+
+Three properties are not proved:
+
 * The trie and ECMP updaters driving the allocator request in one cycle. The
   exclusion comes from the decoder running one command at a time, and a
   harness would need both updaters whole.
@@ -522,16 +601,25 @@ reorder               ``pnj_reorder``        ``admit_unique_a``,
 response              ``pnj_lpm``            ``rsp_order_a``, ``rsp_bound_a``
 write data            every write-data FIFO  ``push_room_a``, ``pop_word_a``
 deferred free         ``pnj_alloc_defer``    ``release_after_retire_a``
-allocator             ``pnj_alloc``          ``owned_once_a``
+allocator             ``pnj_alloc``          ``owned_once_a``,
+                                             ``release_retired_a``,
+                                             ``write_unowned_a``,
+                                             ``answer_bound_a``
 allocator sharing     ``pnj_update``         ``one_requester_a``,
                                              ``answer_owner_a``
 ===================== ====================== ==================================
 
 ``rsp_bound_a`` allows 512 cycles from acceptance to response while
 ``rsp_ready_i`` stays high. That covers 152 lookups outstanding drained at one
-a cycle, a recirculated lookup's two passes and the input queue. The
-allocator checker holds a block owned from its allocation until the commit
-slot of the command that freed it retires, or until its own command aborts.
+a cycle, a recirculated lookup's two passes and the input queue.
+
+The allocator checker holds a block owned from its allocation until the
+release of the free that names it starts, or until its own command aborts. A
+release must name a block freed by a command whose commit slot has retired.
+The answer bound counts the cycles between a request's acceptance and its
+answer in which no allocator slot waits for the slot issuer, no allocator read
+is in flight and no refill of another memory is under way. ``answer_bound_a``
+and the proof both allow 24 such cycles.
 
 Cover points
 ------------

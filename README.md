@@ -227,10 +227,13 @@ the macro rows of a bank, which placement buffers.
   CI run.
 - Line coverage in Verilator adds about 64% to the run time of a top-level case (measured on a short
   ACL case), which still costs less than a second build with its own runs of the cases.
-- The formal proofs are bounded where the order of a queue or register file is checked, and the
-  allocator's exclusive ownership, the allocator sharing of the trie and ECMP updaters and the
-  response bound at the block's ports are not proved. Each of these is checked by a concurrent
-  assertion in every top-level case instead (see the verification plan, section Formal properties).
+- The formal proofs are bounded where the order of a queue or register file is checked. The
+  allocator's exclusive ownership is proved only to a bound, in one memory of 32 words with blocks
+  of at most 4 words, for 14 free cycles after each of two fixed command runs that leave a block on
+  every list. Its answer bound of 24 cycles is longer than those free cycles, so the proof does not
+  establish it. The allocator sharing of the trie and ECMP updaters and the response bound at the
+  block's ports are not proved. Each of these is checked by a concurrent assertion in every
+  top-level case as well (see the verification plan, section Formal properties).
 - Not run on the final RTL: place and route, equivalence checking of the whole netlist and a
   gate-level test. The testbench repeats some scaffolding between the unit testbenches that a shared
   package would remove.
