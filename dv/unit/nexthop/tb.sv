@@ -226,13 +226,11 @@ module tb;
   endtask
 
   function automatic logic [MemberWidth:0] member_peek(input int unsigned word);
-    if (word % 2 == 0) return u_dut.gen_bank[0].u_ram.gen_flops.mem_q[word/2];
-    return u_dut.gen_bank[1].u_ram.gen_flops.mem_q[word/2];
+    return u_dut.u_member_ram.gen_flops.mem_q[word];
   endfunction
 
   task automatic member_poke(input int unsigned word, input logic [MemberWidth:0] stored);
-    if (word % 2 == 0) u_dut.gen_bank[0].u_ram.gen_flops.mem_q[word/2] = stored;
-    else u_dut.gen_bank[1].u_ram.gen_flops.mem_q[word/2] = stored;
+    u_dut.u_member_ram.gen_flops.mem_q[word] = stored;
   endtask
 
   task automatic flip_group(input int unsigned addr);
@@ -359,7 +357,7 @@ module tb;
     rd_addr = int'(op.rd_addr);
     wr_addr = int'(op.wr_addr);
 
-    // write first; a read of the other bank in the same slot is unaffected
+    // write first; a read in the same slot names another memory
     if (op.wr_en && op.wr_mem == MemGroup) begin
       g_word[wr_addr] = group_entry_t'(fifo_data[GroupWordWidth-1:0]);
       g_bad[wr_addr]  = 1'b0;
@@ -507,21 +505,18 @@ module tb;
     add_maint(op, 1'b0, MemNone, '0);
   endtask
 
-  // random member operation: any read, any write to the other bank
+  // random member operation: a read or a write, never both in one slot
   task automatic add_random_member_op();
-    maint_op_t   op;
-    int unsigned bank;
-    op   = idle_op();
-    bank = $urandom_range(1);
-    if (chance(70)) begin
+    maint_op_t op;
+    op = idle_op();
+    if (chance(50)) begin
       op.rd_en   = 1'b1;
       op.rd_mem  = MemMember;
-      op.rd_addr = ptr_t'(2 * $urandom_range(MemberDepth / 2 - 1) + bank);
-    end
-    if (chance(70)) begin
+      op.rd_addr = ptr_t'($urandom_range(MemberDepth - 1));
+    end else begin
       op.wr_en   = 1'b1;
       op.wr_mem  = MemMember;
-      op.wr_addr = ptr_t'(2 * $urandom_range(MemberDepth / 2 - 1) + (1 - bank));
+      op.wr_addr = ptr_t'($urandom_range(MemberDepth - 1));
       op.wr_src  = WsrcFifo;
     end
     if (op.wr_en) begin
