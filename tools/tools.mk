@@ -13,3 +13,10 @@ ELAB = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix -f ,$(2)) $
 # synthesis: $(call SYNTH,top,output folder,file lists and sources,parameters as -Gname=value)
 SYNTH = SYNTH_THREADS=$(JOBS) SYNTH_LIBS="$(SLOW_LIBS)" SYNTH_SDC=syn/pnj.sdc \
   gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
+
+# layout in the stock OpenROAD flow, with the router in place of openroad and the synthesized
+# netlist in place of the flow's own synthesis: $(call PNR,unit,module,netlist,flow targets)
+PNR_EXE := $(shell command -v laypnr)
+PNR = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD)/pnr/$(1)) DESIGN_NAME=$(2) \
+  DESIGN_NICKNAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(3)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_THREADS) $(4)
