@@ -27,7 +27,7 @@ has_top = $(filter rtl/pnj_lpm.sv,$(call list_files,$(1)))
 list_tops = $(if $(call has_top,$(1)),pnj_lpm,$(call list_modules,$(call list_files,$(1))))
 macro_tops = $(if $(call has_top,rtl/lpm.f),pnj_lpm,pnj_ram_sp pnj_rf_1r1w)
 
-.PHONY: all check-tools lint test test-long elab formal model mutants figures figures-full host-fill coverage synth-stage synth-units synth FORCE
+.PHONY: all check-tools lint test test-long elab formal model mutants figures figures-full host-fill coverage synth-stage synth-units synth pnr FORCE
 all: lint test elab
 
 check-tools:
@@ -347,19 +347,21 @@ $(BUILD)/mutants/%.status: FORCE
 	@mkdir -p $(@D)
 	@dv/mutants/run $* $(BUILD)/mutants/$* $(MUTANT_SIMULATOR) $(MUTANT_TIMEOUT) > $@
 
-# synthesis at the slow corner; modules that the shipped list lacks are taken from rtl/NAME.sv
+# synthesis at the slow corner, into $(BUILD)/synth/MODULE unless a folder is given; modules that the
+# shipped list lacks are taken from rtl/NAME.sv
 define synthesize
+folder=$(or $(3),$(BUILD)/synth/$(1)); \
 if ! grep -q -s "^module $(1)\b" $(call list_files,rtl/lpm.f) rtl/$(1).sv; then \
   echo "synthesis of $(1): no such module in rtl"; exit 1; \
 fi; \
-mkdir -p $(BUILD)/synth/$(1); \
-if ! $(call SYNTH,$(1),$(BUILD)/synth/$(1),rtl/lpm.f syn/macros.f \
-    $(if $(filter rtl/$(1).sv,$(call list_files,rtl/lpm.f)),,rtl/$(1).sv),$(2) -yrtl) > $(BUILD)/synth/$(1).log 2>&1; then \
-  tail -n 30 $(BUILD)/synth/$(1).log; echo "synthesis of $(1): FAILED"; exit 1; \
+mkdir -p $$folder; \
+if ! $(call SYNTH,$(1),$$folder,rtl/lpm.f syn/macros.f \
+    $(if $(filter rtl/$(1).sv,$(call list_files,rtl/lpm.f)),,rtl/$(1).sv),$(2) -yrtl) > $$folder.log 2>&1; then \
+  tail -n 30 $$folder.log; echo "synthesis of $(1): FAILED"; exit 1; \
 fi; \
-report=$$(grep '^worst setup slack' $(BUILD)/synth/$(1).log || true); \
+report=$$(grep '^worst setup slack' $$folder.log || true); \
 slack=$$(sed -n 's/^worst setup slack \(-*[0-9.]*\) ps .*/\1/p' <<< "$$report"); \
-[ -n "$$slack" ] || { echo "synthesis of $(1): no slack in $(BUILD)/synth/$(1).log"; exit 1; }; \
+[ -n "$$slack" ] || { echo "synthesis of $(1): no slack in $$folder.log"; exit 1; }; \
 echo "synthesis of $(strip $(1) $(2)) at 575 MHz: $$report"; \
 awk -v s="$$slack" 'BEGIN { exit !(s >= 0) }' || { echo "synthesis of $(1): negative slack"; exit 1; }
 endef
@@ -377,3 +379,52 @@ synth: $(BUILD)/synth/pnj_lpm.log
 
 $(BUILD)/synth/%.log: FORCE
 	@$(call synthesize,$*,$(SYNTH_PARAMS))
+
+# layout unit by unit, outside CI: each unit is synthesized alone into $(BUILD)/pnr/UNIT/synth and
+# placed and routed there by the stock flow with syn/config.mk, and the figures of every unit named
+# in UNITS are tabled at the end
+PNR_UNITS := pnj_rst_sync pnj_regs pnj_sched pnj_vrf_table pnj_trie_root pnj_recirc pnj_trie_stage_s1 \
+  pnj_result_stage pnj_host_table pnj_acl pnj_reorder pnj_nexthop pnj_update pnj_alloc
+UNITS ?= $(PNR_UNITS)
+PNR_THREADS ?= 4
+PNR_PARAMS_pnj_regs := -GNumPerr=17
+pnr_module = $(if $(filter pnj_trie_stage_s%,$(1)),pnj_trie_stage,$(1))
+pnr_params = $(if $(filter pnj_trie_stage_s%,$(1)),-GStage=$(patsubst pnj_trie_stage_s%,%,$(1))) $(PNR_PARAMS_$(1))
+pnr_results = $(abspath $(BUILD))/pnr/$(1)/results/asap7/$(1)/base
+PNR_SOURCES := $(call list_files,rtl/lpm.f) $(wildcard rtl/*.svh) syn/macros.f rtl/pnj_ram_macro_array.sv \
+  rtl/pnj_rf_macro_array.sv syn/pnj.sdc tools/synth.tcl
+PNR_SETTINGS := syn/config.mk syn/pnj.sdc syn/macro_columns.tcl syn/reset_timing.tcl syn/unit_report.tcl
+
+# one unit after the other, each on PNR_THREADS threads, keeping every netlist and status
+.NOTPARALLEL: pnr
+.PRECIOUS: $(BUILD)/pnr/%/synth.status $(BUILD)/pnr/%/layout.status
+pnr: $(foreach unit,$(UNITS),$(BUILD)/pnr/$(unit)/layout.status)
+	@python3 syn/pnr_table.py $(BUILD)/pnr $(UNITS)
+
+$(BUILD)/pnr/%/synth.status: JOBS = $(PNR_THREADS)
+$(BUILD)/pnr/%/synth.status: $(PNR_SOURCES)
+	@mkdir -p $(@D)
+	@rm -f $@; start=$$SECONDS; \
+	( $(call synthesize,$(call pnr_module,$*),$(call pnr_params,$*),$(BUILD)/pnr/$*/synth) ) && \
+	echo "synthesis_s $$((SECONDS - start))" > $@ || echo "layout of $*: synthesis failed"
+
+# A layout whose inputs have not changed since it started goes on from its last finished step.
+$(BUILD)/pnr/%/layout.status: $(BUILD)/pnr/%/synth.status $(PNR_SETTINGS)
+	@flow=$(BUILD)/pnr/$*; rm -f $@; \
+	if [ ! -s $< ]; then echo "layout of $*: no netlist"; exit 0; fi; \
+	if [ -f $$flow/flow.stamp ] && [ -z "$$(find $^ -newer $$flow/flow.stamp)" ]; then \
+	  echo "layout of $*: going on from $$(ls -t $(call pnr_results,$*) | head -n 1)"; \
+	else \
+	  rm -rf $$flow/results $$flow/logs $$flow/reports $$flow/objects; touch $$flow/flow.stamp; \
+	  $(call PNR,$*,$(call pnr_module,$*),$(BUILD)/pnr/$*/synth/$(call pnr_module,$*).v,synth) \
+	    > $$flow/flow.log 2>&1; \
+	fi; \
+	start=$$SECONDS; rc=0; \
+	$(call PNR,$*,$(call pnr_module,$*),$(BUILD)/pnr/$*/synth/$(call pnr_module,$*).v,-o \
+	  $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc finish) \
+	  >> $$flow/flow.log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ]; then \
+	  { cat $<; echo "layout_s $$((SECONDS - start))"; } > $@; echo "layout of $*: done in $$((SECONDS - start)) s"; \
+	else \
+	  echo "layout of $*: the flow stopped (exit $$rc), see $$flow/flow.log"; \
+	fi

@@ -1,4 +1,5 @@
-# stock OpenROAD-flow-scripts on asap7; a unit alone is taken with DESIGN_NAME set to its module
+# stock OpenROAD-flow-scripts on asap7; a unit alone is taken with DESIGN_NAME set to its module and
+# DESIGN_NICKNAME to the unit
 PROJECT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export DESIGN_NAME ?= pnj_lpm
@@ -24,5 +25,25 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.60
+# hooks
+export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/unit_report.tcl
+
+# Units with many macros get a fixed die and macro columns (syn/macro_columns.tcl). The channel
+# between two facing pin edges is sized for the read and write buses of a 256x256 macro.
+MACRO_UNITS := pnj_trie_stage_s1
+export MACRO_CHANNEL ?= 14
+export MACRO_GAP ?= 1
+
+ifeq ($(DESIGN_NICKNAME),pnj_trie_stage_s1)
+  export DIE_AREA = 0 0 1640 1380
+  export CORE_AREA = 10.044 10.260 1630.044 1370.250
+endif
+
+ifneq ($(filter $(DESIGN_NICKNAME),$(MACRO_UNITS)),)
+  export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_columns.tcl
+  export PLACE_DENSITY ?= 0.50
+else
+  export CORE_UTILIZATION ?= 40
+  export PLACE_DENSITY ?= 0.60
+endif

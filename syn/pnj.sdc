@@ -13,6 +13,8 @@ set_input_delay -clock clk -min $input_min $data_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
-# rst_ni is asynchronous. At the top level it only enters the reset synchronizer, and inside a unit it
-# is the synchronized reset, whose tree is built by the router and timed as recovery after placement.
+# rst_ni is cut from timing while its net still reaches every register of a unit unbuffered, because
+# such a net has no delay worth timing. The layout flow lifts this exception before the clock tree
+# (syn/reset_timing.tcl), once placement has built the reset tree, so recovery and removal are timed
+# from there on. Where rst_ni enters the reset synchronizer it is asynchronous and stays cut.
 set_false_path -from [get_ports rst_ni]

@@ -1,0 +1,96 @@
+# Macros stand in columns from the left and right core edges inward, with the cells of the unit in
+# the middle. Columns are mirrored in pairs so that the pin edges of two columns face one shared
+# channel, and the plain edges of the next pair touch, because every macro has its pins on its left.
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set channel [expr {round($::env(MACRO_CHANNEL) * $dbu)}]
+set gap [expr {round($::env(MACRO_GAP) * $dbu)}]
+set site_width [expr {round(0.054 * $dbu)}]
+set row_height [expr {round(0.270 * $dbu)}]
+
+proc snap {value step} {
+  return [expr {($value / $step) * $step}]
+}
+
+# macros by array: the instance path without row and column indices
+set arrays [dict create]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master getType] ne "BLOCK"} {
+    continue
+  }
+  set name [$inst getName]
+  regsub -all {gen_(row|column)\\?\[[0-9]+\\?\]} $name {} array
+  dict lappend arrays "[$master getName] $array" $inst
+}
+
+# largest arrays first, each to the side with less macro area so far
+set sizes {}
+dict for {key insts} $arrays {
+  set master [[lindex $insts 0] getMaster]
+  lappend sizes [list $key [expr {[llength $insts] * [$master getWidth] * [$master getHeight]}]]
+}
+set side_area {left 0 right 0}
+set side_arrays {left {} right {}}
+foreach entry [lsort -integer -decreasing -index 1 [lsort -dictionary -index 0 $sizes]] {
+  lassign $entry key area
+  set side [expr {[dict get $side_area left] <= [dict get $side_area right] ? "left" : "right"}]
+  dict incr side_area $side $area
+  dict lappend side_arrays $side $key
+}
+
+# fill columns from each edge inward, one array after the other
+set core_height [expr {[$core yMax] - [$core yMin]}]
+set inner {}
+foreach side {left right} {
+  set edge [expr {$side eq "left" ? [$core xMin] : [$core xMax]}]
+  set column 0
+  foreach key [dict get $side_arrays $side] {
+    set insts [lsort -dictionary -command {apply {{a b} {
+      string compare -nocase [$a getName] [$b getName]}}} [dict get $arrays $key]]
+    set master [[lindex $insts 0] getMaster]
+    set width [$master getWidth]
+    set height [$master getHeight]
+    set per_column [expr {($core_height + $gap) / ($height + $gap)}]
+    if {$per_column < 1} {
+      error "macro_columns: [$master getName] is taller than the core"
+    }
+    set used_height [expr {$per_column * ($height + $gap) - $gap}]
+    set bottom [snap [expr {[$core yMin] + ($core_height - $used_height) / 2}] $row_height]
+    set index 0
+    foreach inst $insts {
+      if {$index % $per_column == 0} {
+        if {$index > 0 || $column > 0} {
+          set edge [expr {$side eq "left" ? $edge + $step : $edge - $step}]
+        }
+        set pins_inward [expr {$column % 2 == 0}]
+        set step [expr {$width + ($pins_inward ? $channel : $gap)}]
+        incr column
+      }
+      set x [expr {$side eq "left" ? $edge : $edge - $width}]
+      set x [snap $x $site_width]
+      set y [expr {$bottom + ($index % $per_column) * ($height + $gap)}]
+      set y [snap $y $row_height]
+      # facing right on the left side and left on the right side
+      if {($side eq "left") == $pins_inward} {
+        set orient MY
+      } else {
+        set orient R0
+      }
+      $inst setOrient $orient
+      $inst setLocation $x $y
+      $inst setPlacementStatus FIRM
+      incr index
+    }
+  }
+  set edge [expr {$side eq "left" ? $edge + $step : $edge - $step}]
+  dict set inner $side $edge
+}
+
+if {[dict get $inner left] > [dict get $inner right]} {
+  error "macro_columns: the columns of the two sides overlap, the core is too narrow"
+}
+puts [format "macro_columns: %d arrays, middle %.1f um wide" [dict size $arrays] \
+  [expr {([dict get $inner right] - [dict get $inner left]) / double($dbu)}]]
