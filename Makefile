@@ -384,16 +384,20 @@ $(BUILD)/synth/%.log: FORCE
 # placed and routed there by the stock flow with syn/config.mk, and the figures of every unit named
 # in UNITS are tabled at the end
 PNR_UNITS := pnj_rst_sync pnj_regs pnj_sched pnj_vrf_table pnj_trie_root pnj_recirc pnj_trie_stage_s1 \
-  pnj_result_stage pnj_host_table pnj_acl pnj_reorder pnj_nexthop pnj_update pnj_alloc
+  pnj_result_stage pnj_host_table pnj_acl pnj_reorder pnj_nexthop pnj_update_decode pnj_update_trie \
+  pnj_update_host pnj_update_acl pnj_update_ecmp pnj_update_slots pnj_alloc_class pnj_alloc_serve \
+  pnj_alloc_relist pnj_alloc_defer pnj_alloc_release pnj_alloc_issue pnj_alloc_lost
 UNITS ?= $(PNR_UNITS)
 PNR_THREADS ?= 4
 PNR_PARAMS_pnj_regs := -GNumPerr=17
+PNR_PARAMS_pnj_update_slots := -GNumReq=5 -GCarrier=0 -GRider=2
+PNR_PARAMS_pnj_alloc_class := -GDepth=331776 -GBanked=1 -GReserve=64
 pnr_module = $(if $(filter pnj_trie_stage_s%,$(1)),pnj_trie_stage,$(1))
 pnr_params = $(if $(filter pnj_trie_stage_s%,$(1)),-GStage=$(patsubst pnj_trie_stage_s%,%,$(1))) $(PNR_PARAMS_$(1))
 pnr_results = $(abspath $(BUILD))/pnr/$(1)/results/asap7/$(1)/base
 PNR_SOURCES := $(call list_files,rtl/lpm.f) $(wildcard rtl/*.svh) syn/macros.f rtl/pnj_ram_macro_array.sv \
   rtl/pnj_rf_macro_array.sv syn/pnj.sdc tools/synth.tcl
-PNR_SETTINGS := syn/config.mk syn/pnj.sdc syn/macro_columns.tcl syn/reset_timing.tcl syn/unit_report.tcl
+PNR_SETTINGS := syn/config.mk syn/pnj.sdc $(wildcard syn/*.tcl)
 
 # one unit after the other, each on PNR_THREADS threads, keeping every netlist and status
 .NOTPARALLEL: pnr

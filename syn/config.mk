@@ -27,14 +27,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # hooks
 export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/reset_timing.tcl
+export PRE_FLOORPLAN_TCL = $(PROJECT_ROOT)/syn/unit_limit.tcl
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/unit_report.tcl
 
-# Units with many macros get a fixed die and macro columns (syn/macro_columns.tcl). The channel
-# between two facing pin edges is sized for the read and write buses of a 256x256 macro.
-MACRO_UNITS := pnj_trie_stage_s1
+# Every unit with macros has them placed in columns (syn/macro_columns.tcl). The channel between two
+# facing pin edges is sized for the read and write buses of a 256x256 macro.
+MACRO_UNITS := pnj_vrf_table pnj_trie_root pnj_trie_stage_s1 pnj_result_stage pnj_host_table pnj_acl \
+  pnj_reorder pnj_nexthop
 export MACRO_CHANNEL ?= 14
 export MACRO_GAP ?= 1
 
+# S1 is sized by hand for 21 columns of 2048x39 and 4 of 256x256 on each side, 8 and 16 high
 ifeq ($(DESIGN_NICKNAME),pnj_trie_stage_s1)
   export DIE_AREA = 0 0 1640 1380
   export CORE_AREA = 10.044 10.260 1630.044 1370.250
@@ -43,6 +46,9 @@ endif
 ifneq ($(filter $(DESIGN_NICKNAME),$(MACRO_UNITS)),)
   export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_columns.tcl
   export PLACE_DENSITY ?= 0.50
+  ifeq ($(DIE_AREA),)
+    export CORE_UTILIZATION ?= 50
+  endif
 else
   export CORE_UTILIZATION ?= 40
   export PLACE_DENSITY ?= 0.60

@@ -14,6 +14,18 @@ proc snap {value step} {
   return [expr {($value / $step) * $step}]
 }
 
+proc by_name {insts} {
+  set pairs {}
+  foreach inst $insts {
+    lappend pairs [list [$inst getName] $inst]
+  }
+  set sorted {}
+  foreach pair [lsort -dictionary -index 0 $pairs] {
+    lappend sorted [lindex $pair 1]
+  }
+  return $sorted
+}
+
 # macros by array: the instance path without row and column indices
 set arrays [dict create]
 foreach inst [$block getInsts] {
@@ -24,6 +36,24 @@ foreach inst [$block getInsts] {
   set name [$inst getName]
   regsub -all {gen_(row|column)\\?\[[0-9]+\\?\]} $name {} array
   dict lappend arrays "[$master getName] $array" $inst
+}
+
+# an array of more than half the macro area is split in two, one half a side
+set total_area 0
+dict for {key insts} $arrays {
+  set master [[lindex $insts 0] getMaster]
+  set total_area [expr {$total_area + [llength $insts] * [$master getWidth] * [$master getHeight]}]
+}
+dict for {key insts} $arrays {
+  set master [[lindex $insts 0] getMaster]
+  set count [llength $insts]
+  if {$count > 1 && 2 * $count * [$master getWidth] * [$master getHeight] > $total_area} {
+    set insts [by_name $insts]
+    set half [expr {($count + 1) / 2}]
+    dict unset arrays $key
+    dict set arrays "$key half0" [lrange $insts 0 [expr {$half - 1}]]
+    dict set arrays "$key half1" [lrange $insts $half end]
+  }
 }
 
 # largest arrays first, each to the side with less macro area so far
@@ -48,8 +78,7 @@ foreach side {left right} {
   set edge [expr {$side eq "left" ? [$core xMin] : [$core xMax]}]
   set column 0
   foreach key [dict get $side_arrays $side] {
-    set insts [lsort -dictionary -command {apply {{a b} {
-      string compare -nocase [$a getName] [$b getName]}}} [dict get $arrays $key]]
+    set insts [by_name [dict get $arrays $key]]
     set master [[lindex $insts 0] getMaster]
     set width [$master getWidth]
     set height [$master getHeight]
