@@ -384,12 +384,14 @@ $(BUILD)/synth/%.log: FORCE
 # placed and routed there by the stock flow with syn/config.mk, and the figures of every unit named
 # in UNITS are tabled at the end
 PNR_UNITS := pnj_rst_sync pnj_regs pnj_sched pnj_vrf_table pnj_trie_root pnj_recirc pnj_trie_stage_s1 \
-  pnj_result_stage pnj_host_table pnj_acl pnj_reorder pnj_nexthop pnj_update_decode pnj_update_trie \
-  pnj_update_host pnj_update_acl pnj_update_ecmp pnj_update_slots pnj_alloc_class pnj_alloc_serve \
-  pnj_alloc_relist pnj_alloc_defer pnj_alloc_release pnj_alloc_issue pnj_alloc_lost
+  pnj_result_stage pnj_host_table pnj_acl_search pnj_acl_first pnj_reorder pnj_nexthop pnj_update_decode \
+  pnj_update_trie pnj_update_host pnj_update_acl pnj_update_ecmp pnj_update_slots pnj_alloc_class \
+  pnj_alloc_serve pnj_alloc_relist pnj_alloc_defer pnj_alloc_release pnj_alloc_issue pnj_alloc_lost
 UNITS ?= $(PNR_UNITS)
 PNR_THREADS ?= 4
 PNR_PARAMS_pnj_regs := -GNumPerr=17
+PNR_PARAMS_pnj_trie_root := -GReduced=1
+PNR_PARAMS_pnj_acl_search := -GValueWidth=16
 PNR_PARAMS_pnj_update_slots := -GNumReq=5 -GCarrier=0 -GRider=2
 PNR_PARAMS_pnj_alloc_class := -GDepth=331776 -GBanked=1 -GReserve=64
 pnr_module = $(if $(filter pnj_trie_stage_s%,$(1)),pnj_trie_stage,$(1))

@@ -32,15 +32,32 @@ export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/unit_report.tcl
 
 # Every unit with macros has them placed in columns (syn/macro_columns.tcl). The channel between two
 # facing pin edges is sized for the read and write buses of a 256x256 macro.
-MACRO_UNITS := pnj_vrf_table pnj_trie_root pnj_trie_stage_s1 pnj_result_stage pnj_host_table pnj_acl \
+MACRO_UNITS := pnj_vrf_table pnj_trie_root pnj_trie_stage_s1 pnj_result_stage pnj_host_table pnj_acl_search \
   pnj_reorder pnj_nexthop
 export MACRO_CHANNEL ?= 14
 export MACRO_GAP ?= 1
 
-# S1 is sized by hand for 21 columns of 2048x39 and 4 of 256x256 on each side, 8 and 16 high
+# Cores of the larger macro units are sized by hand for their columns. S1 takes 21 columns of 2048x39
+# and 4 of 256x256 on each side, 8 and 16 high.
 ifeq ($(DESIGN_NICKNAME),pnj_trie_stage_s1)
   export DIE_AREA = 0 0 1640 1380
   export CORE_AREA = 10.044 10.260 1630.044 1370.250
+endif
+ifeq ($(DESIGN_NICKNAME),pnj_host_table)
+  export DIE_AREA = 0 0 580 530
+  export CORE_AREA = 10.044 10.260 570.024 520.020
+endif
+ifeq ($(DESIGN_NICKNAME),pnj_result_stage)
+  export DIE_AREA = 0 0 260 360
+  export CORE_AREA = 10.044 10.260 250.020 350.190
+endif
+ifeq ($(DESIGN_NICKNAME),pnj_vrf_table)
+  export DIE_AREA = 0 0 180 200
+  export CORE_AREA = 10.044 10.260 170.046 190.080
+endif
+ifeq ($(DESIGN_NICKNAME),pnj_nexthop)
+  export DIE_AREA = 0 0 300 380
+  export CORE_AREA = 10.044 10.260 290.034 370.170
 endif
 
 ifneq ($(filter $(DESIGN_NICKNAME),$(MACRO_UNITS)),)

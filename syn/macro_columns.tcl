@@ -108,9 +108,9 @@ foreach side {left right} {
       } else {
         set orient R0
       }
-      $inst setOrient $orient
-      $inst setLocation $x $y
-      $inst setPlacementStatus FIRM
+      # place_macro moves the macro by less than a track pitch so that its pins land on tracks
+      place_macro -macro_name [$inst getName] -orientation $orient \
+        -location [list [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]]
       incr index
     }
   }
