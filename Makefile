@@ -385,8 +385,9 @@ $(BUILD)/synth/%.log: FORCE
 # in UNITS are tabled at the end
 PNR_UNITS := pnj_rst_sync pnj_regs pnj_sched pnj_vrf_table pnj_trie_root pnj_recirc pnj_trie_stage_s1 \
   pnj_result_stage pnj_host_table pnj_acl_search pnj_acl_first pnj_reorder pnj_nexthop pnj_update_decode \
-  pnj_update_trie pnj_update_host pnj_update_acl pnj_update_ecmp pnj_update_slots pnj_alloc_class \
-  pnj_alloc_serve pnj_alloc_relist pnj_alloc_defer pnj_alloc_release pnj_alloc_issue pnj_alloc_lost
+  pnj_update_walk pnj_update_plan pnj_update_blocks pnj_update_build pnj_update_host pnj_update_acl_scan \
+  pnj_update_acl_stream pnj_update_ecmp pnj_update_slots pnj_alloc_class pnj_alloc_serve pnj_alloc_relist \
+  pnj_alloc_defer pnj_alloc_release pnj_alloc_issue pnj_alloc_lost
 UNITS ?= $(PNR_UNITS)
 PNR_THREADS ?= 4
 PNR_PARAMS_pnj_regs := -GNumPerr=17

@@ -25,9 +25,14 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# pins on every track of two layers each way
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # hooks
 export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/reset_timing.tcl
-export PRE_FLOORPLAN_TCL = $(PROJECT_ROOT)/syn/unit_limit.tcl
+export PRE_FLOORPLAN_TCL = $(PROJECT_ROOT)/syn/unit_floorplan.tcl
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/unit_report.tcl
 
 # Every unit with macros has them placed in columns (syn/macro_columns.tcl). The channel between two

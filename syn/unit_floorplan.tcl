@@ -1,0 +1,38 @@
+# one layout takes at most 40,000 cells, so a larger unit must be split first
+set unit_cells [llength [get_cells *]]
+if {$unit_cells > 40000} {
+  error "$::env(DESIGN_NICKNAME) has $unit_cells cells, more than the 40,000 of one layout"
+}
+
+# Units on the update side take the returns of every memory, which gives them more pins than the edge
+# of a core sized by their cells can hold. Such a unit gets a square core just large enough for a
+# pin on every track of the pin layers, with a fifth to spare.
+if {[info exists ::env(CORE_UTILIZATION)] && $::env(CORE_UTILIZATION) ne ""} {
+  set block [ord::get_db_block]
+  set tech [[ord::get_db] getTech]
+  set dbu [$block getDbUnitsPerMicron]
+  set cell_area 0.0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  }
+  set pins_per_micron 0.0
+  foreach layer [concat $::env(IO_PLACER_H) $::env(IO_PLACER_V)] {
+    set pitch [expr {double([[$tech findLayer $layer] getPitch]) / $dbu}]
+    set pins_per_micron [expr {$pins_per_micron + 2.0 / $pitch}]
+  }
+  set pin_side [expr {1.2 * [llength [$block getBTerms]] / $pins_per_micron}]
+  set cell_side [expr {sqrt($cell_area * 100.0 / $::env(CORE_UTILIZATION))}]
+  if {$pin_side > $cell_side} {
+    set site 0.054
+    set row 0.270
+    set margin 2.16
+    set width [expr {ceil($pin_side / $site) * $site}]
+    set height [expr {ceil($pin_side / $row) * $row}]
+    set ::env(CORE_AREA) [list $margin $margin [expr {$margin + $width}] [expr {$margin + $height}]]
+    set ::env(DIE_AREA) [list 0 0 [expr {2 * $margin + $width}] [expr {2 * $margin + $height}]]
+    unset ::env(CORE_UTILIZATION)
+    puts [format "unit_floorplan: %d pins need a core of %.1f um, cells %.1f um" \
+      [llength [$block getBTerms]] $pin_side $cell_side]
+  }
+}
