@@ -29,6 +29,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# the floorplan step drops the placer's variables, so its hook reads the layers from here
+export PIN_LAYERS = $(IO_PLACER_H) $(IO_PLACER_V)
 
 # hooks
 export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/reset_timing.tcl

@@ -17,7 +17,7 @@ if {[info exists ::env(CORE_UTILIZATION)] && $::env(CORE_UTILIZATION) ne ""} {
     set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
   }
   set pins_per_micron 0.0
-  foreach layer [concat $::env(IO_PLACER_H) $::env(IO_PLACER_V)] {
+  foreach layer $::env(PIN_LAYERS) {
     set pitch [expr {double([[$tech findLayer $layer] getPitch]) / $dbu}]
     set pins_per_micron [expr {$pins_per_micron + 2.0 / $pitch}]
   }
