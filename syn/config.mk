@@ -34,6 +34,7 @@ export PIN_LAYERS = $(IO_PLACER_H) $(IO_PLACER_V)
 
 # hooks
 export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/reset_timing.tcl
+export POST_CTS_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
 export PRE_FLOORPLAN_TCL = $(PROJECT_ROOT)/syn/unit_floorplan.tcl
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/unit_report.tcl
 
@@ -49,6 +50,11 @@ export MACRO_GAP ?= 1
 ifeq ($(DESIGN_NICKNAME),pnj_trie_stage_s1)
   export DIE_AREA = 0 0 1640 1380
   export CORE_AREA = 10.044 10.260 1630.044 1370.250
+  # S1 misses by some 4 ns after placement, far beyond what repair can recover, and its repair after
+  # the clock tree ran out of memory. Timing repair is skipped so that the layout is routed and its
+  # routing can be judged.
+  export SKIP_CTS_REPAIR_TIMING = 1
+  export SKIP_INCREMENTAL_REPAIR = 1
 endif
 ifeq ($(DESIGN_NICKNAME),pnj_host_table)
   export DIE_AREA = 0 0 580 530
