@@ -419,7 +419,8 @@ $(BUILD)/pnr/%/synth.status: $(PNR_SOURCES)
 $(BUILD)/pnr/%/layout.status: $(BUILD)/pnr/%/synth.status $(PNR_SETTINGS)
 	@flow=$(BUILD)/pnr/$*; rm -f $@; \
 	if [ ! -s $< ]; then echo "layout of $*: no netlist"; exit 0; fi; \
-	if [ -f $$flow/flow.stamp ] && [ -z "$$(find $^ -newer $$flow/flow.stamp)" ]; then \
+	if [ -f $$flow/flow.stamp ] && [ -f $(call pnr_results,$*)/1_2_yosys.v ] && \
+	    [ -z "$$(find $^ -newer $$flow/flow.stamp)" ]; then \
 	  echo "layout of $*: going on from $$(ls -t $(call pnr_results,$*) | head -n 1)"; \
 	else \
 	  rm -rf $$flow/results $$flow/logs $$flow/reports $$flow/objects; touch $$flow/flow.stamp; \
