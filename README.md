@@ -75,6 +75,7 @@ make model               # Murphi models of the slot protocol (outside CI)
 make synth-stage         # one trie stage and the root, alone, at 575 MHz
 make synth-units         # the scheduler and the next-hop resolver, each alone, at 575 MHz
 make synth               # the whole block at full size, with its macros per RAM (outside CI)
+make pnr                 # every layout unit placed and routed alone, or those of UNITS="..." (outside CI)
 ```
 
 The top-level cases run in the reduced configuration, except `tb/full/full_size`, which runs the
@@ -118,6 +119,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of the whole block (full size) at 575 MHz | 0 or more | +7.1 ps (see Synthesis) | `make synth` |
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +22.6 ps | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +34.4 ps | `make synth-stage` |
+| Setup slack of one stride-6 stage (S1, full size) after placement, WC | 0 or more | -4,791.6 ps (missed, not routed) | `make pnr` |
 | Setup slack of the scheduler at 575 MHz | 0 or more | +4.9 ps | `make synth-units` |
 | Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +6.9 ps | `make synth-units` |
 | Setup slack of the trie updater at 575 MHz | 0 or more | +19.5 ps | `make build/synth/pnj_update_trie.log` |
@@ -170,13 +172,141 @@ row select register of the read mux through the bitmap count and the child addre
 output register (+12.0 ps). On the netlist before repair the worst paths run over nets that fan out to
 the macro rows of a bank, which placement buffers.
 
+## Layout
+
+The whole block synthesizes to 1.3 million cells and 1,414 macros, far more than the 40,000 cells that
+one layout can take, so `make pnr` places and routes it unit by unit. Each unit is synthesized alone at
+the slow corner and then laid out by the stock OpenROAD flow on ASAP7, with `syn/config.mk` as its
+configuration and `syn/pnj.sdc` as its constraints. The unit's module is the flow's `DESIGN_NAME`, and
+everything of a unit is built in `build/pnr/UNIT`. `make pnr UNITS="pnj_sched pnj_regs"` lays out a
+subset. Units run one after the other on `PNR_THREADS` threads each (4 by default), and a unit whose
+inputs are unchanged goes on from its last finished step. `make pnr` ends with the table of
+`syn/pnr_table.py`, which reads the reports of every unit and fails on a missing report, on a line that
+it cannot read and on a unit that does not pass. The tools behind each step are described in `tools/`.
+
+A unit passes with every net routed, no DRC violation left by the router, and no negative setup or hold
+slack at the WC and BC corners, at a period of 1,739 ps. Every input and output has a minimum delay of
+20 ps and a maximum delay of 20% of the period. The false path on `rst_ni` is lifted before clock tree
+synthesis (`syn/reset_timing.tcl`), once placement has buffered the reset net, so the recovery and
+removal of the reset are timed in every routed unit.
+
+Macros are placed in columns from the left and right core edges inward (`syn/macro_columns.tcl`), with
+the cells of the unit in the middle. The columns are mirrored in pairs, so that two pin edges face one
+channel of 14 um and the plain edges of the next pair touch. The cores of S1, the host table, the result
+stage, the VRF table and the next-hop resolver are sized by hand for their columns. Other units are
+sized at 40% utilization, or 50% with macros. The updaters take the returns of every memory and so have
+more pins than such a core can hold, and a unit like that gets a square core sized for a pin on every
+track of M4 to M7 (`syn/unit_floorplan.tcl`). The same hook refuses a unit of more than 40,000 cells.
+
+### Units
+
+Each unit is one module with the parameters that it has in the block, except where the table says
+otherwise. Where a module is used several times with other sizes, the largest is laid out.
+
+| Unit | Parameters | Contains | Macros |
+|---|---|---|---|
+| `pnj_rst_sync` | | reset synchronizer | 0 |
+| `pnj_regs` | `NumPerr = 17` | APB registers, counters, error capture, interrupt | 0 |
+| `pnj_sched` | | input FIFO, slot issue, reorder credits, ECMP hash | 0 |
+| `pnj_vrf_table` | | VRF table with its write-data FIFO | 4 x 2048x39 |
+| `pnj_trie_root` | `Reduced = 1` | S0 with its root pool, chunk counts and write-data FIFO | 4 x 256x256 (152 shipped) |
+| `pnj_recirc` | | recirculation merge and split | 0 |
+| `pnj_trie_stage_s1` | `Stage = 1` | S1 with its wide and compact memories, node decoders and counts | 114 x 256x256, 324 x 2048x39 |
+| `pnj_result_stage` | | result stage | 10 x 2048x39 |
+| `pnj_host_table` | | host table, both ways, stash, hashes | 54 x 2048x39 |
+| `pnj_acl_search` | `ValueWidth = 16` | range search of one port field, with its level memories and write-data FIFOs | 3 x 128x64 |
+| `pnj_acl_first` | | first-match encoder of a group of 64 rules | 0 |
+| `pnj_reorder` | | reorder buffer | 2 x 128x64 |
+| `pnj_nexthop` | | ECMP group and member reads, response output | 7 x 2048x39 |
+| `pnj_update_decode` | | command decoder and completions | 0 |
+| `pnj_update_walk` | | route walk of the trie updater | 0 |
+| `pnj_update_plan` | | update planner with its locate, spine and step logic | 0 |
+| `pnj_update_blocks` | | allocation and release of the blocks of a route update | 0 |
+| `pnj_update_build` | | node build of the trie updater | 0 |
+| `pnj_update_host` | | host updater with its search and slot logic | 0 |
+| `pnj_update_acl_scan` | | boundary scan of the ACL rule updater, with its class logic | 0 |
+| `pnj_update_acl_stream` | | slot stream of the ACL rule updater | 0 |
+| `pnj_update_ecmp` | | ECMP group updater | 0 |
+| `pnj_update_slots` | `NumReq = 5`, `Carrier = 0`, `Rider = 2` | maintenance slot issuer, write-data bus, return routing | 0 |
+| `pnj_alloc_class` | `Depth = 331776`, `Reserve = 64` | free lists of one memory (compact S1 and S3, the deepest) | 0 |
+| `pnj_alloc_serve` | | choice of a waiting request's plan, and the rest of a split block | 0 |
+| `pnj_alloc_relist` | | undo of allocations, newest first | 0 |
+| `pnj_alloc_defer` | | frees held until their command commits | 0 |
+| `pnj_alloc_release` | | release engine of freed blocks | 0 |
+| `pnj_alloc_issue` | | slot bursts of the allocator and its refill reads | 0 |
+| `pnj_alloc_lost` | | reports of lost words, lowest memory first | 0 |
+
+### Not laid out
+
+These modules hold logic of their own above the units and were not laid out, because each, with the
+units below it, is over the 40,000 cells of one layout. Their logic is covered by synthesis alone.
+
+| Module | Cells when synthesized alone | What lies above its units |
+|---|---|---|
+| `pnj_lpm` | 1,298,692 | unit wiring, write-data pops by memory, sweep-done gate |
+| `pnj_update` | over 518,145 (the allocator alone) | command routing to the updaters, slot count of a command that reaches none |
+| `pnj_alloc` | 518,145 | the free lists of 23 memories (`pnj_alloc_class`), request hold and plan choice |
+| `pnj_update_trie` | 82,246 | sequencing of walk, plan, blocks and build, commit |
+| `pnj_update_acl` | 58,174 | rule write and delete sequencing around its scan and stream |
+| `pnj_acl` | 296,178 | classifier and matcher joined in admission order |
+| `pnj_acl_classifier` | not synthesized alone | protocol and DSCP tables, and the searches of the four range fields |
+| `pnj_acl_matcher` | 114,138 | class vectors of six fields, their AND with the rule-valid vector, action read |
+
+The other instances of a laid-out module are not laid out either: S2 to S10 (S3 has as many compact
+macros as S1), the free lists of the 22 other memories of the allocator, the three other range searches (the two
+address searches come to 50,072 cells each) and the other first-match encoders.
+
+### Results
+
+Figures of `make pnr` on this version of the RTL, at 1,739 ps. Slacks are in ps, the die area in um2,
+and the run time is that of synthesis and layout of the unit on one or two threads of a heavily shared
+machine. The routed netlist of a unit is `build/pnr/UNIT/results/asap7/UNIT/base/6_final.v`. The
+equivalence of the routed netlists to the RTL has not been checked yet.
+
+| Unit | Cells | Macros | Die area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Minutes | Equivalence | Target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `pnj_regs` | 25,693 | 0 | 8,171 | +31.4 | +78.8 | +751.9 | +27.5 | 0 | 9 | not run | `make pnr` |
+| `pnj_sched` | 30,926 | 0 | 9,194 | +163.3 | +59.1 | +819.7 | +18.0 | 0 | 11 | not run | `make pnr` |
+| `pnj_vrf_table` | 7,525 | 4 | 36,000 | +428.2 | +74.1 | +932.2 | +27.0 | 0 | 8 | not run | `make pnr` |
+| `pnj_result_stage` | 8,836 | 10 | 93,600 | +223.9 | +89.5 | +841.0 | +35.2 | 0 | 7 | not run | `make pnr` |
+| `pnj_reorder` | 39,160 | 2 | 11,144 | +150.6 | +71.0 | +800.9 | +27.7 | 0 | 20 | not run | `make pnr` |
+| `pnj_nexthop` | 10,146 | 7 | 114,000 | +163.8 | +58.8 | +825.5 | +25.3 | 0 | 12 | not run | `make pnr` |
+| `pnj_update_decode` | 7,537 | 0 | 2,099 | +275.5 | +28.4 | +874.5 | +12.5 | 0 | 15 | not run | `make pnr` |
+| `pnj_update_ecmp` | 9,694 | 0 | 26,736 | +500.3 | -111.7 | +980.6 | -61.4 | 0 | 9 | not run | `make pnr` |
+| `pnj_alloc_relist` | 8,790 | 0 | 2,925 | +106.2 | +60.8 | +583.3 | +25.0 | 0 | 10 | not run | `make pnr` |
+| `pnj_alloc_defer` | 8,304 | 0 | 3,019 | +916.7 | +62.3 | +1150.3 | +21.7 | 0 | 7 | not run | `make pnr` |
+| `pnj_alloc_release` | 3,959 | 0 | 1,075 | +90.7 | +28.2 | +602.4 | +17.4 | 0 | 5 | not run | `make pnr` |
+| `pnj_alloc_issue` | 6,201 | 0 | 1,327 | +253.0 | +13.8 | +679.3 | +9.3 | 0 | 8 | not run | `make pnr` |
+| `pnj_alloc_lost` | 876 | 0 | 162 | +492.8 | +29.9 | +778.4 | +25.3 | 0 | 7 | not run | `make pnr` |
+| `pnj_trie_stage_s1` | 30,942 before layout | 438 | 2,263,200 | -4,791.6 after placement | not timed | not timed | not timed | not routed | 97, stopped | not run | `make pnr` |
+
+These units were not laid out in the time of this version: `pnj_rst_sync`, `pnj_trie_root`, `pnj_recirc`, `pnj_host_table`, `pnj_acl_search`, `pnj_acl_first`, `pnj_update_walk`, `pnj_update_plan`, `pnj_update_blocks`, `pnj_update_build`, `pnj_update_host`, `pnj_update_acl_scan`, `pnj_update_acl_stream`, `pnj_update_slots`, `pnj_alloc_class`, `pnj_alloc_serve`.
+
 ## Known issues
 
 - Under insert and delete churn the first NO_MEMORY came at 84.9% occupancy with seed 1 of
   `tb/alloc_fill`, under the 85% target, after two attempts at the allocator's placement. Seed 2 gives
   85.7%, and seeds 3 to 6, run by hand, gave 89.9%, 84.7%, 84.4% and 86.3%.
-- The whole block meets 575 MHz by only 7.1 ps by the layout estimate. Placement has not been run to
-  confirm it.
+- S1 at its shipped size (438 macros on a die of 1.64 by 1.38 mm) misses 575 MHz by 4.8 ns after
+  placement and was not routed, after two attempts (`make pnr`, log excerpt in `tools/logs`). The
+  worst paths cross the macro field twice within one cycle. A copy write takes the word read in the
+  cycle before (the copy forward of the stage) and broadcasts it to every macro of the other bank, and
+  the lookup read runs from the row select through the mux of a whole bank into the count and add.
+  Each crosses some 1.5 mm of wire, which no buffering covers in 1,739 ps, so the synthesis estimate of
+  +22.6 ps does not hold. In the first attempt, timing repair after the clock tree ran out of memory
+  at -3.4 ns. In the second, with repair skipped, global routing still had 620,505 tracks of overflow
+  after 11 of its 30 extra iterations and was stopped, because the macro buses can cross the columns
+  on M6 alone. A fix needs at least one more cycle of read latency in the RAM wrapper (the row select
+  and a mux level registered beside the macro rows, and a registered address fan-out), and the copy
+  write moved at least two slots after its read by the trie updater, since the forward cannot cross a
+  register. That is more than a change to the RAM wrappers, and S3, with as many compact macros,
+  would need the same, adding a cycle or more per pass to a lookup latency of 62 of the 64 cycles
+  allowed. It was not made here.
+- Not every module was laid out (see Layout). Seven modules that join units (`pnj_lpm`, `pnj_update`,
+  `pnj_alloc`, `pnj_update_trie`, `pnj_update_acl`, `pnj_acl`, `pnj_acl_classifier`) and the ACL
+  matcher are over 40,000 cells with their units, and would have to be laid out with their units as
+  blocks, or split further in the RTL. The root stage was laid out at the reduced depth, 4 of its 152
+  macros, because at full depth its read mux takes it to 44,457 cells.
 - The ACL cases are the longest of `make test`. Loading takes 10.1 million cycles for the 1,024 rules
   of `tb/acl_random_scan` (about 9,900 a rule, at about 2,000 slots each) and 3.6 million for the 255
   rules of `tb/acl_table_full`. A write stays within its slot figure but takes three to five cycles a
@@ -225,6 +355,6 @@ the macro rows of a bank, which placement buffers.
   allocator's exclusive ownership, the allocator sharing of the trie and ECMP updaters and the
   response bound at the block's ports are not proved. Each of these is checked by a concurrent
   assertion in every top-level case instead (see the verification plan, section Formal properties).
-- Not run on the final RTL: place and route, equivalence checking of the whole netlist and a
-  gate-level test. The testbench repeats some scaffolding between the unit testbenches that a shared
+- Not run on the final RTL: place and route of the whole block (only its units, see Layout),
+  equivalence checking of the whole netlist or of the routed units, and a gate-level test. The testbench repeats some scaffolding between the unit testbenches that a shared
   package would remove.
