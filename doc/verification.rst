@@ -425,40 +425,55 @@ target.
 
 The scheduler and reorder proofs read the package with ``SeqWidth = 2``, so
 the reorder buffer has four entries and the scheduler four credits. The
-package is written into the build folder by ``make formal``.
+allocator proof reads the package with ``MaxBlock = 4``, ``NumAlloc = 2`` and
+every reduced memory 32 words deep. Both packages are written into the build
+folder by ``make formal``.
 
-================ ================================ ============ =============
-Proof            Property                         Method       Depth
-================ ================================ ============ =============
-``defer``        a deferred free leaves the queue k-induction  5
-                 only after the commit slot of
-                 its command retired, once and in
-                 push order; an abort drops only
-                 the frees since the last commit;
-                 no group opens while every group
-                 is taken
-``wdata/credit`` a write-data FIFO is never       PDR          unbounded
-                 pushed full and never popped
-                 empty
-``wdata/data``   the word a write slot pops is    BMC          13
-                 the one pushed for that slot
-``sched/credit`` each lookup admitted once, none  k-induction  8
-                 held past the input queue,
-                 sequence numbers in issue
-                 order, never more slots out
-                 than reorder entries
-``sched/order``  lookups admitted in acceptance   BMC          28
-                 order
-``sched/bound``  an accepted lookup is admitted   BMC          24
-                 within 16 cycles
-``reorder``      retirement in admission order,   BMC          20
-                 each slot once with its own
-                 trie, host and ACL results, one
-                 credit per retirement, and a
-                 complete head retired within 3
-                 cycles while the resolver has
-                 room
-================ ================================ ============ =============
+================= ================================ ============ =============
+Proof             Property                         Method       Depth
+================= ================================ ============ =============
+``defer``         a deferred free leaves the queue k-induction  5
+                  only after the commit slot of
+                  its command retired, once and in
+                  push order; an abort drops only
+                  the frees since the last commit;
+                  no group opens while every group
+                  is taken
+``wdata/credit``  a write-data FIFO is never       PDR          unbounded
+                  pushed full and never popped
+                  empty
+``wdata/data``    the word a write slot pops is    BMC          13
+                  the one pushed for that slot
+``sched/credit``  each lookup admitted once, none  k-induction  8
+                  held past the input queue,
+                  sequence numbers in issue
+                  order, never more slots out
+                  than reorder entries
+``sched/order``   lookups admitted in acceptance   BMC          28
+                  order
+``sched/bound``   an accepted lookup is admitted   BMC          24
+                  within 16 cycles
+``reorder``       retirement in admission order,   BMC          20
+                  each slot once with its own
+                  trie, host and ACL results, one
+                  credit per retirement, and a
+                  complete head retired within 3
+                  cycles while the resolver has
+                  room
+``alloc/lists``   no word handed out while it is   BMC after a  271
+                  owned; tag writes only into      fixed start
+                  words the allocator holds; a
+                  release starts only on a whole
+                  block freed by a command whose
+                  commit slot has retired; words
+                  go back on a list or to a bump
+                  pointer only while the
+                  allocator holds them; every
+                  request answered within 24
+                  cycles of its own
+``alloc/release`` the same                         BMC after a  292
+                                                   fixed start
+================= ================================ ============ =============
 
 The sizes and environments are:
 
@@ -479,6 +494,36 @@ The sizes and environments are:
 * ``reorder``: ``pnj_reorder`` with 4 entries. Slots are admitted while a
   credit is free. Trie results come once per slot in any order, host and ACL
   results in admission order, each at least two cycles after admission.
+* ``alloc``: ``pnj_alloc`` with two allocatable memories (the root pool and the
+  wide RAM of S1) of 32 words each, blocks of at most 4 words, so that blocks
+  of 5 words or more go on the large list and the wide RAM keeps a reserve of
+  4, a relist log of 4 and a deferred-free queue of 4. Only the wide RAM, with
+  its two banks, is used. Its free-block tags are a 32-word RAM in the
+  harness, which the allocator reads and writes through its own slots,
+  carrier slots and returns, and whose words start with any value. A shadow
+  of every word holds it free, given to the open command, live, freed by the
+  open command, freed and committed, retired or being released.
+
+  The updater runs one command at a time, started while ``busy_o`` is low. It
+  frees whole live blocks and asks for 1 to 4 words, one at a time, commits
+  only once a build slot has written every word it was given (free mark 0)
+  and never after a refusal, and aborts only with no request open. The slot
+  issuer takes one slot a cycle, for the allocator, a build write, a carrier
+  slot with a rider, or the commit. Slots reach the memory in issue order
+  after any number of cycles through a queue of four, a commit slot retires
+  as it leaves, and a return may carry a parity error.
+
+  Both tasks start from reset with a fixed run of commands, with every slot
+  taken at once and every memory access a cycle later. It leaves blocks on
+  the lists between live blocks and words in both regions: [0,1], [4,5] and
+  [8,9] on the two-word list, so that a pop needs a refill, [21,23] on the
+  three-word list (a pair and the lead word below it, so its head is odd),
+  [12,17] on the large list (first on the four-word list, then merged with
+  [16,17]) and word 31 on the single list, with the gap at [26,29]. It ends
+  in cycle 257 with the allocator idle. ``alloc/release`` then frees [2,3]
+  and [10,11], which merge with list blocks on both sides, and ends in cycle
+  278, once the first of the two releases has unlinked its lower neighbour.
+  From there on every input is free for 14 cycles.
 
 No two reorder entries hold one sequence number because ``sched/credit``
 keeps the slots out within the four entries with consecutive sequence
@@ -487,14 +532,48 @@ checker ``admit_unique_a`` asserts it directly in simulation.
 
 Order in ``sched/order``, ``wdata/data`` and ``reorder`` needs the contents of
 the queues and register files, and neither k-induction without invariants on
-those arrays nor PDR closed within ten minutes, so these are bounded. Four
-properties are not proved:
+those arrays nor PDR closed within ten minutes, so these are bounded.
 
-* A block owned twice in the allocator. The allocator keeps its free lists in
-  the trie RAMs and reads links through maintenance slots, so a harness needs
-  a model of every allocatable memory, and the smallest configuration still
-  has 64 to 4,096 words per memory. The unit testbench checks it against a
-  bitmap of owned words, and ``owned_once_a`` in every top-level case.
+The allocator proof is bounded as well, and its free part is short. An
+inductive proof would need invariants that tie each list's head, next and
+count registers to the links held in the harness RAM, and these have not been
+written, so neither k-induction nor PDR was run on it. Bounded checking from
+reset with every input free reached 27 cycles in six minutes on an earlier
+version of the harness. That is short of the first release, which needs one
+command to take a block and a second to free it and have its commit slot
+retire, and which comes in cycle 140 of the fixed start. The fixed start moves
+the free cycles to states where the lists hold blocks. The properties are
+checked in every cycle of the fixed start too, but on that one trace only. The
+answer bound is longer than the free cycles, so the proof does not establish
+it.
+
+The cases that the free cycles reach were found by random simulation of the
+harness, 3,000 runs per task, each with the fixed start followed by random
+inputs for 14 cycles. The table gives the number of runs in which each case
+was seen.
+
+========================================== =============== =================
+Case in the free cycles                    ``alloc/lists`` ``alloc/release``
+========================================== =============== =================
+allocation answered                        1,683           0
+allocation from its own list               943             0
+allocation by a split, remainder pushed    920             0
+refill read sent                           308             0
+refill read riding in a carrier slot       7               0
+refill return taken                        6               0
+abort undone from the allocation log       34              0
+release started                            69              2,403
+release unlinking the next block of a list 0               2,928
+release pushing the merged block           0               2,520
+========================================== =============== =================
+
+Allocation from a bump pointer, a refused allocation, a return with a parity
+error, a list cut short by a bad link, an unlink from the middle of a list
+and an answer taking over 10 cycles of its own were not seen in the free
+cycles of either task.
+
+Three properties are not proved:
+
 * The trie and ECMP updaters driving the allocator request in one cycle. The
   exclusion comes from the decoder running one command at a time, and a
   harness would need both updaters whole.
@@ -522,16 +601,25 @@ reorder               ``pnj_reorder``        ``admit_unique_a``,
 response              ``pnj_lpm``            ``rsp_order_a``, ``rsp_bound_a``
 write data            every write-data FIFO  ``push_room_a``, ``pop_word_a``
 deferred free         ``pnj_alloc_defer``    ``release_after_retire_a``
-allocator             ``pnj_alloc``          ``owned_once_a``
+allocator             ``pnj_alloc``          ``owned_once_a``,
+                                             ``release_retired_a``,
+                                             ``write_unowned_a``,
+                                             ``answer_bound_a``
 allocator sharing     ``pnj_update``         ``one_requester_a``,
                                              ``answer_owner_a``
 ===================== ====================== ==================================
 
 ``rsp_bound_a`` allows 512 cycles from acceptance to response while
 ``rsp_ready_i`` stays high. That covers 152 lookups outstanding drained at one
-a cycle, a recirculated lookup's two passes and the input queue. The
-allocator checker holds a block owned from its allocation until the commit
-slot of the command that freed it retires, or until its own command aborts.
+a cycle, a recirculated lookup's two passes and the input queue.
+
+The allocator checker holds a block owned from its allocation until the
+release of the free that names it starts, or until its own command aborts. A
+release must name a block freed by a command whose commit slot has retired.
+The answer bound counts the cycles between a request's acceptance and its
+answer in which no allocator slot waits for the slot issuer, no allocator read
+is in flight and no refill of another memory is under way. ``answer_bound_a``
+and the proof both allow 24 such cycles.
 
 Cover points
 ------------
@@ -549,7 +637,7 @@ Cover points
 * release held by a build, allocation held by a release
 * reserve used by a delete
 * wide node left in place of a compact one
-* every status and every malformed reason
+* every status but UNSUPPORTED, and every malformed reason
 * parity error in every memory, by a lookup and by an update
 * ECMP member at index 0 and at count-1, count 1 and 64
 * host hit from each way and from the stash, displacement path of four moves
@@ -609,12 +697,18 @@ wide_for_compact             the walker finds a wide node in place of a
 Regression runs
 ---------------
 
-CI runs ``make lint test elab mutants coverage`` on a fresh clone. ``make
-test`` runs the unit and top-level tests, ``make lint`` and ``make elab`` the
-static checks, ``make mutants`` the mutation table and ``make coverage`` the
-coverage check below. ``make formal`` runs the bounded proofs. ``make synth``
+CI runs ``make lint test elab formal mutants coverage`` on a fresh clone.
+``make test`` runs the unit and top-level tests, ``make lint`` and ``make
+elab`` the static checks, ``make formal`` the proofs, ``make mutants`` the
+mutation table and ``make coverage`` the coverage check below. ``make synth``
 synthesizes the whole block outside CI. Place and route has no make target
 yet.
+
+Every case of ``make test`` runs once in each simulator, with seed 1 in
+Verilator, whose runs give the coverage data, and seed 2 in the team
+simulator. Each case therefore sees both seeds and both simulators in two
+runs. ``SEEDS`` overrides the split: ``make test SEEDS="1 2"`` runs both
+seeds in both simulators, as ``make test-long`` does.
 
 Within ``make test`` the longest random and load cases run with smaller
 counts. ``make test-long`` runs the same cases outside CI at the counts of
@@ -629,9 +723,80 @@ acl_update_slots   64 rules (130 boundaries 254 rules (508 boundaries per
                                             derived worst case
 ================== ======================== ==============================
 
-Every seed of a case is a job of its own, and the slowest cases are started
-first. The Verilator build of the top-level testbench is shared by all its
-cases and by the coverage check.
+Every run is a job of its own, and the slowest runs are started first, so
+that no long run is left alone at the end. Each testbench is built once for
+Verilator and the build is shared by all its cases, while the team simulator
+compiles each run on its own (see ``tools/``). A mutation row runs its test
+with seed 1, and with seed 2 only when seed 1 does not kill the mutant. Its
+test is the fastest case found to kill it.
+
+Every job prints its wall and CPU seconds on its status line and leaves them
+in a ``.time`` file beside its log. ``make times`` sums them per target of the
+last run, and ``.ci/run`` prints that table at the end.
+
+Gate-level test
+---------------
+
+``make gate`` runs outside CI. It synthesizes ``pnj_lpm`` whole in the test
+configuration (``Reduced = 1``) with its RAM macros, and runs one case of the
+top-level testbench on the netlist with the ASAP7 RVT cell models and the
+macro models of ``dv/models``. The run has no timing, and nothing is given a
+start value, so every flop and macro word starts unknown. The case is
+``mixed_churn`` with 20 prefixes and 24 updates by default (``GATE_CASE``,
+``GATE_ARGS``). It loads the prefixes, then adds and deletes routes, host
+routes, ACL rules and ECMP groups through the command port among lookups,
+with a reset in the middle, and checks every lookup and completion against
+the reference model. The target fails unless the case passes and at least
+one route add, host add, ACL rule write and ECMP group write has completed
+OK.
+
+The gate-level file list ``dv/gate/tb.f`` defines ``PNJ_GATE``. The
+testbench top then instantiates the netlist without the ``Reduced``
+parameter and leaves out the backdoor and the checkers, which reach into the
+RTL hierarchy. These checks do not run at gate level:
+
+=============================== =============================================
+Check                           Reason
+=============================== =============================================
+assertions inside RTL modules   synthesis drops them
+checkers of ``dv/checkers``     bound to RTL modules and signals that the
+(scheduler order, reorder,      flat netlist does not have
+write-data FIFOs, deferred
+free, allocator ownership and
+sharing)
+response order and response     bound to ``pnj_lpm`` through its RTL ports;
+bound                           the scoreboard still matches every response
+                                to its lookup by tag, but the 512-cycle bound
+                                is not checked
+backdoor reads, walks and       no RTL hierarchy; a case that uses the
+parity injection                backdoor fails
+line and branch coverage        counted in Verilator only
+=============================== =============================================
+
+At the first release of the reset the testbench prints how many bits of the
+response, completion and APB read data are still unknown, which shows that
+the netlist did start unknown. From then on, every cycle out of reset checks
+that the control outputs are known: ``req_ready_o``, ``rsp_valid_o``,
+``cmd_tready_o``, ``cpl_tvalid_o``, ``apb_pready_o``, ``apb_pslverr_o`` and
+``irq_o``. The check runs again at every later release of the reset, and the
+case fails if no cycle was checked.
+
+Equivalence
+-----------
+
+Synthesized and routed netlists are proven equal to their RTL outside CI,
+with every RAM macro compared at its pins. The proof starts from a reset held
+for one cycle. Where the RTL leaves a value open, such as a read past the end
+of an array or an assigned x, the netlist may hold any value. Only a proof
+passes, and a run that ends without an answer fails.
+
+``make equiv-synth`` synthesizes each unit of ``EQUIV_UNITS`` alone and
+proves its netlist. The default list is the ACL rule updater and the
+allocator in parts. The allocator is too large to prove whole, so its own
+logic is proven with every sub-module left a black box, and each sub-module
+is proven alone, the size class once for each of its 13 sets of parameters.
+``make equiv UNITS="..."`` proves the routed netlists of the layout units,
+with the parameters that each unit takes in the block.
 
 Coverage
 --------
@@ -639,14 +804,15 @@ Coverage
 The top-level testbench is built for Verilator with line coverage, which
 gives both line and branch points, and each Verilator run of a case of
 ``dv/tb/tests.txt`` in ``make test`` writes its own coverage data. ``make
-coverage`` merges the data of every case and seed, counts each point of
+coverage`` merges the data of every case, counts each point of
 ``rtl/`` once per source position over all instances, and fails when fewer
 than 90% of the line points or of the branch points are hit. It also sums the
 ``COVER`` counts of the same runs and fails on any count of the list above
-that stays at 0. The families of that list are taken in full: every status,
-the malformed reasons 1 to 8, the memory classes ``vrf``, ``root``,
-``wide_node``, ``compact_node``, ``result``, ``ecmp``, ``host`` and ``acl``,
-and the seven command kinds. The full-size case is not measured.
+that stays at 0. The families of that list are taken in full: the seven
+statuses other than the reserved UNSUPPORTED, the malformed reasons 1 to 8,
+the memory classes ``vrf``, ``root``, ``wide_node``, ``compact_node``,
+``result``, ``ecmp``, ``host`` and ``acl``, and the seven command kinds. The
+full-size case is not measured.
 
 Exclusions are listed in ``dv/coverage_waivers.tsv``, one per line after a
 header line, in three columns separated by tabs:
