@@ -272,29 +272,37 @@ address searches come to 50,072 cells each) and the other first-match encoders.
 
 ### Results
 
-Figures of `make pnr` on this version of the RTL, at 1,739 ps. Slacks are in ps, the die area in um2,
-and the run time is that of synthesis and layout of the unit on one or two threads of a heavily shared
-machine. The routed netlist of a unit is `build/pnr/UNIT/results/asap7/UNIT/base/6_final.v`. The
-equivalence of the routed netlists to the RTL has not been checked yet.
+Figures of `make pnr` at 1,739 ps. Cells are counted after layout, with the buffers and clock tree
+that it added. Slacks are in ps and the die area in um2. The run time is that of synthesis and layout
+of the unit on one or two threads of a machine loaded far past its eight cores. The routed netlist of a
+unit is `build/pnr/UNIT/results/asap7/UNIT/base/6_final.v`, and the equivalence column gives the
+checks of the next section.
+
+Most units were synthesized from the RTL before the removal of constant registers was merged, which
+changed the scheduler, the VRF table, the root, the trie stages, the result stage, the host table, the
+reorder buffer's register files, the next-hop resolver, the decoder, the ECMP updater and the host
+updater's slot logic. Every unit in the table was synthesized from the RTL before that merge.
 
 | Unit | Cells | Macros | Die area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Minutes | Equivalence | Target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `pnj_regs` | 25,693 | 0 | 8,171 | +31.4 | +78.8 | +751.9 | +27.5 | 0 | 9 | not run | `make pnr` |
-| `pnj_sched` | 30,926 | 0 | 9,194 | +163.3 | +59.1 | +819.7 | +18.0 | 0 | 11 | not run | `make pnr` |
-| `pnj_vrf_table` | 7,525 | 4 | 36,000 | +428.2 | +74.1 | +932.2 | +27.0 | 0 | 8 | not run | `make pnr` |
-| `pnj_result_stage` | 8,836 | 10 | 93,600 | +223.9 | +89.5 | +841.0 | +35.2 | 0 | 7 | not run | `make pnr` |
-| `pnj_reorder` | 39,160 | 2 | 11,144 | +150.6 | +71.0 | +800.9 | +27.7 | 0 | 20 | not run | `make pnr` |
+| `pnj_regs` | 25,693 | 0 | 8,171 | +31.4 | +78.8 | +751.9 | +27.5 | 0 | 9 | proven | `make pnr` |
+| `pnj_sched` | 30,926 | 0 | 9,194 | +163.3 | +59.1 | +819.7 | +18.0 | 0 | 11 | proven | `make pnr` |
+| `pnj_vrf_table` | 7,525 | 4 | 36,000 | +428.2 | +74.1 | +932.2 | +27.0 | 0 | 8 | proven | `make pnr` |
+| `pnj_result_stage` | 8,836 | 10 | 93,600 | +223.9 | +89.5 | +841.0 | +35.2 | 0 | 7 | proven | `make pnr` |
+| `pnj_host_table` | 48,637 | 54 | 307,400 | +133.3 | +63.3 | +819.8 | +17.8 | 0 | 47 | not run | `make pnr` |
+| `pnj_reorder` | 39,160 | 2 | 11,144 | +150.6 | +71.0 | +800.9 | +27.7 | 0 | 20 | proven | `make pnr` |
 | `pnj_nexthop` | 10,146 | 7 | 114,000 | +163.8 | +58.8 | +825.5 | +25.3 | 0 | 12 | not run | `make pnr` |
 | `pnj_update_decode` | 7,537 | 0 | 2,099 | +275.5 | +28.4 | +874.5 | +12.5 | 0 | 15 | not run | `make pnr` |
+| `pnj_update_blocks` | 9,286 | 0 | 2,057 | +320.1 | +52.5 | +780.1 | +19.8 | 0 | 16 | not run | `make pnr` |
 | `pnj_update_ecmp` | 9,694 | 0 | 26,736 | +500.3 | -111.7 | +980.6 | -61.4 | 0 | 9 | not run | `make pnr` |
-| `pnj_alloc_relist` | 8,790 | 0 | 2,925 | +106.2 | +60.8 | +583.3 | +25.0 | 0 | 10 | not run | `make pnr` |
-| `pnj_alloc_defer` | 8,304 | 0 | 3,019 | +916.7 | +62.3 | +1150.3 | +21.7 | 0 | 7 | not run | `make pnr` |
+| `pnj_alloc_relist` | 8,790 | 0 | 2,925 | +106.2 | +60.8 | +583.3 | +25.0 | 0 | 10 | proven | `make pnr` |
+| `pnj_alloc_defer` | 8,304 | 0 | 3,019 | +916.7 | +62.3 | +1150.3 | +21.7 | 0 | 7 | proven | `make pnr` |
 | `pnj_alloc_release` | 3,959 | 0 | 1,075 | +90.7 | +28.2 | +602.4 | +17.4 | 0 | 5 | not run | `make pnr` |
 | `pnj_alloc_issue` | 6,201 | 0 | 1,327 | +253.0 | +13.8 | +679.3 | +9.3 | 0 | 8 | not run | `make pnr` |
 | `pnj_alloc_lost` | 876 | 0 | 162 | +492.8 | +29.9 | +778.4 | +25.3 | 0 | 7 | not run | `make pnr` |
 | `pnj_trie_stage_s1` | 30,942 before layout | 438 | 2,263,200 | -4,791.6 after placement | not timed | not timed | not timed | not routed | 97, stopped | not run | `make pnr` |
 
-These units were not laid out in the time of this version: `pnj_rst_sync`, `pnj_trie_root`, `pnj_recirc`, `pnj_host_table`, `pnj_acl_search`, `pnj_acl_first`, `pnj_update_walk`, `pnj_update_plan`, `pnj_update_blocks`, `pnj_update_build`, `pnj_update_host`, `pnj_update_acl_scan`, `pnj_update_acl_stream`, `pnj_update_slots`, `pnj_alloc_class`, `pnj_alloc_serve`.
+These units were not laid out in the time of this version: `pnj_rst_sync`, `pnj_trie_root`, `pnj_recirc`, `pnj_acl_search`, `pnj_acl_first`, `pnj_update_walk`, `pnj_update_plan`, `pnj_update_build`, `pnj_update_host`, `pnj_update_acl_scan`, `pnj_update_acl_stream`, `pnj_update_slots`, `pnj_alloc_class`, `pnj_alloc_serve`.
 
 ## Gate level and equivalence
 
@@ -333,8 +341,9 @@ cycle. Times are wall times with two threads on a machine loaded well past its e
   worst paths cross the macro field twice within one cycle. A copy write takes the word read in the
   cycle before (the copy forward of the stage) and broadcasts it to every macro of the other bank, and
   the lookup read runs from the row select through the mux of a whole bank into the count and add.
-  Each crosses some 1.5 mm of wire, which no buffering covers in 1,739 ps, so the synthesis estimate of
-  +22.6 ps does not hold. In the first attempt, timing repair after the clock tree ran out of memory
+  Each crosses some 1.5 mm of wire, which no buffering covers in 1,739 ps, so the synthesis estimate
+  (+22.6 ps on the RTL before the removal of constant registers, from which S1 was laid out) does not
+  hold. In the first attempt, timing repair after the clock tree ran out of memory
   at -3.4 ns. In the second, with repair skipped, global routing still had 620,505 tracks of overflow
   after 11 of its 30 extra iterations and was stopped, because the macro buses can cross the columns
   on M6 alone. A fix needs at least one more cycle of read latency in the RAM wrapper (the row select
