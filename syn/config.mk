@@ -1,4 +1,5 @@
-# stock OpenROAD-flow-scripts on asap7; a unit alone is taken with DESIGN_NAME set to its module
+# stock OpenROAD-flow-scripts on asap7; a unit alone is taken with DESIGN_NAME set to its module and
+# DESIGN_NICKNAME to the unit
 PROJECT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export DESIGN_NAME ?= pnj_lpm
@@ -24,5 +25,61 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.60
+# pins on every track of two layers each way
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# the floorplan step drops the placer's variables, so its hook reads the layers from here
+export PIN_LAYERS = $(IO_PLACER_H) $(IO_PLACER_V)
+
+# hooks
+export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/reset_timing.tcl
+export POST_CTS_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
+export PRE_FLOORPLAN_TCL = $(PROJECT_ROOT)/syn/unit_floorplan.tcl
+export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/unit_report.tcl
+
+# Every unit with macros has them placed in columns (syn/macro_columns.tcl). The channel between two
+# facing pin edges is sized for the read and write buses of a 256x256 macro.
+MACRO_UNITS := pnj_vrf_table pnj_trie_root pnj_trie_stage_s1 pnj_result_stage pnj_host_table pnj_acl_search \
+  pnj_reorder pnj_nexthop
+export MACRO_CHANNEL ?= 14
+export MACRO_GAP ?= 1
+
+# Cores of the larger macro units are sized by hand for their columns. S1 takes 21 columns of 2048x39
+# and 4 of 256x256 on each side, 8 and 16 high.
+ifeq ($(DESIGN_NICKNAME),pnj_trie_stage_s1)
+  export DIE_AREA = 0 0 1640 1380
+  export CORE_AREA = 10.044 10.260 1630.044 1370.250
+  # S1 misses by some 4 ns after placement, far beyond what repair can recover, and its repair after
+  # the clock tree ran out of memory. Timing repair is skipped so that the layout is routed and its
+  # routing can be judged.
+  export SKIP_CTS_REPAIR_TIMING = 1
+  export SKIP_INCREMENTAL_REPAIR = 1
+endif
+ifeq ($(DESIGN_NICKNAME),pnj_host_table)
+  export DIE_AREA = 0 0 580 530
+  export CORE_AREA = 10.044 10.260 570.024 520.020
+endif
+ifeq ($(DESIGN_NICKNAME),pnj_result_stage)
+  export DIE_AREA = 0 0 260 360
+  export CORE_AREA = 10.044 10.260 250.020 350.190
+endif
+ifeq ($(DESIGN_NICKNAME),pnj_vrf_table)
+  export DIE_AREA = 0 0 180 200
+  export CORE_AREA = 10.044 10.260 170.046 190.080
+endif
+ifeq ($(DESIGN_NICKNAME),pnj_nexthop)
+  export DIE_AREA = 0 0 300 380
+  export CORE_AREA = 10.044 10.260 290.034 370.170
+endif
+
+ifneq ($(filter $(DESIGN_NICKNAME),$(MACRO_UNITS)),)
+  export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_columns.tcl
+  export PLACE_DENSITY ?= 0.50
+  ifeq ($(DIE_AREA),)
+    export CORE_UTILIZATION ?= 50
+  endif
+else
+  export CORE_UTILIZATION ?= 40
+  export PLACE_DENSITY ?= 0.60
+endif
