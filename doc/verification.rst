@@ -395,20 +395,30 @@ bits per prefix, all nine      printed           ``make figures``
 IPv4 cases and IPv6 cases
 occupancy at first allocation  at least 85%      ``make figures``
 failure
-capacity cases A and B         every prefix      none yet (``make test``
-                               loaded, every     at 256 prefixes)
-                               lookup right
+capacity cases A and B         every prefix      ``make figures-full``
+                               loaded, every     (``capacity_single_vrf``,
+                               lookup right,     ``capacity_spread_vrf``),
+                               occupancy within  not yet run to the end
+                               the derivation
 line and branch coverage       90%               ``make coverage``
 ============================== ================= ===========================
 
-No target loads capacity cases A and B at their full size yet. ``make test``
-loads each at 256 prefixes in the reduced configuration
-(``capacity_single_vrf``, ``capacity_spread_vrf``), and ``full_size`` loads
-case B cut to 512 prefixes in the shipped configuration.
+``make test`` loads capacity cases A and B at 256 prefixes in the reduced
+configuration (``capacity_single_vrf``, ``capacity_spread_vrf``), and
+``full_size`` loads case B cut to 512 prefixes in the shipped configuration.
 
 ``make figures-full`` runs the long versions outside CI: both rate runs over
-200,000 cycles, and memory per prefix of the nine IPv4 cases at 262,144
-prefixes each in the default configuration, loaded through the command port.
+200,000 cycles, memory per prefix of the nine IPv4 cases and the IPv6 case at
+``FULL_COUNT`` prefixes each (262,144 unless set), and capacity cases A and B
+at ``FULL_CAPACITY`` IPv4 prefixes (262,144 unless set, with a quarter as many
+IPv6 prefixes), all in the default configuration and loaded through the
+command port. A capacity case loads every IPv4 prefix first and prints the
+trie and result bits per IPv4 prefix at that point. It prints the occupancy of
+every memory against the capacity derivation of the architecture at 16,384
+prefixes and at each doubling, and at the end, where a memory past the
+derivation's occupancy by more than its rounding (0.05%) fails the case. It
+then looks up three addresses per prefix against the model and walks the
+tables.
 
 Formal properties
 -----------------

@@ -70,7 +70,7 @@ make coverage            # line and branch coverage of rtl/ and the cover points
 make times               # CPU and wall minutes per target of the last run, from the .time file of each job
 make test-long           # the long ACL cases at their full counts, both simulators (outside CI)
 make figures             # the measurement cases of the top-level testbench, FIGURE lines
-make figures-full        # the 200,000-cycle rate runs and the memory runs at 262,144 prefixes (outside CI)
+make figures-full        # the 200,000-cycle rate runs, the memory runs and capacity cases A and B (outside CI)
 make host-fill           # the host table filled at full size, four seeds (outside CI)
 make model               # Murphi models of the slot protocol (outside CI)
 make synth-stage         # one trie stage and the root, alone, at 575 MHz
@@ -372,10 +372,16 @@ cycle. Times are wall times with two threads on a machine loaded well past its e
   once ran past the 1,200 s test time-out, so `make test` runs it with 256 rules and
   `tb/acl_update_slots` with 64. The full counts are left to `make test-long`, whose time-out is two
   hours.
-- Of the nine 262,144-prefix memory runs of `make figures-full`, only the /24-concentrated random-step
-  case has been made. It loaded 262,144 prefixes through the command port in 12,481 s in Verilator
-  (about 310 cycles a prefix), on the RTL as it stood before this version's splits and timing changes,
-  and was not repeated on the final RTL.
+- The capacity cases A and B have not been loaded at their full count (262,144 IPv4 and 65,536 IPv6
+  prefixes). Their runs (`make figures-full FULL_SIMULATOR=verilator FULL_RUNS="capacity_single_vrf
+  capacity_spread_vrf"`) were started on the RTL at the start of this version and stopped before their
+  first report at 16,384 prefixes, on a machine shared with eight other jobs. A route add takes about
+  360 cycles in the shipped configuration (179,060 cycles for 500 prefixes of the /24-concentrated
+  random-step case), and the shipped Verilator model runs about 6,000 cycles a second on one free core,
+  so one capacity run needs about 118 million cycles, or some five and a half hours. The nine IPv4
+  cases and the IPv6 case at 32,768 prefixes each (about 33 minutes each on a free core) were stopped
+  the same way. Of the nine 262,144-prefix memory runs only the /24-concentrated random-step case has
+  been made, on the RTL before the splits and timing changes of the last two versions.
 - The ACL rule updater, the host updater, the route update planner, the allocator and the top level
   were split into sub-modules, so that no RTL file is over 600 lines of logic. The equivalence checker
   proved the host split and the top-level split equivalent to the single modules, the latter with every
