@@ -325,8 +325,7 @@ the test configuration was stopped when the shared machine ran out of memory.
 
 Netlists proven equal to their RTL, with the RAM macros compared at their pins, after a reset of one
 cycle. Times are wall times with one or two threads on a machine loaded well past its eight cores. The
-routed netlists were laid out from the RTL as it stood before this version's removal of dead logic and
-its one-bank member RAM.
+routed next-hop resolver was laid out from the RTL before its member RAM became one bank.
 
 | Netlist | Cells | Result | Time | Make target |
 |---|---|---|---|---|
@@ -335,7 +334,7 @@ its one-bank member RAM.
 | allocator logic outside its sub-modules | 8,435 | proven | 44 s | `make equiv-synth` |
 | allocator sub-modules, six, each alone | 370 to 7,729 | proven | 8 to 32 s | `make equiv-synth` |
 | allocator size class, 13 sets of parameters, each alone | 14,510 to 26,213 | proven | 58 to 532 s | `make equiv-synth` |
-| routed `pnj_regs`, `pnj_sched`, `pnj_reorder`, `pnj_vrf_table`, `pnj_result_stage`, `pnj_alloc_relist`, `pnj_alloc_defer`, `pnj_alloc_issue`, `pnj_alloc_release` | 3,959 to 39,162 | proven against the RTL they were laid out from and against this version's | 6 to 534 s | `make equiv UNITS="..."` |
+| routed `pnj_regs`, `pnj_sched`, `pnj_reorder`, `pnj_vrf_table`, `pnj_result_stage`, `pnj_host_table`, `pnj_update_decode`, `pnj_update_ecmp`, `pnj_update_blocks`, `pnj_alloc_relist`, `pnj_alloc_defer`, `pnj_alloc_issue`, `pnj_alloc_release`, `pnj_alloc_lost` | 876 to 48,691 | proven against this version's RTL | 6 to 80 s | `make equiv UNITS="..."` |
 | routed `pnj_nexthop` | 10,153 | proven against the RTL it was laid out from; against this version's, no answer (exit 2), because its member RAM has a bank more | 14 s | `make equiv UNITS=pnj_nexthop` |
 
 ## Known issues
@@ -428,7 +427,7 @@ its one-bank member RAM.
 - Only one short gate-level case has been run, on one seed, and not on the RTL of this version. The
   gate-level run checks lookups and completions against the model but not the assertions and checkers
   of the RTL (see the verification plan, Gate-level test). No equivalence check of the whole block's
-  netlist has been run, and of the routed units only the ten in the table above were checked. The
+  netlist has been run, and of the routed units only the fifteen in the table above were checked. The
   next-hop resolver must be laid out again from this version's RTL and proven.
 - The testbench repeats some scaffolding between the unit testbenches that a shared package would
   remove.
