@@ -310,15 +310,13 @@ These units were not laid out in the time of this version: `pnj_rst_sync`, `pnj_
 
 `make gate` synthesizes the whole block in the test configuration and runs one top-level case on the
 netlist from an unknown start, without the RTL's assertions, checkers and backdoor. The last run was
-made with `tb/mixed_churn` cut to 20 prefixes and 24 updates, seed 1, on the RTL before this version's
-removal of dead logic, with the one-bank member RAM already in. A synthesis of this version's RTL in
-the test configuration was stopped when the shared machine ran out of memory.
+made on the RTL of this version, with `tb/mixed_churn` cut to 20 prefixes and 24 updates, seed 1.
 
 | Figure | Value |
 |---|---|
-| Cells of the netlist of the test configuration | 1,114,935, of which 233,186 are registers |
-| Setup slack of that netlist, layout estimate | +36.2 ps |
-| Gate-level case `mixed_churn`, 106,672 cycles with a reset in the middle | passed in 1,302 s |
+| Cells of the netlist of the test configuration | 1,116,364, of which 233,095 are registers |
+| Setup slack of that netlist, layout estimate | +38.0 ps |
+| Gate-level case `mixed_churn`, 106,672 cycles with a reset in the middle | passed in 1,332 s |
 | Commands completed OK in it | 23 route adds, 2 host adds, 7 ACL rule writes, 1 ECMP group write |
 | Control outputs unknown out of reset | none, over 106,656 cycles |
 | Unknown at the first release of reset | 59 of 59 response bits, 34 of 64 completion bits |
@@ -424,10 +422,10 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
 - The allocator's netlist was proven in parts, each synthesized alone. The flat netlist of the whole
   allocator was not proven, because the checker ran out of memory on it, with a budget of 6 GB and,
   in an earlier run, at 9 GB.
-- Only one short gate-level case has been run, on one seed, and not on the RTL of this version. The
-  gate-level run checks lookups and completions against the model but not the assertions and checkers
-  of the RTL (see the verification plan, Gate-level test). No equivalence check of the whole block's
-  netlist has been run, and of the routed units only the fifteen in the table above were checked. The
-  next-hop resolver must be laid out again from this version's RTL and proven.
+- Only one short gate-level case has been run, on one seed. The gate-level run checks lookups and
+  completions against the model but not the assertions and checkers of the RTL (see the verification
+  plan, Gate-level test). No equivalence check of the whole block's netlist has been run, and of the
+  routed units only the fifteen in the table above were checked. The next-hop resolver must be laid
+  out again from this version's RTL and proven.
 - The testbench repeats some scaffolding between the unit testbenches that a shared package would
   remove.
