@@ -212,12 +212,30 @@ the macro rows of a bank, which placement buffers.
 - The allocator meets 575 MHz by only 7.9 ps when synthesized alone, on the path from the request
   size through the plan of every memory. The same logic before the split missed by 24.9 ps on that
   path.
-- CI aims at half an hour, which has not been shown. The last run of `.ci/run`, on a fresh clone of
-  the commit before the last test, mutation-table and coverage-table fixes, took 57.2 minutes on a
-  machine that was also running a whole-block synthesis and a 262,144-prefix memory run. In it lint
-  and elab were clean, the proofs passed (7 of 7), `make test` gave 358 runs passed and 4 failed, the
-  mutants 56 killed, 2 waived and 6 not killed, and coverage reached 99.1% of lines and 98.1% of
-  branches but failed on an exclusion whose line had gone.
+- CI must end within 120 minutes on two cores, and aims at 30 minutes and at most 200 CPU minutes on
+  eight. Neither aim has been shown. The run before the changes here took 44.7 minutes on eight cores
+  and 345 CPU minutes. Since then each case runs once in each simulator instead of twice, a mutant
+  stops at the first seed that kills it, and the mutants' build check elaborates only the mutated
+  module in Verilator (the whole testbench took 489 s of CPU time for each ACL updater row). Measured on an
+  eight-core machine shared with other runs (load average 40 to 90), from the status lines and `make
+  times`: lint took 0.9 CPU minutes, elab 0.1, the seven proofs 3.1 and the 64 mutation rows 12.0 (with
+  two jobs, before the mutant fixes below). The Verilator builds of the top-level testbench take 12.7 CPU minutes with coverage and
+  11.6 at full size, and a unit build about half a minute. A whole `.ci/run` with eight jobs on a fresh
+  clone of this branch was started on the same machine and had not ended after 50 minutes, so
+  the totals of `make test` and of the run are still to be measured.
+- `make mutants` fails on four rows, which earlier runs counted as killed. The team simulator refuses
+  to compile the mutants of rows 10, 24 and 59 (a value assigned to an enum without a cast), which
+  Verilator accepts, so these rows killed nothing and must be redrawn. Row 44 was killed only because
+  the mutant's tree lacked `sw/`, so that the testbench's C sources did not compile. With `sw/` it
+  survives `tb/route_edges`, `unit/update_trie`, `tb/route_churn`, `tb/last_prefix_shrink` and
+  `tb/mixed_churn`, and it needs a case that replaces the result of a prefix held in a compact leaf
+  and looks it up.
+- An earlier run of `.ci/run`, on a fresh clone of the commit before the last test, mutation-table
+  and coverage-table fixes, took 57.2 minutes on a machine that was also running a whole-block
+  synthesis and a 262,144-prefix memory run. In it lint and elab were clean, the proofs passed (7 of
+  7), `make test` gave 358 runs passed and 4 failed, the mutants 56 killed, 2 waived and 6 not killed,
+  and coverage reached 99.1% of lines and 98.1% of branches but failed on an exclusion whose line had
+  gone.
 - The four failed runs were one seed each of `tb/add_delete_back_to_back` and `tb/host_reset_mid_move`
   in both simulators, because a scenario they claim depended on chance: a commit landing between two
   lookups, and a reset landing inside a host add. Both cases now keep going until the scenario is
