@@ -240,6 +240,8 @@ route_delete_twice       every IPv6 length on one path in VRF 4095 and deep
                          prefixes of the path added again, each deleted twice
                          back to back, with NOT_FOUND for the second delete
 route_replace            add of an existing prefix under traffic
+route_replace_leaf       two prefixes of one stride alone in a node, each
+                         result replaced in turn, both looked up after each
 acl_in_use               write to a valid rule index
 acl_delete_rewrite       delete, repeated delete and rewrite of one index, and
                          a delete and a write of it back to back under traffic

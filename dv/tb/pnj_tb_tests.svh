@@ -746,6 +746,52 @@ class pnj_tests;
     walk_check("after the deletes");
   endtask
 
+  // two prefixes of one stride in a node of their own, each result replaced in turn
+  task test_route_replace_leaf();
+    start();
+    backpressure();
+    for (int round = 0; round < plusarg_int("rounds", 24) && !env.abort; round++) begin
+      bit family = 1'(round % 2);
+      int depth = env.range(1, family ? 10 : 4);
+      int first = 8 + 6 * (depth - 1);
+      int short_len = first + env.range(1, 5);
+      int long_len = env.range(short_len + 1, first + 6);
+      int vrf = env.range(0, 4095);
+      logic [127:0] base = random_prefix(family, family ? 128 : 32);
+      route_t pair[2];
+      pnj_command c;
+      pair[0] = route(vrf, family, short_len, base);
+      pair[1] = route(vrf, family, long_len, base);
+      foreach (pair[i]) begin
+        c = route_add(id(), family, vrf, pair[i].len, pair[i].prefix, random_result());
+        c.expect_completion(StOk);
+        load(c);
+      end
+      settle();
+      foreach (pair[i]) look_around(vrf, family, pair[i].len, pair[i].prefix);
+
+      // replace one result at a time and look up both prefixes after each
+      for (int k = 0; k < 2; k++) begin
+        int which = (round / 2) % 2 == 0 ? k : 1 - k;
+        c = route_add(id(), family, vrf, pair[which].len, pair[which].prefix, random_result());
+        c.expect_completion(StOk);
+        load(c);
+        settle();
+        foreach (pair[i]) look_around(vrf, family, pair[i].len, pair[i].prefix);
+      end
+      walk_check($sformatf("round %0d", round));
+
+      foreach (pair[i]) begin
+        c = route_delete(id(), family, vrf, pair[i].len, pair[i].prefix);
+        c.expect_completion(StOk);
+        load(c);
+      end
+      settle();
+    end
+    walk_check("after the rounds");
+    check_counters();
+  endtask
+
   task test_route_delete_twice();
     route_t path[$];
     route_t deep[$];
@@ -2118,6 +2164,7 @@ class pnj_tests;
       "route_basic": test_route_basic();
       "route_edges": test_route_edges();
       "route_delete_twice": test_route_delete_twice();
+      "route_replace_leaf": test_route_replace_leaf();
       "default_delete_traffic": test_default_delete_traffic();
       "add_delete_back_to_back": test_add_delete_back_to_back();
       "capacity_single_vrf": test_capacity();

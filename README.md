@@ -310,7 +310,8 @@ These units were not laid out in the time of this version: `pnj_rst_sync`, `pnj_
 
 `make gate` synthesizes the whole block in the test configuration and runs one top-level case on the
 netlist from an unknown start, without the RTL's assertions, checkers and backdoor. The last run was
-made on the RTL of this version, with `tb/mixed_churn` cut to 20 prefixes and 24 updates, seed 1.
+made on the RTL before the removal of constant registers and of the member copy path, with
+`tb/mixed_churn` cut to 20 prefixes and 24 updates, seed 1.
 
 | Figure | Value |
 |---|---|
@@ -358,6 +359,8 @@ cycle. Times are wall times with two threads on a machine loaded well past its e
   register. That is more than a change to the RAM wrappers, and S3, with as many compact macros,
   would need the same, adding a cycle or more per pass to a lookup latency of 62 of the 64 cycles
   allowed. It was not made here.
+- `pnj_update_ecmp` misses hold after routing, by 111.7 ps at WC and 61.4 ps at BC (`make pnr`). It
+  was laid out once, and the hold miss has not been looked into.
 - Not every module was laid out (see Layout). Seven modules that join units (`pnj_lpm`, `pnj_update`,
   `pnj_alloc`, `pnj_update_trie`, `pnj_update_acl`, `pnj_acl`, `pnj_acl_classifier`) and the ACL
   matcher are over 40,000 cells with their units, and would have to be laid out with their units as
@@ -406,13 +409,14 @@ cycle. Times are wall times with two threads on a machine loaded well past its e
   11.6 at full size, and a unit build about half a minute. A whole `.ci/run` with eight jobs on a fresh
   clone of this branch was started on the same machine and had not ended after 50 minutes, so
   the totals of `make test` and of the run are still to be measured.
-- `make mutants` fails on four rows, which earlier runs counted as killed. The team simulator refuses
-  to compile the mutants of rows 10, 24 and 59 (a value assigned to an enum without a cast), which
-  Verilator accepts, so these rows killed nothing and must be redrawn. Row 44 was killed only because
-  the mutant's tree lacked `sw/`, so that the testbench's C sources did not compile. With `sw/` it
-  survives `tb/route_edges`, `unit/update_trie`, `tb/route_churn`, `tb/last_prefix_shrink` and
-  `tb/mixed_churn`, and it needs a case that replaces the result of a prefix held in a compact leaf
-  and looks it up.
+- Four mutation rows counted as killed in earlier runs killed nothing. The team simulator refuses to
+  compile the mutants of three rows (a value assigned to an enum without a cast), which Verilator
+  accepts, so these rows do not build and were taken out of the table, which now has 61 rows. The
+  fourth (a compact leaf's result replaced at the wrong heap position) was killed only because the
+  mutant's tree lacked `sw/`. It survived `tb/route_edges`, `unit/update_trie`, `tb/route_churn`,
+  `tb/last_prefix_shrink` and `tb/mixed_churn`, and is killed by the new case `tb/route_replace_leaf`,
+  which replaces each result of two prefixes held in one node and looks both up. A whole `make mutants`
+  run on the final table has not been made.
 - An earlier run of `.ci/run`, on a fresh clone of the commit before the last test, mutation-table
   and coverage-table fixes, took 57.2 minutes on a machine that was also running a whole-block
   synthesis and a 262,144-prefix memory run. In it lint and elab were clean, the proofs passed (7 of
