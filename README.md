@@ -315,24 +315,26 @@ made on the RTL before the removal of constant registers and of the member copy 
 
 | Figure | Value |
 |---|---|
-| Cells of the netlist of the test configuration | 1,114,935, of which 233,186 are registers |
-| Setup slack of that netlist, layout estimate | +36.2 ps |
-| Gate-level case `mixed_churn`, 106,672 cycles with a reset in the middle | passed in 1,302 s |
+| Cells of the netlist of the test configuration | 1,116,364, of which 233,095 are registers |
+| Setup slack of that netlist, layout estimate | +38.0 ps |
+| Gate-level case `mixed_churn`, 106,672 cycles with a reset in the middle | passed in 1,332 s |
 | Commands completed OK in it | 23 route adds, 2 host adds, 7 ACL rule writes, 1 ECMP group write |
 | Control outputs unknown out of reset | none, over 106,656 cycles |
 | Unknown at the first release of reset | 59 of 59 response bits, 34 of 64 completion bits |
 
 Netlists proven equal to their RTL, with the RAM macros compared at their pins, after a reset of one
-cycle. Times are wall times with two threads on a machine loaded well past its eight cores.
+cycle. Times are wall times with one or two threads on a machine loaded well past its eight cores. The
+routed next-hop resolver was laid out from the RTL before its member RAM became one bank.
 
 | Netlist | Cells | Result | Time | Make target |
 |---|---|---|---|---|
-| ACL rule updater, synthesized alone | 58,174 | proven | 96 s | `make equiv-synth` |
+| ACL rule updater, synthesized alone | 58,174 | proven | 96 s, 338 s in a second run | `make equiv-synth` |
 | allocator, synthesized alone, whole | 518,145 | no answer: its 6 GB memory budget ran out | 370 s | `make equiv-synth EQUIV_UNITS=pnj_alloc EQUIV_MEMORY=6` |
 | allocator logic outside its sub-modules | 8,435 | proven | 44 s | `make equiv-synth` |
 | allocator sub-modules, six, each alone | 370 to 7,729 | proven | 8 to 32 s | `make equiv-synth` |
 | allocator size class, 13 sets of parameters, each alone | 14,510 to 26,213 | proven | 58 to 532 s | `make equiv-synth` |
-| routed `pnj_regs`, `pnj_sched`, `pnj_reorder`, `pnj_vrf_table`, `pnj_result_stage`, `pnj_alloc_relist`, `pnj_alloc_defer` | 7,529 to 39,162 | proven | 6 to 69 s | `make equiv UNITS="..."` |
+| routed `pnj_regs`, `pnj_sched`, `pnj_reorder`, `pnj_vrf_table`, `pnj_result_stage`, `pnj_host_table`, `pnj_update_decode`, `pnj_update_ecmp`, `pnj_update_blocks`, `pnj_alloc_relist`, `pnj_alloc_defer`, `pnj_alloc_issue`, `pnj_alloc_release`, `pnj_alloc_lost` | 876 to 48,691 | proven against this version's RTL | 6 to 80 s | `make equiv UNITS="..."` |
+| routed `pnj_nexthop` | 10,153 | proven against the RTL it was laid out from; against this version's, no answer (exit 2), because its member RAM has a bank more | 14 s | `make equiv UNITS=pnj_nexthop` |
 
 ## Known issues
 
@@ -445,6 +447,7 @@ cycle. Times are wall times with two threads on a machine loaded well past its e
 - Only one short gate-level case has been run, on one seed. The gate-level run checks lookups and
   completions against the model but not the assertions and checkers of the RTL (see the verification
   plan, Gate-level test). No equivalence check of the whole block's netlist has been run, and of the
-  routed units only the seven in the table above were proven.
+  routed units only the fifteen in the table above were checked. The next-hop resolver must be laid
+  out again from this version's RTL and proven.
 - The testbench repeats some scaffolding between the unit testbenches that a shared package would
   remove.
