@@ -310,8 +310,8 @@ These units were not laid out in the time of this version: `pnj_rst_sync`, `pnj_
 
 `make gate` synthesizes the whole block in the test configuration and runs one top-level case on the
 netlist from an unknown start, without the RTL's assertions, checkers and backdoor. The last run was
-made on the RTL before the removal of constant registers and of the member copy path, with
-`tb/mixed_churn` cut to 20 prefixes and 24 updates, seed 1.
+made on the RTL after the removal of constant registers, the member copy path and the second member
+bank were merged, with `tb/mixed_churn` cut to 20 prefixes and 24 updates, seed 1.
 
 | Figure | Value |
 |---|---|
