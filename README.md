@@ -441,6 +441,13 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   establish it. The allocator sharing of the trie and ECMP updaters and the response bound at the
   block's ports are not proved. Each of these is checked by a concurrent assertion in every
   top-level case as well (see the verification plan, section Formal properties).
+- The allocator and its specification disagree in two places, found while writing the ownership
+  proof and not yet resolved. The release hold of a command is cleared when its commit slot is issued,
+  not when it retires, which is safe only because a command starts while the allocator is not busy.
+  A release merges free neighbours past 64 words onto the large list, where the architecture says a
+  merge stops at 64 words.
+- The two allocator proofs took about 90 s of CPU each, but failed on the 600 s wall-clock limit of
+  `make formal` once, at a load average of 60 to 70.
 - The allocator's netlist was proven in parts, each synthesized alone. The flat netlist of the whole
   allocator was not proven, because the checker ran out of memory on it, with a budget of 6 GB and,
   in an earlier run, at 9 GB.
