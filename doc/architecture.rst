@@ -768,20 +768,23 @@ A walk follows its key exactly as a lookup does, recirculation
 included, and every memory it reads returns the word. A unit acts only on
 ops that name its own memories. A two-bank memory reads one bank and writes
 the other in the same slot, and never reads and writes one bank in a slot.
-A bit write carries no read (``rd_en = 0``), and only the ACL class-vector
-RAMs take it.
+``rd_copy`` and the copy sources of ``wr_src`` are used only on the node RAMs
+of S1 to S10, on the result RAM and on the ACL class-vector RAMs. A read of
+any other memory has ``rd_copy = 0`` and a write to it has ``wr_src = 0``. A
+bit write carries no read (``rd_en = 0``), and only the ACL class-vector RAMs
+take it.
 
 Write data
 ~~~~~~~~~~
 
 Write data does not travel with the slot. The update engine pushes it onto
 the broadcast write-data bus when it issues the slot, into the FIFO of the
-named memory, and the write slot pops that FIFO as it passes the memory.
-Slots reach every memory in issue order, so data and slot pair up without
-the engine knowing when the slot arrives. The engine holds one credit per FIFO
-entry, and a credit comes back when its write slot has passed the memory. FIFOs
-are four entries deep except those below, whose memories take streams of
-writes:
+named memory, and the write slot pops that FIFO as it passes the memory. A
+write of a copy word (``wr_src`` 1 to 3) takes no FIFO entry. Slots reach
+every memory in issue order, so data and slot pair up without the engine
+knowing when the slot arrives. The engine holds one credit per FIFO entry,
+and a credit comes back when its write slot has passed the memory. FIFOs are
+four entries deep except those below, whose memories take streams of writes:
 
 ============================== ===== ==========================================
 Memory                         Depth Stream
@@ -1127,16 +1130,21 @@ ACL vectors         1,025   512       1     10 x 256x256 per field   2,099,200
 ACL protocol vector 1,025   256       1     5 x 256x256              262,400
 ACL DSCP vector     1,025   64        1     5 x 256x256              65,600
 ACL action          9       1,024     1     1 x 2048x39              9,216
-reorder buffer      25      128       1     1 x 128x64 (1R1W)        3,200
+reorder side RAM    105     128       1     2 x 128x64 (1R1W)        13,440
 =================== ======= ========= ===== ======================== =========
 
 Macros are fakeram7_2048x39, fakeram7_256x256 and fakeregfile_128x64 of the
 ASAP7 platform. Arrays of 4,096 bits or less (ACL levels 0 to 4 of address
-fields and 0 to 6 of port fields, the protocol and DSCP tables, the stash)
-are flops. The stored bits come to about 78.3 Mbit, of which the trie,
-result and root memories are 71.9 Mbit. The compact RAMs use two 39-bit
-macros for a 51-bit word and leave a third of their macro bits unused, which
-is the largest waste in the map.
+fields and 0 to 6 of port fields, the protocol and DSCP tables, the stash,
+and the trie, host and ACL result stores of the reorder buffer) are flops.
+The side RAM of the reorder buffer holds the kind, tag, family and hash of
+every slot with its maintenance op, because the next-hop resolver makes its
+group and member accesses in sequence order. Its 105-bit word takes two
+register files side by side. The ECMP member RAM is one bank, since no slot
+reads and writes it together. The stored bits come to about 78.3 Mbit, of
+which the trie, result and root memories are 71.9 Mbit. The compact RAMs use
+two 39-bit macros for a 51-bit word and leave a third of their macro bits
+unused, which is the largest waste in the map.
 
 Proposed ``alloc_depth()`` values, in words:
 
