@@ -52,7 +52,9 @@ Built and tested at the top level:
   DSCP tables, class vectors ANDed with the rule-valid vector, first match by lowest index. Rules are
   written and deleted by boundary insert and release with duplicate moves, with the rule-valid bit as
   the commit, and a delete clears the rule's column after it. A write that fails leaves the tables as
-  they were.
+  they were. The rule's bit is set or cleared in each class vector by a bit write from a copy register
+  at the class-vector RAM, so the updater keeps no whole vector and issues a slot in every cycle the
+  scheduler gives it while a step streams.
 - Per-word parity on every RAM, a parity flag per response, per-memory error counters, first-error
   capture and an interrupt. A sweep after reset clears every RAM word that can be read before it is
   written.
@@ -118,6 +120,9 @@ layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of the worst route update shape (122 derived) | at most 128 | 94 | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
+| Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
+| Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
+| Cycles to load the random rules of tb/acl_random_scan | none set | 630,948 for 256 rules; 2,576,392 for 1,024 rules (714 s in Verilator on a machine shared with other runs) | `make test`, `make test-long` (tb/acl_random_scan) |
 | Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 84.9% (missed; seed 2 of `make test`: 85.7%) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=memstats_concentrated_random_step` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
@@ -132,7 +137,8 @@ layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +41.3 ps | `make synth-units` |
 | Setup slack of the trie updater at 575 MHz | 0 or more | +19.5 ps | `make build/synth/pnj_update_trie.log` |
 | Setup slack of the host updater at 575 MHz | 0 or more | +13.3 ps | `make build/synth/pnj_update_host.log` |
-| Setup slack of the ACL rule updater at 575 MHz | 0 or more | +78.8 ps | `make build/synth/pnj_update_acl.log` |
+| Setup slack of the ACL rule updater at 575 MHz | 0 or more | +65.8 ps | `make build/synth/pnj_update_acl.log` |
+| Setup slack of the ACL classifier and matcher (`pnj_acl`) at 575 MHz | 0 or more | +61.3 ps | `make build/synth/pnj_acl.log` |
 | Setup slack of the ECMP group updater at 575 MHz | 0 or more | +19.3 ps | `make build/synth/pnj_update_ecmp.log` |
 | Setup slack of the allocator (full size) at 575 MHz | 0 or more | +7.9 ps | `make build/synth/pnj_alloc.log` |
 
@@ -368,15 +374,18 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   matcher are over 40,000 cells with their units, and would have to be laid out with their units as
   blocks, or split further in the RTL. The root stage was laid out at the reduced depth, 4 of its 152
   macros, because at full depth its read mux takes it to 44,457 cells.
-- The ACL cases are the longest of `make test`. Loading takes 10.1 million cycles for the 1,024 rules
-  of `tb/acl_random_scan` (about 9,900 a rule, at about 2,000 slots each) and 3.6 million for the 255
-  rules of `tb/acl_table_full`. A write stays within its slot figure but takes three to five cycles a
-  slot (17,279 slots in 53,056 cycles at 510 boundaries per field in `tb/acl_update_slots`), because
-  the updater keeps at most eight reads, and four class vectors, in flight against the round trip of a
-  read through the pipeline. With 1,024 rules `tb/acl_random_scan` took up to 1,100 s in Verilator and
-  once ran past the 1,200 s test time-out, so `make test` runs it with 256 rules and
-  `tb/acl_update_slots` with 64. The full counts are left to `make test-long`, whose time-out is two
-  hours.
+- The ACL cases are still among the longest of `make test`. A rule write or delete issues a
+  maintenance slot in every cycle that the scheduler gives it while a step streams, and waits about 27
+  cycles, the round trip of a read, where a step needs the returns of the one before. With lookups
+  offered at 60% of cycles in `tb/acl_update_slots`, these waits take 5% of the cycles left to the
+  updater at 128 boundaries per field and under 2% at 508. Loading takes 2.58 million cycles for the
+  1,024 rules of `tb/acl_random_scan` (about 2,500 a rule, at about 2,000 slots each, 714 s in
+  Verilator on a machine shared with other runs) and 896,615 cycles for the 255 rules of
+  `tb/acl_table_full`. `make test` still runs `tb/acl_random_scan` with 256 rules and
+  `tb/acl_update_slots` with 64, and the full counts are left to `make test-long`.
+- A class-vector word that goes bad makes every later ACL write and delete complete PARITY at its scan
+  until reset, because only a column pass would rewrite the word and no command reaches one (design
+  review DR-26).
 - The capacity cases A and B have not been loaded at their full count (262,144 IPv4 and 65,536 IPv6
   prefixes). Their runs (`make figures-full FULL_SIMULATOR=verilator FULL_RUNS="capacity_single_vrf
   capacity_spread_vrf"`) were started on the RTL at the start of this version and stopped before their
