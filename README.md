@@ -122,7 +122,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
-| Cycles to load the random rules of tb/acl_random_scan | none set | 630,948 for 256 rules; 2,576,392 for 1,024 rules (714 s in Verilator on a machine shared with other runs) | `make test`, `make test-long` (tb/acl_random_scan) |
+| Cycles to load the random rules of tb/acl_random_scan | none set | 630,948 for 256 rules; 2,576,392 for 1,024 rules (539 s in Verilator, 538 s CPU) | `make test`, `make test-long` (tb/acl_random_scan) |
 | Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 84.9% (missed; seed 2 of `make test`: 85.7%) | `make figures` (alloc_fill) |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=memstats_concentrated_random_step` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
@@ -379,10 +379,10 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   cycles, the round trip of a read, where a step needs the returns of the one before. With lookups
   offered at 60% of cycles in `tb/acl_update_slots`, these waits take 5% of the cycles left to the
   updater at 128 boundaries per field and under 2% at 508. Loading takes 2.58 million cycles for the
-  1,024 rules of `tb/acl_random_scan` (about 2,500 a rule, at about 2,000 slots each, 714 s in
-  Verilator on a machine shared with other runs) and 896,615 cycles for the 255 rules of
-  `tb/acl_table_full`. `make test` still runs `tb/acl_random_scan` with 256 rules and
-  `tb/acl_update_slots` with 64, and the full counts are left to `make test-long`.
+  1,024 rules of `tb/acl_random_scan` (about 2,500 a rule, at about 2,000 slots each, 539 s in
+  Verilator) and 896,615 cycles for the 255 rules of `tb/acl_table_full`. `make test` still runs
+  `tb/acl_random_scan` with 256 rules and `tb/acl_update_slots` with 64, and the full counts are left
+  to `make test-long`.
 - A class-vector word that goes bad makes every later ACL write and delete complete PARITY at its scan
   until reset, because only a column pass would rewrite the word and no command reaches one (design
   review DR-26).
