@@ -1,6 +1,6 @@
-# Macros stand in columns from the left and right core edges inward, with the cells of the unit in
-# the middle. Columns are mirrored in pairs so that the pin edges of two columns face one shared
-# channel, and the plain edges of the next pair touch, because every macro has its pins on its left.
+# Every macro has its pins on its left edge, so the columns are mirrored in pairs: two pin edges face
+# one channel and the plain edges of the next pair touch. Columns fill from both core edges inward and
+# leave the middle to the cells.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
