@@ -68,6 +68,11 @@ ifeq ($(DESIGN_NICKNAME),pnj_vrf_table)
   export DIE_AREA = 0 0 180 200
   export CORE_AREA = 10.044 10.260 170.046 190.080
 endif
+# the reset synchronizer is two flops, too few for a core sized by utilization to hold its taps
+ifeq ($(DESIGN_NICKNAME),pnj_rst_sync)
+  export DIE_AREA = 0 0 20 20
+  export CORE_AREA = 2.160 2.160 17.820 17.820
+endif
 ifeq ($(DESIGN_NICKNAME),pnj_nexthop)
   export DIE_AREA = 0 0 300 380
   export CORE_AREA = 10.044 10.260 290.034 370.170
@@ -80,6 +85,8 @@ ifneq ($(filter $(DESIGN_NICKNAME),$(MACRO_UNITS)),)
     export CORE_UTILIZATION ?= 50
   endif
 else
-  export CORE_UTILIZATION ?= 40
   export PLACE_DENSITY ?= 0.60
+  ifeq ($(DIE_AREA),)
+    export CORE_UTILIZATION ?= 40
+  endif
 endif
