@@ -210,7 +210,9 @@ channel of 14 um and the plain edges of the next pair touch. The cores of S1, th
 stage, the VRF table and the next-hop resolver are sized by hand for their columns. Other units are
 sized at 40% utilization, or 50% with macros. The updaters take the returns of every memory and so have
 more pins than such a core can hold, and a unit like that gets a square core sized for a pin on every
-track of M4 to M7 (`syn/unit_floorplan.tcl`). The same hook refuses a unit of more than 40,000 cells.
+track of M4 to M7 (`syn/unit_floorplan.tcl`). The same hook refuses a unit whose netlist has more than
+40,000 cells. Those ports also need a hold buffer on nearly every input, more than the flow's repair
+inserts, so hold is repaired once more after the clock tree (`syn/hold_repair.tcl`).
 
 ### Units
 
@@ -272,37 +274,51 @@ address searches come to 50,072 cells each) and the other first-match encoders.
 
 ### Results
 
-Figures of `make pnr` at 1,739 ps. Cells are counted after layout, with the buffers and clock tree
-that it added. Slacks are in ps and the die area in um2. The run time is that of synthesis and layout
-of the unit on one or two threads of a machine loaded far past its eight cores. The routed netlist of a
-unit is `build/pnr/UNIT/results/asap7/UNIT/base/6_final.v`, and the equivalence column gives the
-checks of the next section.
+Figures of `make pnr` at 1,739 ps. Cells are counted after layout, with the buffers and clock tree that
+it added, which take `pnj_update_walk` from 34,908 cells to 90,303. Slacks are in ps and the die area
+in um2. The run time is that of synthesis and layout of the unit on one or two threads of a machine
+loaded far past its eight cores. The routed netlist of a unit is
+`build/pnr/UNIT/results/asap7/UNIT/base/6_final.v`, and the equivalence column gives the checks of the
+next section.
 
 Most units were synthesized from the RTL before the removal of constant registers was merged, which
 changed the scheduler, the VRF table, the root, the trie stages, the result stage, the host table, the
 reorder buffer's register files, the next-hop resolver, the decoder, the ECMP updater and the host
-updater's slot logic. Every unit in the table was synthesized from the RTL before that merge.
+updater's slot logic. The units `pnj_trie_root`, `pnj_recirc`, `pnj_acl_search`, `pnj_acl_first`,
+`pnj_update_plan`, `pnj_update_build` and `pnj_update_acl_stream` were synthesized from the merged RTL.
 
 | Unit | Cells | Macros | Die area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Minutes | Equivalence | Target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `pnj_regs` | 25,693 | 0 | 8,171 | +31.4 | +78.8 | +751.9 | +27.5 | 0 | 9 | proven | `make pnr` |
 | `pnj_sched` | 30,926 | 0 | 9,194 | +163.3 | +59.1 | +819.7 | +18.0 | 0 | 11 | proven | `make pnr` |
 | `pnj_vrf_table` | 7,525 | 4 | 36,000 | +428.2 | +74.1 | +932.2 | +27.0 | 0 | 8 | proven | `make pnr` |
+| `pnj_trie_root` | 37,124 | 4 | 29,576 | +292.4 | +49.0 | +959.5 | +13.6 | 0 | 23 | not run | `make pnr` |
+| `pnj_recirc` | 12,784 | 0 | 3,540 | +716.2 | +53.5 | +884.2 | +19.2 | 0 | 7 | not run | `make pnr` |
 | `pnj_result_stage` | 8,836 | 10 | 93,600 | +223.9 | +89.5 | +841.0 | +35.2 | 0 | 7 | proven | `make pnr` |
 | `pnj_host_table` | 48,637 | 54 | 307,400 | +133.3 | +63.3 | +819.8 | +17.8 | 0 | 47 | not run | `make pnr` |
+| `pnj_acl_first` | 199 | 0 | 52 | +580.0 | +124.6 | +821.3 | +80.5 | 0 | 4 | not run | `make pnr` |
 | `pnj_reorder` | 39,160 | 2 | 11,144 | +150.6 | +71.0 | +800.9 | +27.7 | 0 | 20 | proven | `make pnr` |
 | `pnj_nexthop` | 10,146 | 7 | 114,000 | +163.8 | +58.8 | +825.5 | +25.3 | 0 | 12 | not run | `make pnr` |
 | `pnj_update_decode` | 7,537 | 0 | 2,099 | +275.5 | +28.4 | +874.5 | +12.5 | 0 | 15 | not run | `make pnr` |
+| `pnj_update_walk` | 90,303 | 0 | 45,936 | +177.5 | +12.5 | +590.1 | +1.4 | 0 | 72 | not run | `make pnr` |
+| `pnj_update_plan` | 46,973 | 0 | 11,165 | +137.7 | +63.3 | +674.0 | +19.9 | 0 | 10 | not run | `make pnr` |
 | `pnj_update_blocks` | 9,286 | 0 | 2,057 | +320.1 | +52.5 | +780.1 | +19.8 | 0 | 16 | not run | `make pnr` |
-| `pnj_update_ecmp` | 9,694 | 0 | 26,736 | +500.3 | -111.7 | +980.6 | -61.4 | 0 | 9 | not run | `make pnr` |
+| `pnj_update_build` | 26,358 | 0 | 12,909 | +25.3 | +44.2 | +540.6 | +25.7 | 0 | 29 | not run | `make pnr` |
+| `pnj_update_host` | 29,411 | 0 | 24,591 | +472.2 | +76.4 | +975.9 | +21.3 | 0 | 40 | not run | `make pnr` |
+| `pnj_update_acl_stream` | 39,662 | 0 | 10,190 | +44.1 | +66.2 | +767.4 | +20.7 | 0 | 13 | not run | `make pnr` |
+| `pnj_update_ecmp` | 12,741 | 0 | 26,736 | +309.3 | +65.7 | +895.9 | +22.4 | 0 | 8 | not run | `make pnr` |
+| `pnj_alloc_class` | 31,055 | 0 | 10,567 | +45.4 | +71.5 | +615.3 | +31.6 | 0 | 22 | not run | `make pnr` |
+| `pnj_alloc_serve` | 10,038 | 0 | 2,429 | +138.5 | +46.4 | +781.8 | +19.9 | 0 | 6 | not run | `make pnr` |
 | `pnj_alloc_relist` | 8,790 | 0 | 2,925 | +106.2 | +60.8 | +583.3 | +25.0 | 0 | 10 | proven | `make pnr` |
 | `pnj_alloc_defer` | 8,304 | 0 | 3,019 | +916.7 | +62.3 | +1150.3 | +21.7 | 0 | 7 | proven | `make pnr` |
 | `pnj_alloc_release` | 3,959 | 0 | 1,075 | +90.7 | +28.2 | +602.4 | +17.4 | 0 | 5 | not run | `make pnr` |
 | `pnj_alloc_issue` | 6,201 | 0 | 1,327 | +253.0 | +13.8 | +679.3 | +9.3 | 0 | 8 | not run | `make pnr` |
 | `pnj_alloc_lost` | 876 | 0 | 162 | +492.8 | +29.9 | +778.4 | +25.3 | 0 | 7 | not run | `make pnr` |
+| `pnj_acl_search` | 28,013 before layout | 3 | 10,539 | not timed | not timed | not timed | not timed | 306 | 21 | not run | `make pnr` |
 | `pnj_trie_stage_s1` | 30,942 before layout | 438 | 2,263,200 | -4,791.6 after placement | not timed | not timed | not timed | not routed | 97, stopped | not run | `make pnr` |
 
-These units were not laid out in the time of this version: `pnj_rst_sync`, `pnj_trie_root`, `pnj_recirc`, `pnj_acl_search`, `pnj_acl_first`, `pnj_update_walk`, `pnj_update_plan`, `pnj_update_build`, `pnj_update_host`, `pnj_update_acl_scan`, `pnj_update_acl_stream`, `pnj_update_slots`, `pnj_alloc_class`, `pnj_alloc_serve`.
+These units were not laid out in the time of this version: `pnj_rst_sync`, `pnj_update_acl_scan` and
+`pnj_update_slots`.
 
 ## Gate level and equivalence
 
@@ -352,6 +368,9 @@ cycle. Times are wall times with two threads on a machine loaded well past its e
   register. That is more than a change to the RAM wrappers, and S3, with as many compact macros,
   would need the same, adding a cycle or more per pass to a lookup latency of 62 of the 64 cycles
   allowed. It was not made here.
+- The router left 306 DRC violations in `pnj_acl_search`, 70 of them shorts on M5 along the pin edge of
+  a 128x64 register file, which has 212 pins on an edge of 33.6 um. The extraction refused the layout,
+  so it was not timed. It was laid out once.
 - Not every module was laid out (see Layout). Seven modules that join units (`pnj_lpm`, `pnj_update`,
   `pnj_alloc`, `pnj_update_trie`, `pnj_update_acl`, `pnj_acl`, `pnj_acl_classifier`) and the ACL
   matcher are over 40,000 cells with their units, and would have to be laid out with their units as
