@@ -202,7 +202,7 @@ A unit passes with every net routed, no DRC violation left by the router, and no
 slack at the WC and BC corners, at a period of 1,739 ps. Every input and output has a minimum delay of
 20 ps and a maximum delay of 20% of the period. The false path on `rst_ni` is lifted before clock tree
 synthesis (`syn/reset_timing.tcl`), once placement has buffered the reset net, so the recovery and
-removal of the reset are timed in every routed unit.
+removal of the reset are timed in every routed unit but the reset synchronizer.
 
 Macros are placed in columns from the left and right core edges inward (`syn/macro_columns.tcl`), with
 the cells of the unit in the middle. The columns are mirrored in pairs, so that two pin edges face one
@@ -217,7 +217,8 @@ inserts, so hold is repaired once more after the clock tree (`syn/hold_repair.tc
 ### Units
 
 Each unit is one module with the parameters that it has in the block, except where the table says
-otherwise. Where a module is used several times with other sizes, the largest is laid out.
+otherwise. Where a module is used several times with other sizes, one of them is laid out, the largest
+that fits in one layout.
 
 | Unit | Parameters | Contains | Macros |
 |---|---|---|---|
@@ -260,17 +261,17 @@ units below it, is over the 40,000 cells of one layout. Their logic is covered b
 | Module | Cells when synthesized alone | What lies above its units |
 |---|---|---|
 | `pnj_lpm` | 1,298,692 | unit wiring, write-data pops by memory, sweep-done gate |
-| `pnj_update` | over 518,145 (the allocator alone) | command routing to the updaters, slot count of a command that reaches none |
-| `pnj_alloc` | 518,145 | the free lists of 23 memories (`pnj_alloc_class`), request hold and plan choice |
+| `pnj_update` | over 518,145, the allocator's count | command routing to the updaters, slot count of a command that reaches none |
+| `pnj_alloc` | 518,145 | request hold and plan choice over the free lists of 23 memories |
 | `pnj_update_trie` | 82,246 | sequencing of walk, plan, blocks and build, commit |
 | `pnj_update_acl` | 58,174 | rule write and delete sequencing around its scan and stream |
 | `pnj_acl` | 296,178 | classifier and matcher joined in admission order |
-| `pnj_acl_classifier` | not synthesized alone | protocol and DSCP tables, and the searches of the four range fields |
+| `pnj_acl_classifier` | not synthesized alone | protocol and DSCP tables with their write data, beside the four range searches |
 | `pnj_acl_matcher` | 114,138 | class vectors of six fields, their AND with the rule-valid vector, action read |
 
 The other instances of a laid-out module are not laid out either: S2 to S10 (S3 has as many compact
-macros as S1), the free lists of the 22 other memories of the allocator, the three other range searches (the two
-address searches come to 50,072 cells each) and the other first-match encoders.
+macros as S1), the free lists of the 22 other memories of the allocator, the three other range
+searches (the two address searches come to 50,072 cells each) and the other first-match encoders.
 
 ### Results
 
@@ -284,11 +285,13 @@ next section.
 Most units were synthesized from the RTL before the removal of constant registers was merged, which
 changed the scheduler, the VRF table, the root, the trie stages, the result stage, the host table, the
 reorder buffer's register files, the next-hop resolver, the decoder, the ECMP updater and the host
-updater's slot logic. The units `pnj_trie_root`, `pnj_recirc`, `pnj_acl_search`, `pnj_acl_first`,
-`pnj_update_plan`, `pnj_update_build` and `pnj_update_acl_stream` were synthesized from the merged RTL.
+updater's slot logic. The units `pnj_rst_sync`, `pnj_trie_root`, `pnj_recirc`, `pnj_acl_search`,
+`pnj_acl_first`, `pnj_update_plan`, `pnj_update_build` and `pnj_update_acl_stream` were synthesized
+from the merged RTL.
 
 | Unit | Cells | Macros | Die area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Minutes | Equivalence | Target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
+| `pnj_rst_sync` | 10 | 0 | 400 | +1242.5 | +68.1 | +1323.0 | +31.5 | 0 | 2 | not run | `make pnr` |
 | `pnj_regs` | 25,693 | 0 | 8,171 | +31.4 | +78.8 | +751.9 | +27.5 | 0 | 9 | proven | `make pnr` |
 | `pnj_sched` | 30,926 | 0 | 9,194 | +163.3 | +59.1 | +819.7 | +18.0 | 0 | 11 | proven | `make pnr` |
 | `pnj_vrf_table` | 7,525 | 4 | 36,000 | +428.2 | +74.1 | +932.2 | +27.0 | 0 | 8 | proven | `make pnr` |
@@ -317,7 +320,7 @@ updater's slot logic. The units `pnj_trie_root`, `pnj_recirc`, `pnj_acl_search`,
 | `pnj_acl_search` | 28,013 before layout | 3 | 10,539 | not timed | not timed | not timed | not timed | 306 | 21 | not run | `make pnr` |
 | `pnj_trie_stage_s1` | 30,942 before layout | 438 | 2,263,200 | -4,791.6 after placement | not timed | not timed | not timed | not routed | 97, stopped | not run | `make pnr` |
 
-These units were not laid out in the time of this version: `pnj_rst_sync`, `pnj_update_acl_scan` and
+These units were not laid out in the time of this version: `pnj_update_acl_scan` and
 `pnj_update_slots`.
 
 ## Gate level and equivalence
