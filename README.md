@@ -70,7 +70,7 @@ make coverage            # line and branch coverage of rtl/ and the cover points
 make times               # CPU and wall minutes per target of the last run, from the .time file of each job
 make test-long           # the long ACL cases at their full counts, both simulators (outside CI)
 make figures             # the measurement cases of the top-level testbench, FIGURE lines
-make figures-full        # the 200,000-cycle rate runs and the memory runs at 262,144 prefixes (outside CI)
+make figures-full        # the 200,000-cycle rate runs, the memory runs and capacity cases A and B (outside CI)
 make host-fill           # the host table filled at full size, four seeds (outside CI)
 make model               # Murphi models of the slot protocol (outside CI)
 make synth-stage         # one trie stage and the root, alone, at 575 MHz
@@ -124,7 +124,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
 | Maintenance slots of one host update, most seen at full size | none set (derived: 71) | 71 | `make host-fill` |
 | Cycles of one host update, every slot taken at once (read latency 6 cycles) | none set (derived: 116) | 116 | `make host-fill` (every_slot) |
-| Setup slack of the whole block (full size) at 575 MHz | 0 or more | +7.1 ps (see Synthesis) | `make synth` |
+| Setup slack of the whole block (full size) at 575 MHz | 0 or more | -28.5 ps (missed, see Synthesis) | `make synth` |
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +15.1 ps | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +42.0 ps | `make synth-stage` |
 | Setup slack of one stride-6 stage (S1, full size) after placement, WC | 0 or more | -4,791.6 ps (missed, not routed) | `make pnr` |
@@ -160,31 +160,33 @@ corner with RVT cells and the platform's RAM macros, constrained to 575 MHz by `
 lists the macros of every RAM (`syn/macro_table.py`). It is not part of CI, because the run takes over
 half an hour and about 8 GB. The commands and the run's own figures are in `tools/`.
 
-The last run was made before this version took out the member copy path of the next-hop resolver, the
+The last run was made after this version took out the member copy path of the next-hop resolver, the
 read enable of the register file and the constant bits of the return, parity-event, completion and slot
-op registers, and before the ECMP member RAM became one bank of five macros, where it had been two banks
-of three. It has not been repeated since, and the units that changed were synthesized alone instead (see
-the table above). A synthesis of the next-hop resolver alone gives five 2048x39 macros for the member RAM
-and one for the group RAM, and the reorder buffer alone gives the two 128x64 register files of its side
-RAM, as the macro map has them. The synthesis tool's own self-check of the netlist ended open, not as a
-proof, and no equivalence check of the whole netlist was run.
+op registers, but before the ECMP member RAM became one bank of five macros, where it had been two banks
+of three. The synthesis tool then reported 1,897 register bits as constant, where the run before the
+removals reported 4,886. The run has not been repeated since the bank change. A synthesis of the
+next-hop resolver alone gives five 2048x39 macros for the member RAM and one for the group RAM, and the
+reorder buffer alone gives the two 128x64 register files of its side RAM, as the macro map has them.
+The synthesis tool's own self-check of the netlist ended open, not as a proof, and no equivalence check
+of the whole netlist was run.
 
 | Figure | Value |
 |---|---|
-| Cells | 1,298,692, of which 249,436 are registers |
-| Standard-cell area | 193,858 um2 |
+| Cells | 1,289,739, of which 249,352 are registers |
+| Standard-cell area | 192,639 um2 |
 | Macros | 1,414 (944 x 2048x39, 462 x 256x256, 8 x 128x64 register file) |
 | Macro area | 4,439,613 um2 |
-| Total cell area | 4,633,470 um2 |
+| Total cell area | 4,632,251 um2 |
 | Macro bits | 105.7 Mbit, which hold the 78.3 Mbit of stored words of the macro map |
-| Worst setup slack, layout estimate | +7.1 ps |
-| Worst setup slack, netlist before buffer repair | -3,400.3 ps |
+| Worst setup slack, layout estimate | -28.5 ps |
+| Worst setup slack, netlist before buffer repair | -4,202.7 ps |
 
-The worst path by the layout estimate runs in the allocator, from the address register of the release
-unit to the known flag of one size class's list. The next is the wide RAM read path of S1, from the
-row select register of the read mux through the bitmap count and the child address add into the stage
-output register (+12.0 ps). On the netlist before repair the worst paths run over nets that fan out to
-the macro rows of a bank, which placement buffers.
+The worst path by the layout estimate is the wide RAM read path of S1, from the row select register of
+the read mux through the bitmap count and the child address add into the stage output register
+(-28.5 ps). The next runs in the allocator, from the size register of one size class to the wait flag
+of another (-24.3 ps). In the run before the removals these two paths had +12.0 ps and +7.1 ps,
+although the logic of neither path has changed since. On the netlist before repair the worst paths run
+over nets that fan out to the macro rows of a bank, which placement buffers.
 
 ## Layout
 
@@ -298,25 +300,25 @@ from the merged RTL.
 | `pnj_trie_root` | 37,124 | 4 | 29,576 | +292.4 | +49.0 | +959.5 | +13.6 | 0 | 23 | not run | `make pnr` |
 | `pnj_recirc` | 12,784 | 0 | 3,540 | +716.2 | +53.5 | +884.2 | +19.2 | 0 | 7 | not run | `make pnr` |
 | `pnj_result_stage` | 8,836 | 10 | 93,600 | +223.9 | +89.5 | +841.0 | +35.2 | 0 | 7 | proven | `make pnr` |
-| `pnj_host_table` | 48,637 | 54 | 307,400 | +133.3 | +63.3 | +819.8 | +17.8 | 0 | 47 | not run | `make pnr` |
+| `pnj_host_table` | 48,637 | 54 | 307,400 | +133.3 | +63.3 | +819.8 | +17.8 | 0 | 47 | proven | `make pnr` |
 | `pnj_acl_first` | 199 | 0 | 52 | +580.0 | +124.6 | +821.3 | +80.5 | 0 | 4 | not run | `make pnr` |
 | `pnj_reorder` | 39,160 | 2 | 11,144 | +150.6 | +71.0 | +800.9 | +27.7 | 0 | 20 | proven | `make pnr` |
-| `pnj_nexthop` | 10,146 | 7 | 114,000 | +163.8 | +58.8 | +825.5 | +25.3 | 0 | 12 | not run | `make pnr` |
-| `pnj_update_decode` | 7,537 | 0 | 2,099 | +275.5 | +28.4 | +874.5 | +12.5 | 0 | 15 | not run | `make pnr` |
+| `pnj_nexthop` | 10,146 | 7 | 114,000 | +163.8 | +58.8 | +825.5 | +25.3 | 0 | 12 | proven against the RTL it was laid out from | `make pnr` |
+| `pnj_update_decode` | 7,537 | 0 | 2,099 | +275.5 | +28.4 | +874.5 | +12.5 | 0 | 15 | proven | `make pnr` |
 | `pnj_update_walk` | 90,303 | 0 | 45,936 | +177.5 | +12.5 | +590.1 | +1.4 | 0 | 72 | not run | `make pnr` |
 | `pnj_update_plan` | 46,973 | 0 | 11,165 | +137.7 | +63.3 | +674.0 | +19.9 | 0 | 10 | not run | `make pnr` |
-| `pnj_update_blocks` | 9,286 | 0 | 2,057 | +320.1 | +52.5 | +780.1 | +19.8 | 0 | 16 | not run | `make pnr` |
+| `pnj_update_blocks` | 9,286 | 0 | 2,057 | +320.1 | +52.5 | +780.1 | +19.8 | 0 | 16 | proven | `make pnr` |
 | `pnj_update_build` | 26,358 | 0 | 12,909 | +25.3 | +44.2 | +540.6 | +25.7 | 0 | 29 | not run | `make pnr` |
 | `pnj_update_host` | 29,411 | 0 | 24,591 | +472.2 | +76.4 | +975.9 | +21.3 | 0 | 40 | not run | `make pnr` |
 | `pnj_update_acl_stream` | 39,662 | 0 | 10,190 | +44.1 | +66.2 | +767.4 | +20.7 | 0 | 13 | not run | `make pnr` |
-| `pnj_update_ecmp` | 12,741 | 0 | 26,736 | +309.3 | +65.7 | +895.9 | +22.4 | 0 | 8 | not run | `make pnr` |
+| `pnj_update_ecmp` | 12,741 | 0 | 26,736 | +309.3 | +65.7 | +895.9 | +22.4 | 0 | 8 | first layout proven | `make pnr` |
 | `pnj_alloc_class` | 31,055 | 0 | 10,567 | +45.4 | +71.5 | +615.3 | +31.6 | 0 | 22 | not run | `make pnr` |
 | `pnj_alloc_serve` | 10,038 | 0 | 2,429 | +138.5 | +46.4 | +781.8 | +19.9 | 0 | 6 | not run | `make pnr` |
 | `pnj_alloc_relist` | 8,790 | 0 | 2,925 | +106.2 | +60.8 | +583.3 | +25.0 | 0 | 10 | proven | `make pnr` |
 | `pnj_alloc_defer` | 8,304 | 0 | 3,019 | +916.7 | +62.3 | +1150.3 | +21.7 | 0 | 7 | proven | `make pnr` |
-| `pnj_alloc_release` | 3,959 | 0 | 1,075 | +90.7 | +28.2 | +602.4 | +17.4 | 0 | 5 | not run | `make pnr` |
-| `pnj_alloc_issue` | 6,201 | 0 | 1,327 | +253.0 | +13.8 | +679.3 | +9.3 | 0 | 8 | not run | `make pnr` |
-| `pnj_alloc_lost` | 876 | 0 | 162 | +492.8 | +29.9 | +778.4 | +25.3 | 0 | 7 | not run | `make pnr` |
+| `pnj_alloc_release` | 3,959 | 0 | 1,075 | +90.7 | +28.2 | +602.4 | +17.4 | 0 | 5 | proven | `make pnr` |
+| `pnj_alloc_issue` | 6,201 | 0 | 1,327 | +253.0 | +13.8 | +679.3 | +9.3 | 0 | 8 | proven | `make pnr` |
+| `pnj_alloc_lost` | 876 | 0 | 162 | +492.8 | +29.9 | +778.4 | +25.3 | 0 | 7 | proven | `make pnr` |
 | `pnj_acl_search` | 28,013 before layout | 3 | 10,539 | not timed | not timed | not timed | not timed | 306 | 21 | not run | `make pnr` |
 | `pnj_trie_stage_s1` | 30,942 before layout | 438 | 2,263,200 | -4,791.6 after placement | not timed | not timed | not timed | not routed | 97, stopped | not run | `make pnr` |
 
@@ -327,34 +329,41 @@ These units were not laid out in the time of this version: `pnj_update_acl_scan`
 
 `make gate` synthesizes the whole block in the test configuration and runs one top-level case on the
 netlist from an unknown start, without the RTL's assertions, checkers and backdoor. The last run was
-made on the RTL of this version, with `tb/mixed_churn` cut to 20 prefixes and 24 updates, seed 1.
+made on the RTL after the removal of constant registers, the member copy path and the second member
+bank were merged, with `tb/mixed_churn` cut to 20 prefixes and 24 updates, seed 1.
 
 | Figure | Value |
 |---|---|
-| Cells of the netlist of the test configuration | 1,114,935, of which 233,186 are registers |
-| Setup slack of that netlist, layout estimate | +36.2 ps |
-| Gate-level case `mixed_churn`, 106,672 cycles with a reset in the middle | passed in 1,302 s |
+| Cells of the netlist of the test configuration | 1,116,364, of which 233,095 are registers |
+| Setup slack of that netlist, layout estimate | +38.0 ps |
+| Gate-level case `mixed_churn`, 106,672 cycles with a reset in the middle | passed in 1,332 s |
 | Commands completed OK in it | 23 route adds, 2 host adds, 7 ACL rule writes, 1 ECMP group write |
 | Control outputs unknown out of reset | none, over 106,656 cycles |
 | Unknown at the first release of reset | 59 of 59 response bits, 34 of 64 completion bits |
 
 Netlists proven equal to their RTL, with the RAM macros compared at their pins, after a reset of one
-cycle. Times are wall times with two threads on a machine loaded well past its eight cores.
+cycle. Times are wall times with one or two threads on a machine loaded well past its eight cores. The
+routed next-hop resolver was laid out from the RTL before its member RAM became one bank.
 
 | Netlist | Cells | Result | Time | Make target |
 |---|---|---|---|---|
-| ACL rule updater, synthesized alone | 58,174 | proven | 96 s | `make equiv-synth` |
+| ACL rule updater, synthesized alone | 58,174 | proven | 96 s, 338 s in a second run | `make equiv-synth` |
 | allocator, synthesized alone, whole | 518,145 | no answer: its 6 GB memory budget ran out | 370 s | `make equiv-synth EQUIV_UNITS=pnj_alloc EQUIV_MEMORY=6` |
 | allocator logic outside its sub-modules | 8,435 | proven | 44 s | `make equiv-synth` |
 | allocator sub-modules, six, each alone | 370 to 7,729 | proven | 8 to 32 s | `make equiv-synth` |
 | allocator size class, 13 sets of parameters, each alone | 14,510 to 26,213 | proven | 58 to 532 s | `make equiv-synth` |
-| routed `pnj_regs`, `pnj_sched`, `pnj_reorder`, `pnj_vrf_table`, `pnj_result_stage`, `pnj_alloc_relist`, `pnj_alloc_defer` | 7,529 to 39,162 | proven | 6 to 69 s | `make equiv UNITS="..."` |
+| routed `pnj_regs`, `pnj_sched`, `pnj_reorder`, `pnj_vrf_table`, `pnj_result_stage`, `pnj_host_table`, `pnj_update_decode`, `pnj_update_ecmp`, `pnj_update_blocks`, `pnj_alloc_relist`, `pnj_alloc_defer`, `pnj_alloc_issue`, `pnj_alloc_release`, `pnj_alloc_lost` | 876 to 48,691 | proven against this version's RTL | 6 to 80 s | `make equiv UNITS="..."` |
+| routed `pnj_nexthop` | 10,153 | proven against the RTL it was laid out from; against this version's, no answer (exit 2), because its member RAM has a bank more | 14 s | `make equiv UNITS=pnj_nexthop` |
 
 ## Known issues
 
 - Under insert and delete churn the first NO_MEMORY came at 84.9% occupancy with seed 1 of
   `tb/alloc_fill`, under the 85% target, after two attempts at the allocator's placement. Seed 2 gives
   85.7%, and seeds 3 to 6, run by hand, gave 89.9%, 84.7%, 84.4% and 86.3%.
+- The whole block misses 575 MHz by 28.5 ps by the layout estimate, on the S1 wide RAM read path and
+  in the allocator. Both paths met in the run before the removals of this version (by 12.0 ps and
+  7.1 ps) with the same logic, so the margin of the block is smaller than the change that a small edit
+  elsewhere makes to the synthesis result. Placement has not been run.
 - S1 at its shipped size (438 macros on a die of 1.64 by 1.38 mm) misses 575 MHz by 4.8 ns after
   placement and was not routed, after two attempts (`make pnr`, log excerpt in `tools/logs`). The
   worst paths cross the macro field twice within one cycle. A copy write takes the word read in the
@@ -374,6 +383,9 @@ cycle. Times are wall times with two threads on a machine loaded well past its e
 - The router left 306 DRC violations in `pnj_acl_search`, 70 of them shorts on M5 along the pin edge of
   a 128x64 register file, which has 212 pins on an edge of 33.6 um. The extraction refused the layout,
   so it was not timed. It was laid out once.
+- `pnj_update_ecmp` missed hold after routing in its first layout, by 111.7 ps at WC and 61.4 ps at
+  BC, because the flow's hold repair stops at a fifth of the unit's cells and the unit takes a register
+  input at nearly every one of its ports. With hold repaired once more after the clock tree it passes.
 - Not every module was laid out (see Layout). Seven modules that join units (`pnj_lpm`, `pnj_update`,
   `pnj_alloc`, `pnj_update_trie`, `pnj_update_acl`, `pnj_acl`, `pnj_acl_classifier`) and the ACL
   matcher are over 40,000 cells with their units, and would have to be laid out with their units as
@@ -388,10 +400,16 @@ cycle. Times are wall times with two threads on a machine loaded well past its e
   once ran past the 1,200 s test time-out, so `make test` runs it with 256 rules and
   `tb/acl_update_slots` with 64. The full counts are left to `make test-long`, whose time-out is two
   hours.
-- Of the nine 262,144-prefix memory runs of `make figures-full`, only the /24-concentrated random-step
-  case has been made. It loaded 262,144 prefixes through the command port in 12,481 s in Verilator
-  (about 310 cycles a prefix), on the RTL as it stood before this version's splits and timing changes,
-  and was not repeated on the final RTL.
+- The capacity cases A and B have not been loaded at their full count (262,144 IPv4 and 65,536 IPv6
+  prefixes). Their runs (`make figures-full FULL_SIMULATOR=verilator FULL_RUNS="capacity_single_vrf
+  capacity_spread_vrf"`) were started on the RTL at the start of this version and stopped before their
+  first report at 16,384 prefixes, on a machine shared with eight other jobs. A route add takes about
+  360 cycles in the shipped configuration (179,060 cycles for 500 prefixes of the /24-concentrated
+  random-step case), and the shipped Verilator model runs about 6,000 cycles a second on one free core,
+  so one capacity run needs about 118 million cycles, or some five and a half hours. The nine IPv4
+  cases and the IPv6 case at 32,768 prefixes each (about 33 minutes each on a free core) were stopped
+  the same way. Of the nine 262,144-prefix memory runs only the /24-concentrated random-step case has
+  been made, on the RTL before the splits and timing changes of the last two versions.
 - The ACL rule updater, the host updater, the route update planner, the allocator and the top level
   were split into sub-modules, so that no RTL file is over 600 lines of logic. The equivalence checker
   proved the host split and the top-level split equivalent to the single modules, the latter with every
@@ -405,12 +423,31 @@ cycle. Times are wall times with two threads on a machine loaded well past its e
 - The allocator meets 575 MHz by only 7.9 ps when synthesized alone, on the path from the request
   size through the plan of every memory. The same logic before the split missed by 24.9 ps on that
   path.
-- CI aims at half an hour, which has not been shown. The last run of `.ci/run`, on a fresh clone of
-  the commit before the last test, mutation-table and coverage-table fixes, took 57.2 minutes on a
-  machine that was also running a whole-block synthesis and a 262,144-prefix memory run. In it lint
-  and elab were clean, the proofs passed (7 of 7), `make test` gave 358 runs passed and 4 failed, the
-  mutants 56 killed, 2 waived and 6 not killed, and coverage reached 99.1% of lines and 98.1% of
-  branches but failed on an exclusion whose line had gone.
+- CI must end within 120 minutes on two cores, and aims at 30 minutes and at most 200 CPU minutes on
+  eight. Neither aim has been shown. The run before the changes here took 44.7 minutes on eight cores
+  and 345 CPU minutes. Since then each case runs once in each simulator instead of twice, a mutant
+  stops at the first seed that kills it, and the mutants' build check elaborates only the mutated
+  module in Verilator (the whole testbench took 489 s of CPU time for each ACL updater row). Measured on an
+  eight-core machine shared with other runs (load average 40 to 90), from the status lines and `make
+  times`: lint took 0.9 CPU minutes, elab 0.1, the seven proofs 3.1 and the 64 mutation rows 12.0 (with
+  two jobs, before the mutant fixes below). The Verilator builds of the top-level testbench take 12.7 CPU minutes with coverage and
+  11.6 at full size, and a unit build about half a minute. A whole `.ci/run` with eight jobs on a fresh
+  clone of this branch was started on the same machine and had not ended after 50 minutes, so
+  the totals of `make test` and of the run are still to be measured.
+- Four mutation rows counted as killed in earlier runs killed nothing. The team simulator refuses to
+  compile the mutants of three rows (a value assigned to an enum without a cast), which Verilator
+  accepts, so these rows do not build and were taken out of the table, which now has 61 rows. The
+  fourth (a compact leaf's result replaced at the wrong heap position) was killed only because the
+  mutant's tree lacked `sw/`. It survived `tb/route_edges`, `unit/update_trie`, `tb/route_churn`,
+  `tb/last_prefix_shrink` and `tb/mixed_churn`, and is killed by the new case `tb/route_replace_leaf`,
+  which replaces each result of two prefixes held in one node and looks both up. A whole `make mutants`
+  run on the final table has not been made.
+- An earlier run of `.ci/run`, on a fresh clone of the commit before the last test, mutation-table
+  and coverage-table fixes, took 57.2 minutes on a machine that was also running a whole-block
+  synthesis and a 262,144-prefix memory run. In it lint and elab were clean, the proofs passed (7 of
+  7), `make test` gave 358 runs passed and 4 failed, the mutants 56 killed, 2 waived and 6 not killed,
+  and coverage reached 99.1% of lines and 98.1% of branches but failed on an exclusion whose line had
+  gone.
 - The four failed runs were one seed each of `tb/add_delete_back_to_back` and `tb/host_reset_mid_move`
   in both simulators, because a scenario they claim depended on chance: a commit landing between two
   lookups, and a reset landing inside a host add. Both cases now keep going until the scenario is
@@ -427,12 +464,20 @@ cycle. Times are wall times with two threads on a machine loaded well past its e
   establish it. The allocator sharing of the trie and ECMP updaters and the response bound at the
   block's ports are not proved. Each of these is checked by a concurrent assertion in every
   top-level case as well (see the verification plan, section Formal properties).
+- The allocator and its specification disagree in two places, found while writing the ownership
+  proof and not yet resolved. The release hold of a command is cleared when its commit slot is issued,
+  not when it retires, which is safe only because a command starts while the allocator is not busy.
+  A release merges free neighbours past 64 words onto the large list, where the architecture says a
+  merge stops at 64 words.
+- The two allocator proofs took about 90 s of CPU each, but failed on the 600 s wall-clock limit of
+  `make formal` once, at a load average of 60 to 70.
 - The allocator's netlist was proven in parts, each synthesized alone. The flat netlist of the whole
   allocator was not proven, because the checker ran out of memory on it, with a budget of 6 GB and,
   in an earlier run, at 9 GB.
 - Only one short gate-level case has been run, on one seed. The gate-level run checks lookups and
   completions against the model but not the assertions and checkers of the RTL (see the verification
   plan, Gate-level test). No equivalence check of the whole block's netlist has been run, and of the
-  routed units only the seven in the table above were proven.
+  routed units only the fifteen in the table above were checked. The next-hop resolver must be laid
+  out again from this version's RTL and proven.
 - The testbench repeats some scaffolding between the unit testbenches that a shared package would
   remove.
