@@ -288,8 +288,8 @@ Most units were synthesized from the RTL before the removal of constant register
 changed the scheduler, the VRF table, the root, the trie stages, the result stage, the host table, the
 reorder buffer's register files, the next-hop resolver, the decoder, the ECMP updater and the host
 updater's slot logic. The units `pnj_rst_sync`, `pnj_trie_root`, `pnj_recirc`, `pnj_acl_search`,
-`pnj_acl_first`, `pnj_update_plan`, `pnj_update_build` and `pnj_update_acl_stream` were synthesized
-from the merged RTL.
+`pnj_acl_first`, `pnj_update_plan`, `pnj_update_build`, `pnj_update_acl_scan`, `pnj_update_acl_stream`
+and `pnj_update_slots` were synthesized from the merged RTL.
 
 | Unit | Cells | Macros | Die area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Minutes | Equivalence | Target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -310,8 +310,10 @@ from the merged RTL.
 | `pnj_update_blocks` | 9,286 | 0 | 2,057 | +320.1 | +52.5 | +780.1 | +19.8 | 0 | 16 | proven | `make pnr` |
 | `pnj_update_build` | 26,358 | 0 | 12,909 | +25.3 | +44.2 | +540.6 | +25.7 | 0 | 29 | not run | `make pnr` |
 | `pnj_update_host` | 29,411 | 0 | 24,591 | +472.2 | +76.4 | +975.9 | +21.3 | 0 | 40 | not run | `make pnr` |
+| `pnj_update_acl_scan` | 29,642 | 0 | 9,901 | +146.5 | +61.4 | +614.4 | +20.0 | 0 | 7 | not run | `make pnr` |
 | `pnj_update_acl_stream` | 39,662 | 0 | 10,190 | +44.1 | +66.2 | +767.4 | +20.7 | 0 | 13 | not run | `make pnr` |
 | `pnj_update_ecmp` | 12,741 | 0 | 26,736 | +309.3 | +65.7 | +895.9 | +22.4 | 0 | 8 | first layout proven | `make pnr` |
+| `pnj_update_slots` | 22,799 | 0 | 4,473 | +160.9 | +50.4 | +617.5 | +12.6 | 0 | 4 | not run | `make pnr` |
 | `pnj_alloc_class` | 31,055 | 0 | 10,567 | +45.4 | +71.5 | +615.3 | +31.6 | 0 | 22 | not run | `make pnr` |
 | `pnj_alloc_serve` | 10,038 | 0 | 2,429 | +138.5 | +46.4 | +781.8 | +19.9 | 0 | 6 | not run | `make pnr` |
 | `pnj_alloc_relist` | 8,790 | 0 | 2,925 | +106.2 | +60.8 | +583.3 | +25.0 | 0 | 10 | proven | `make pnr` |
@@ -321,9 +323,6 @@ from the merged RTL.
 | `pnj_alloc_lost` | 876 | 0 | 162 | +492.8 | +29.9 | +778.4 | +25.3 | 0 | 7 | proven | `make pnr` |
 | `pnj_acl_search` | 28,013 before layout | 3 | 10,539 | not timed | not timed | not timed | not timed | 306 | 21 | not run | `make pnr` |
 | `pnj_trie_stage_s1` | 30,942 before layout | 438 | 2,263,200 | -4,791.6 after placement | not timed | not timed | not timed | not routed | 97, stopped | not run | `make pnr` |
-
-These units were not laid out in the time of this version: `pnj_update_acl_scan` and
-`pnj_update_slots`.
 
 ## Gate level and equivalence
 
