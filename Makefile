@@ -119,11 +119,12 @@ else echo "FAIL $(1) $(2) seed $(3) in $$time: exit $$rc, last line '$$last', se
 endef
 
 # make passes over a run whose build is still going and starts every other ready job first, so the
-# builds of the slowest runs come alone before the wait. Other targets fill the cores meanwhile, and
-# the slowest runs start as soon as the builds are done rather than behind the short runs.
+# slowest runs of the team simulator fill the first builds and the rest waits for both. The ACL
+# updater's unit build alone takes several minutes to elaborate, and without these runs beside it
+# most cores would stand idle.
 test: $(foreach test,$(LONG_FIRST),$(filter %/$(call test_folder,$(test))/verilator/build.status,$(BUILD_STATUS))) \
-  .WAIT $(foreach test,$(LONG_FIRST),$(filter %/$(test)/verilator.status %/$(test)/$(SIM_NAME).status,$(TEST_STATUS))) \
-  $(BUILD_STATUS) $(TEST_STATUS)
+  $(filter $(foreach test,$(LONG_FIRST),%/$(test)/$(SIM_NAME).status),$(TEST_STATUS)) .WAIT \
+  $(filter $(foreach test,$(LONG_FIRST),%/$(test)/verilator.status),$(TEST_STATUS)) $(BUILD_STATUS) $(TEST_STATUS)
 	@passed=0; failed=0; \
 	while read -r verdict name rest; do \
 	  known=$$(grep -s -m 1 "^$$name[[:space:]]" $(KNOWN_FAILURES) || true); \
