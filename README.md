@@ -214,15 +214,18 @@ the macro rows of a bank, which placement buffers.
   path.
 - CI must end within 120 minutes on two cores, and aims at 30 minutes and at most 200 CPU minutes on
   eight. Neither aim has been shown. The run before the changes here took 44.7 minutes on eight cores
-  and 345 CPU minutes. Since then each case runs once in each simulator instead of twice, a mutant
-  stops at the first seed that kills it, and the mutants' build check elaborates only the mutated
-  module in Verilator (the whole testbench took 489 s of CPU time for each ACL updater row). Measured on an
-  eight-core machine shared with other runs (load average 40 to 90), from the status lines and `make
+  and 345 CPU minutes. Since then each case runs once in each simulator instead of twice, a mutant stops
+  at the first seed that kills it, and the mutants' build check elaborates only the mutated module in
+  Verilator (the whole testbench took 489 s of CPU time for each ACL updater row). Measured on an
+  eight-core machine shared with other runs (load average 20 to 90), from the status lines and `make
   times`: lint took 0.9 CPU minutes, elab 0.1, the seven proofs 3.1 and the 64 mutation rows 12.0 (with
-  two jobs, before the mutant fixes below). The Verilator builds of the top-level testbench take 12.7 CPU minutes with coverage and
-  11.6 at full size, and a unit build about half a minute. A whole `.ci/run` with eight jobs on a fresh
-  clone of this branch was started on the same machine and had not ended after 50 minutes, so
-  the totals of `make test` and of the run are still to be measured.
+  two jobs, before the mutant fixes below). The Verilator builds of the top-level testbench took 9.7 to
+  12.7 CPU minutes with coverage and 7.5 to 11.6 at full size, and most unit builds about half a minute.
+  The build of the ACL updater's unit testbench took 22.8 CPU minutes, the most of any job. Verilator
+  spends 8 of them converting that testbench into 64 MB of C++, and the rest goes into compiling it,
+  while the updater alone elaborates in about a second. A whole `.ci/run` with eight jobs on a fresh
+  clone was stopped from outside after 64 minutes, before the top-level runs had started, so the totals
+  of `make test` and of the run are still to be measured.
 - `make mutants` fails on four rows, which earlier runs counted as killed. The team simulator refuses
   to compile the mutants of rows 10, 24 and 59 (a value assigned to an enum without a cast), which
   Verilator accepts, so these rows killed nothing and must be redrawn. Row 44 was killed only because
