@@ -70,12 +70,16 @@ make coverage            # line and branch coverage of rtl/ and the cover points
 make times               # CPU and wall minutes per target of the last run, from the .time file of each job
 make test-long           # the long ACL cases at their full counts, both simulators (outside CI)
 make figures             # the measurement cases of the top-level testbench, FIGURE lines
-make figures-full        # the 200,000-cycle rate runs and the memory runs at 262,144 prefixes (outside CI)
+make figures-full        # the 200,000-cycle rate runs, the memory runs and capacity cases A and B (outside CI)
 make host-fill           # the host table filled at full size, four seeds (outside CI)
 make model               # Murphi models of the slot protocol (outside CI)
 make synth-stage         # one trie stage and the root, alone, at 575 MHz
 make synth-units         # the scheduler and the next-hop resolver, each alone, at 575 MHz
 make synth               # the whole block at full size, with its macros per RAM (outside CI)
+make pnr                 # every layout unit placed and routed alone, or those of UNITS="..." (outside CI)
+make gate                # one top-level case on the netlist of the test configuration (outside CI)
+make equiv-synth         # the ACL updater and the allocator, netlists proven equal to the RTL (outside CI)
+make equiv UNITS="..."   # routed netlists of layout units proven equal to their RTL (outside CI)
 ```
 
 The top-level cases run in the reduced configuration, except `tb/full/full_size`, which runs the
@@ -120,11 +124,12 @@ layout-estimate slack at the ASAP7 slow corner.
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
 | Maintenance slots of one host update, most seen at full size | none set (derived: 71) | 71 | `make host-fill` |
 | Cycles of one host update, every slot taken at once (read latency 6 cycles) | none set (derived: 116) | 116 | `make host-fill` (every_slot) |
-| Setup slack of the whole block (full size) at 575 MHz | 0 or more | +7.1 ps (see Synthesis) | `make synth` |
+| Setup slack of the whole block (full size) at 575 MHz | 0 or more | -28.5 ps (missed, see Synthesis) | `make synth` |
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +15.1 ps | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +42.0 ps | `make synth-stage` |
+| Setup slack of one stride-6 stage (S1, full size) after placement, WC | 0 or more | -4,791.6 ps (missed, not routed) | `make pnr` |
 | Setup slack of the scheduler at 575 MHz | 0 or more | +4.9 ps | `make synth-units` |
-| Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +18.8 ps | `make synth-units` |
+| Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +41.3 ps | `make synth-units` |
 | Setup slack of the trie updater at 575 MHz | 0 or more | +19.5 ps | `make build/synth/pnj_update_trie.log` |
 | Setup slack of the host updater at 575 MHz | 0 or more | +13.3 ps | `make build/synth/pnj_update_host.log` |
 | Setup slack of the ACL rule updater at 575 MHz | 0 or more | +78.8 ps | `make build/synth/pnj_update_acl.log` |
@@ -155,36 +160,214 @@ corner with RVT cells and the platform's RAM macros, constrained to 575 MHz by `
 lists the macros of every RAM (`syn/macro_table.py`). It is not part of CI, because the run takes over
 half an hour and about 8 GB. The commands and the run's own figures are in `tools/`.
 
-The last run was made before this version took out the member copy path of the next-hop resolver, the
+The last run was made after this version took out the member copy path of the next-hop resolver, the
 read enable of the register file and the constant bits of the return, parity-event, completion and slot
-op registers. It has not been repeated since, and the units that changed were synthesized alone instead
-(see the table above). The synthesis tool's own self-check of the netlist ended open, not as a proof,
-and no equivalence check of the whole netlist was run.
+op registers, but before the ECMP member RAM became one bank of five macros, where it had been two banks
+of three. The synthesis tool then reported 1,897 register bits as constant, where the run before the
+removals reported 4,886. The run has not been repeated since the bank change. A synthesis of the
+next-hop resolver alone gives five 2048x39 macros for the member RAM and one for the group RAM, and the
+reorder buffer alone gives the two 128x64 register files of its side RAM, as the macro map has them.
+The synthesis tool's own self-check of the netlist ended open, not as a proof, and no equivalence check
+of the whole netlist was run.
 
 | Figure | Value |
 |---|---|
-| Cells | 1,298,692, of which 249,436 are registers |
-| Standard-cell area | 193,858 um2 |
+| Cells | 1,289,739, of which 249,352 are registers |
+| Standard-cell area | 192,639 um2 |
 | Macros | 1,414 (944 x 2048x39, 462 x 256x256, 8 x 128x64 register file) |
 | Macro area | 4,439,613 um2 |
-| Total cell area | 4,633,470 um2 |
+| Total cell area | 4,632,251 um2 |
 | Macro bits | 105.7 Mbit, which hold the 78.3 Mbit of stored words of the macro map |
-| Worst setup slack, layout estimate | +7.1 ps |
-| Worst setup slack, netlist before buffer repair | -3,400.3 ps |
+| Worst setup slack, layout estimate | -28.5 ps |
+| Worst setup slack, netlist before buffer repair | -4,202.7 ps |
 
-The worst path by the layout estimate runs in the allocator, from the address register of the release
-unit to the known flag of one size class's list. The next is the wide RAM read path of S1, from the
-row select register of the read mux through the bitmap count and the child address add into the stage
-output register (+12.0 ps). On the netlist before repair the worst paths run over nets that fan out to
-the macro rows of a bank, which placement buffers.
+The worst path by the layout estimate is the wide RAM read path of S1, from the row select register of
+the read mux through the bitmap count and the child address add into the stage output register
+(-28.5 ps). The next runs in the allocator, from the size register of one size class to the wait flag
+of another (-24.3 ps). In the run before the removals these two paths had +12.0 ps and +7.1 ps,
+although the logic of neither path has changed since. On the netlist before repair the worst paths run
+over nets that fan out to the macro rows of a bank, which placement buffers.
+
+## Layout
+
+The whole block synthesizes to 1.3 million cells and 1,414 macros, far more than the 40,000 cells that
+one layout can take, so `make pnr` places and routes it unit by unit. Each unit is synthesized alone at
+the slow corner and then laid out by the stock OpenROAD flow on ASAP7, with `syn/config.mk` as its
+configuration and `syn/pnj.sdc` as its constraints. The unit's module is the flow's `DESIGN_NAME`, and
+everything of a unit is built in `build/pnr/UNIT`. `make pnr UNITS="pnj_sched pnj_regs"` lays out a
+subset. Units run one after the other on `PNR_THREADS` threads each (4 by default), and a unit whose
+inputs are unchanged goes on from its last finished step. `make pnr` ends with the table of
+`syn/pnr_table.py`, which reads the reports of every unit and fails on a missing report, on a line that
+it cannot read and on a unit that does not pass. The tools behind each step are described in `tools/`.
+
+A unit passes with every net routed, no DRC violation left by the router, and no negative setup or hold
+slack at the WC and BC corners, at a period of 1,739 ps. Every input and output has a minimum delay of
+20 ps and a maximum delay of 20% of the period. The false path on `rst_ni` is lifted before clock tree
+synthesis (`syn/reset_timing.tcl`), once placement has buffered the reset net, so the recovery and
+removal of the reset are timed in every routed unit.
+
+Macros are placed in columns from the left and right core edges inward (`syn/macro_columns.tcl`), with
+the cells of the unit in the middle. The columns are mirrored in pairs, so that two pin edges face one
+channel of 14 um and the plain edges of the next pair touch. The cores of S1, the host table, the result
+stage, the VRF table and the next-hop resolver are sized by hand for their columns. Other units are
+sized at 40% utilization, or 50% with macros. The updaters take the returns of every memory and so have
+more pins than such a core can hold, and a unit like that gets a square core sized for a pin on every
+track of M4 to M7 (`syn/unit_floorplan.tcl`). The same hook refuses a unit of more than 40,000 cells.
+
+### Units
+
+Each unit is one module with the parameters that it has in the block, except where the table says
+otherwise. Where a module is used several times with other sizes, the largest is laid out.
+
+| Unit | Parameters | Contains | Macros |
+|---|---|---|---|
+| `pnj_rst_sync` | | reset synchronizer | 0 |
+| `pnj_regs` | `NumPerr = 17` | APB registers, counters, error capture, interrupt | 0 |
+| `pnj_sched` | | input FIFO, slot issue, reorder credits, ECMP hash | 0 |
+| `pnj_vrf_table` | | VRF table with its write-data FIFO | 4 x 2048x39 |
+| `pnj_trie_root` | `Reduced = 1` | S0 with its root pool, chunk counts and write-data FIFO | 4 x 256x256 (152 shipped) |
+| `pnj_recirc` | | recirculation merge and split | 0 |
+| `pnj_trie_stage_s1` | `Stage = 1` | S1 with its wide and compact memories, node decoders and counts | 114 x 256x256, 324 x 2048x39 |
+| `pnj_result_stage` | | result stage | 10 x 2048x39 |
+| `pnj_host_table` | | host table, both ways, stash, hashes | 54 x 2048x39 |
+| `pnj_acl_search` | `ValueWidth = 16` | range search of one port field, with its level memories and write-data FIFOs | 3 x 128x64 |
+| `pnj_acl_first` | | first-match encoder of a group of 64 rules | 0 |
+| `pnj_reorder` | | reorder buffer | 2 x 128x64 |
+| `pnj_nexthop` | | ECMP group and member reads, response output | 7 x 2048x39 |
+| `pnj_update_decode` | | command decoder and completions | 0 |
+| `pnj_update_walk` | | route walk of the trie updater | 0 |
+| `pnj_update_plan` | | update planner with its locate, spine and step logic | 0 |
+| `pnj_update_blocks` | | allocation and release of the blocks of a route update | 0 |
+| `pnj_update_build` | | node build of the trie updater | 0 |
+| `pnj_update_host` | | host updater with its search and slot logic | 0 |
+| `pnj_update_acl_scan` | | boundary scan of the ACL rule updater, with its class logic | 0 |
+| `pnj_update_acl_stream` | | slot stream of the ACL rule updater | 0 |
+| `pnj_update_ecmp` | | ECMP group updater | 0 |
+| `pnj_update_slots` | `NumReq = 5`, `Carrier = 0`, `Rider = 2` | maintenance slot issuer, write-data bus, return routing | 0 |
+| `pnj_alloc_class` | `Depth = 331776`, `Reserve = 64` | free lists of one memory (compact S1 and S3, the deepest) | 0 |
+| `pnj_alloc_serve` | | choice of a waiting request's plan, and the rest of a split block | 0 |
+| `pnj_alloc_relist` | | undo of allocations, newest first | 0 |
+| `pnj_alloc_defer` | | frees held until their command commits | 0 |
+| `pnj_alloc_release` | | release engine of freed blocks | 0 |
+| `pnj_alloc_issue` | | slot bursts of the allocator and its refill reads | 0 |
+| `pnj_alloc_lost` | | reports of lost words, lowest memory first | 0 |
+
+### Not laid out
+
+These modules hold logic of their own above the units and were not laid out, because each, with the
+units below it, is over the 40,000 cells of one layout. Their logic is covered by synthesis alone.
+
+| Module | Cells when synthesized alone | What lies above its units |
+|---|---|---|
+| `pnj_lpm` | 1,298,692 | unit wiring, write-data pops by memory, sweep-done gate |
+| `pnj_update` | over 518,145 (the allocator alone) | command routing to the updaters, slot count of a command that reaches none |
+| `pnj_alloc` | 518,145 | the free lists of 23 memories (`pnj_alloc_class`), request hold and plan choice |
+| `pnj_update_trie` | 82,246 | sequencing of walk, plan, blocks and build, commit |
+| `pnj_update_acl` | 58,174 | rule write and delete sequencing around its scan and stream |
+| `pnj_acl` | 296,178 | classifier and matcher joined in admission order |
+| `pnj_acl_classifier` | not synthesized alone | protocol and DSCP tables, and the searches of the four range fields |
+| `pnj_acl_matcher` | 114,138 | class vectors of six fields, their AND with the rule-valid vector, action read |
+
+The other instances of a laid-out module are not laid out either: S2 to S10 (S3 has as many compact
+macros as S1), the free lists of the 22 other memories of the allocator, the three other range searches (the two
+address searches come to 50,072 cells each) and the other first-match encoders.
+
+### Results
+
+Figures of `make pnr` at 1,739 ps. Cells are counted after layout, with the buffers and clock tree
+that it added. Slacks are in ps and the die area in um2. The run time is that of synthesis and layout
+of the unit on one or two threads of a machine loaded far past its eight cores. The routed netlist of a
+unit is `build/pnr/UNIT/results/asap7/UNIT/base/6_final.v`, and the equivalence column gives the
+checks of the next section.
+
+Most units were synthesized from the RTL before the removal of constant registers was merged, which
+changed the scheduler, the VRF table, the root, the trie stages, the result stage, the host table, the
+reorder buffer's register files, the next-hop resolver, the decoder, the ECMP updater and the host
+updater's slot logic. Every unit in the table was synthesized from the RTL before that merge.
+
+| Unit | Cells | Macros | Die area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Minutes | Equivalence | Target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `pnj_regs` | 25,693 | 0 | 8,171 | +31.4 | +78.8 | +751.9 | +27.5 | 0 | 9 | proven | `make pnr` |
+| `pnj_sched` | 30,926 | 0 | 9,194 | +163.3 | +59.1 | +819.7 | +18.0 | 0 | 11 | proven | `make pnr` |
+| `pnj_vrf_table` | 7,525 | 4 | 36,000 | +428.2 | +74.1 | +932.2 | +27.0 | 0 | 8 | proven | `make pnr` |
+| `pnj_result_stage` | 8,836 | 10 | 93,600 | +223.9 | +89.5 | +841.0 | +35.2 | 0 | 7 | proven | `make pnr` |
+| `pnj_host_table` | 48,637 | 54 | 307,400 | +133.3 | +63.3 | +819.8 | +17.8 | 0 | 47 | not run | `make pnr` |
+| `pnj_reorder` | 39,160 | 2 | 11,144 | +150.6 | +71.0 | +800.9 | +27.7 | 0 | 20 | proven | `make pnr` |
+| `pnj_nexthop` | 10,146 | 7 | 114,000 | +163.8 | +58.8 | +825.5 | +25.3 | 0 | 12 | not run | `make pnr` |
+| `pnj_update_decode` | 7,537 | 0 | 2,099 | +275.5 | +28.4 | +874.5 | +12.5 | 0 | 15 | not run | `make pnr` |
+| `pnj_update_blocks` | 9,286 | 0 | 2,057 | +320.1 | +52.5 | +780.1 | +19.8 | 0 | 16 | not run | `make pnr` |
+| `pnj_update_ecmp` | 9,694 | 0 | 26,736 | +500.3 | -111.7 | +980.6 | -61.4 | 0 | 9 | not run | `make pnr` |
+| `pnj_alloc_relist` | 8,790 | 0 | 2,925 | +106.2 | +60.8 | +583.3 | +25.0 | 0 | 10 | proven | `make pnr` |
+| `pnj_alloc_defer` | 8,304 | 0 | 3,019 | +916.7 | +62.3 | +1150.3 | +21.7 | 0 | 7 | proven | `make pnr` |
+| `pnj_alloc_release` | 3,959 | 0 | 1,075 | +90.7 | +28.2 | +602.4 | +17.4 | 0 | 5 | not run | `make pnr` |
+| `pnj_alloc_issue` | 6,201 | 0 | 1,327 | +253.0 | +13.8 | +679.3 | +9.3 | 0 | 8 | not run | `make pnr` |
+| `pnj_alloc_lost` | 876 | 0 | 162 | +492.8 | +29.9 | +778.4 | +25.3 | 0 | 7 | not run | `make pnr` |
+| `pnj_trie_stage_s1` | 30,942 before layout | 438 | 2,263,200 | -4,791.6 after placement | not timed | not timed | not timed | not routed | 97, stopped | not run | `make pnr` |
+
+These units were not laid out in the time of this version: `pnj_rst_sync`, `pnj_trie_root`, `pnj_recirc`, `pnj_acl_search`, `pnj_acl_first`, `pnj_update_walk`, `pnj_update_plan`, `pnj_update_build`, `pnj_update_host`, `pnj_update_acl_scan`, `pnj_update_acl_stream`, `pnj_update_slots`, `pnj_alloc_class`, `pnj_alloc_serve`.
+
+## Gate level and equivalence
+
+`make gate` synthesizes the whole block in the test configuration and runs one top-level case on the
+netlist from an unknown start, without the RTL's assertions, checkers and backdoor. The last run was
+made on the RTL after the removal of constant registers, the member copy path and the second member
+bank were merged, with `tb/mixed_churn` cut to 20 prefixes and 24 updates, seed 1.
+
+| Figure | Value |
+|---|---|
+| Cells of the netlist of the test configuration | 1,116,364, of which 233,095 are registers |
+| Setup slack of that netlist, layout estimate | +38.0 ps |
+| Gate-level case `mixed_churn`, 106,672 cycles with a reset in the middle | passed in 1,332 s |
+| Commands completed OK in it | 23 route adds, 2 host adds, 7 ACL rule writes, 1 ECMP group write |
+| Control outputs unknown out of reset | none, over 106,656 cycles |
+| Unknown at the first release of reset | 59 of 59 response bits, 34 of 64 completion bits |
+
+Netlists proven equal to their RTL, with the RAM macros compared at their pins, after a reset of one
+cycle. Times are wall times with one or two threads on a machine loaded well past its eight cores. The
+routed next-hop resolver was laid out from the RTL before its member RAM became one bank.
+
+| Netlist | Cells | Result | Time | Make target |
+|---|---|---|---|---|
+| ACL rule updater, synthesized alone | 58,174 | proven | 96 s, 338 s in a second run | `make equiv-synth` |
+| allocator, synthesized alone, whole | 518,145 | no answer: its 6 GB memory budget ran out | 370 s | `make equiv-synth EQUIV_UNITS=pnj_alloc EQUIV_MEMORY=6` |
+| allocator logic outside its sub-modules | 8,435 | proven | 44 s | `make equiv-synth` |
+| allocator sub-modules, six, each alone | 370 to 7,729 | proven | 8 to 32 s | `make equiv-synth` |
+| allocator size class, 13 sets of parameters, each alone | 14,510 to 26,213 | proven | 58 to 532 s | `make equiv-synth` |
+| routed `pnj_regs`, `pnj_sched`, `pnj_reorder`, `pnj_vrf_table`, `pnj_result_stage`, `pnj_host_table`, `pnj_update_decode`, `pnj_update_ecmp`, `pnj_update_blocks`, `pnj_alloc_relist`, `pnj_alloc_defer`, `pnj_alloc_issue`, `pnj_alloc_release`, `pnj_alloc_lost` | 876 to 48,691 | proven against this version's RTL | 6 to 80 s | `make equiv UNITS="..."` |
+| routed `pnj_nexthop` | 10,153 | proven against the RTL it was laid out from; against this version's, no answer (exit 2), because its member RAM has a bank more | 14 s | `make equiv UNITS=pnj_nexthop` |
 
 ## Known issues
 
 - Under insert and delete churn the first NO_MEMORY came at 84.9% occupancy with seed 1 of
   `tb/alloc_fill`, under the 85% target, after two attempts at the allocator's placement. Seed 2 gives
   85.7%, and seeds 3 to 6, run by hand, gave 89.9%, 84.7%, 84.4% and 86.3%.
-- The whole block meets 575 MHz by only 7.1 ps by the layout estimate. Placement has not been run to
-  confirm it.
+- The whole block misses 575 MHz by 28.5 ps by the layout estimate, on the S1 wide RAM read path and
+  in the allocator. Both paths met in the run before the removals of this version (by 12.0 ps and
+  7.1 ps) with the same logic, so the margin of the block is smaller than the change that a small edit
+  elsewhere makes to the synthesis result. Placement has not been run.
+- S1 at its shipped size (438 macros on a die of 1.64 by 1.38 mm) misses 575 MHz by 4.8 ns after
+  placement and was not routed, after two attempts (`make pnr`, log excerpt in `tools/logs`). The
+  worst paths cross the macro field twice within one cycle. A copy write takes the word read in the
+  cycle before (the copy forward of the stage) and broadcasts it to every macro of the other bank, and
+  the lookup read runs from the row select through the mux of a whole bank into the count and add.
+  Each crosses some 1.5 mm of wire, which no buffering covers in 1,739 ps, so the synthesis estimate
+  (+22.6 ps on the RTL before the removal of constant registers, from which S1 was laid out) does not
+  hold. In the first attempt, timing repair after the clock tree ran out of memory
+  at -3.4 ns. In the second, with repair skipped, global routing still had 620,505 tracks of overflow
+  after 11 of its 30 extra iterations and was stopped, because the macro buses can cross the columns
+  on M6 alone. A fix needs at least one more cycle of read latency in the RAM wrapper (the row select
+  and a mux level registered beside the macro rows, and a registered address fan-out), and the copy
+  write moved at least two slots after its read by the trie updater, since the forward cannot cross a
+  register. That is more than a change to the RAM wrappers, and S3, with as many compact macros,
+  would need the same, adding a cycle or more per pass to a lookup latency of 62 of the 64 cycles
+  allowed. It was not made here.
+- `pnj_update_ecmp` misses hold after routing, by 111.7 ps at WC and 61.4 ps at BC (`make pnr`). It
+  was laid out once, and the hold miss has not been looked into.
+- Not every module was laid out (see Layout). Seven modules that join units (`pnj_lpm`, `pnj_update`,
+  `pnj_alloc`, `pnj_update_trie`, `pnj_update_acl`, `pnj_acl`, `pnj_acl_classifier`) and the ACL
+  matcher are over 40,000 cells with their units, and would have to be laid out with their units as
+  blocks, or split further in the RTL. The root stage was laid out at the reduced depth, 4 of its 152
+  macros, because at full depth its read mux takes it to 44,457 cells.
 - The ACL cases are the longest of `make test`. Loading takes 10.1 million cycles for the 1,024 rules
   of `tb/acl_random_scan` (about 9,900 a rule, at about 2,000 slots each) and 3.6 million for the 255
   rules of `tb/acl_table_full`. A write stays within its slot figure but takes three to five cycles a
@@ -194,13 +377,16 @@ the macro rows of a bank, which placement buffers.
   once ran past the 1,200 s test time-out, so `make test` runs it with 256 rules and
   `tb/acl_update_slots` with 64. The full counts are left to `make test-long`, whose time-out is two
   hours.
-- The ECMP member RAM is built as two banks of 5,120 words, three 2048x39 macros each, where the macro
-  map has one bank of five macros. The reorder buffer's side RAM has a word wider than 64 bits and takes
-  two 128x64 register files, where the map has one.
-- Of the nine 262,144-prefix memory runs of `make figures-full`, only the /24-concentrated random-step
-  case has been made. It loaded 262,144 prefixes through the command port in 12,481 s in Verilator
-  (about 310 cycles a prefix), on the RTL as it stood before this version's splits and timing changes,
-  and was not repeated on the final RTL.
+- The capacity cases A and B have not been loaded at their full count (262,144 IPv4 and 65,536 IPv6
+  prefixes). Their runs (`make figures-full FULL_SIMULATOR=verilator FULL_RUNS="capacity_single_vrf
+  capacity_spread_vrf"`) were started on the RTL at the start of this version and stopped before their
+  first report at 16,384 prefixes, on a machine shared with eight other jobs. A route add takes about
+  360 cycles in the shipped configuration (179,060 cycles for 500 prefixes of the /24-concentrated
+  random-step case), and the shipped Verilator model runs about 6,000 cycles a second on one free core,
+  so one capacity run needs about 118 million cycles, or some five and a half hours. The nine IPv4
+  cases and the IPv6 case at 32,768 prefixes each (about 33 minutes each on a free core) were stopped
+  the same way. Of the nine 262,144-prefix memory runs only the /24-concentrated random-step case has
+  been made, on the RTL before the splits and timing changes of the last two versions.
 - The ACL rule updater, the host updater, the route update planner, the allocator and the top level
   were split into sub-modules, so that no RTL file is over 600 lines of logic. The equivalence checker
   proved the host split and the top-level split equivalent to the single modules, the latter with every
@@ -208,7 +394,9 @@ the macro rows of a bank, which placement buffers.
   and the two netlists were proven equivalent register by register, while a check of the new netlist
   against the old RTL gave no answer within 15 minutes. For the ACL split the checker gave no answer
   after an hour's budget on a shared machine, nor did a sequential check by ABC, and for the allocator
-  split it gave no answer within its budget, so only the tests show these two unchanged.
+  split it gave no answer within its budget, so only the tests show these two unchanged from the single
+  modules. Their netlists are now proven equal to their own RTL (see Gate level and equivalence), which
+  shows synthesis right but says nothing of the split.
 - The allocator meets 575 MHz by only 7.9 ps when synthesized alone, on the path from the request
   size through the plan of every memory. The same logic before the split missed by 24.9 ps on that
   path.
@@ -226,13 +414,14 @@ the macro rows of a bank, which placement buffers.
   while the updater alone elaborates in about a second. A whole `.ci/run` with eight jobs on a fresh
   clone was stopped from outside after 64 minutes, before the top-level runs had started, so the totals
   of `make test` and of the run are still to be measured.
-- `make mutants` fails on four rows, which earlier runs counted as killed. The team simulator refuses
-  to compile the mutants of rows 10, 24 and 59 (a value assigned to an enum without a cast), which
-  Verilator accepts, so these rows killed nothing and must be redrawn. Row 44 was killed only because
-  the mutant's tree lacked `sw/`, so that the testbench's C sources did not compile. With `sw/` it
-  survives `tb/route_edges`, `unit/update_trie`, `tb/route_churn`, `tb/last_prefix_shrink` and
-  `tb/mixed_churn`, and it needs a case that replaces the result of a prefix held in a compact leaf
-  and looks it up.
+- Four mutation rows counted as killed in earlier runs killed nothing. The team simulator refuses to
+  compile the mutants of three rows (a value assigned to an enum without a cast), which Verilator
+  accepts, so these rows do not build and were taken out of the table, which now has 61 rows. The
+  fourth (a compact leaf's result replaced at the wrong heap position) was killed only because the
+  mutant's tree lacked `sw/`. It survived `tb/route_edges`, `unit/update_trie`, `tb/route_churn`,
+  `tb/last_prefix_shrink` and `tb/mixed_churn`, and is killed by the new case `tb/route_replace_leaf`,
+  which replaces each result of two prefixes held in one node and looks both up. A whole `make mutants`
+  run on the final table has not been made.
 - An earlier run of `.ci/run`, on a fresh clone of the commit before the last test, mutation-table
   and coverage-table fixes, took 57.2 minutes on a machine that was also running a whole-block
   synthesis and a 262,144-prefix memory run. In it lint and elab were clean, the proofs passed (7 of
@@ -248,10 +437,27 @@ the macro rows of a bank, which placement buffers.
   CI run.
 - Line coverage in Verilator adds about 64% to the run time of a top-level case (measured on a short
   ACL case), which still costs less than a second build with its own runs of the cases.
-- The formal proofs are bounded where the order of a queue or register file is checked, and the
-  allocator's exclusive ownership, the allocator sharing of the trie and ECMP updaters and the
-  response bound at the block's ports are not proved. Each of these is checked by a concurrent
-  assertion in every top-level case instead (see the verification plan, section Formal properties).
-- Not run on the final RTL: place and route, equivalence checking of the whole netlist and a
-  gate-level test. The testbench repeats some scaffolding between the unit testbenches that a shared
-  package would remove.
+- The formal proofs are bounded where the order of a queue or register file is checked. The
+  allocator's exclusive ownership is proved only to a bound, in one memory of 32 words with blocks
+  of at most 4 words, for 14 free cycles after each of two fixed command runs that leave a block on
+  every list. Its answer bound of 24 cycles is longer than those free cycles, so the proof does not
+  establish it. The allocator sharing of the trie and ECMP updaters and the response bound at the
+  block's ports are not proved. Each of these is checked by a concurrent assertion in every
+  top-level case as well (see the verification plan, section Formal properties).
+- The allocator and its specification disagree in two places, found while writing the ownership
+  proof and not yet resolved. The release hold of a command is cleared when its commit slot is issued,
+  not when it retires, which is safe only because a command starts while the allocator is not busy.
+  A release merges free neighbours past 64 words onto the large list, where the architecture says a
+  merge stops at 64 words.
+- The two allocator proofs took about 90 s of CPU each, but failed on the 600 s wall-clock limit of
+  `make formal` once, at a load average of 60 to 70.
+- The allocator's netlist was proven in parts, each synthesized alone. The flat netlist of the whole
+  allocator was not proven, because the checker ran out of memory on it, with a budget of 6 GB and,
+  in an earlier run, at 9 GB.
+- Only one short gate-level case has been run, on one seed. The gate-level run checks lookups and
+  completions against the model but not the assertions and checkers of the RTL (see the verification
+  plan, Gate-level test). No equivalence check of the whole block's netlist has been run, and of the
+  routed units only the fifteen in the table above were checked. The next-hop resolver must be laid
+  out again from this version's RTL and proven.
+- The testbench repeats some scaffolding between the unit testbenches that a shared package would
+  remove.
