@@ -423,7 +423,7 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   size through the plan of every memory. The same logic before the split missed by 24.9 ps on that
   path.
 - CI must end within 120 minutes on two cores, and aims at 30 minutes and at most 200 CPU minutes on
-  eight. Neither aim has been shown. The run before the changes here took 44.7 minutes on eight cores
+  eight. Neither aim has been shown, and `make coverage` has not been run on the data of the seed-1 Verilator runs alone, which are all that `make test` now writes. The run before the changes here took 44.7 minutes on eight cores
   and 345 CPU minutes. Since then each case runs once in each simulator instead of twice, a mutant stops
   at the first seed that kills it, and the mutants' build check elaborates only the mutated module in
   Verilator (the whole testbench took 489 s of CPU time for each ACL updater row). Measured on an
