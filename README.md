@@ -290,6 +290,10 @@ loaded far past its eight cores. The routed netlist of a unit is
 `build/pnr/UNIT/results/asap7/UNIT/base/6_final.v`, and the equivalence column gives the checks of the
 next section.
 
+Every unit was laid out before the change of the ACL rule writes to bit writes at the class-vector
+RAMs was merged, so the rows of `pnj_update_acl_scan`, `pnj_update_acl_stream` and `pnj_acl_search`
+are of the RTL before it.
+
 Most units were synthesized from the RTL before the removal of constant registers was merged, which
 changed the scheduler, the VRF table, the root, the trie stages, the result stage, the host table, the
 reorder buffer's register files, the next-hop resolver, the decoder, the ECMP updater and the host
