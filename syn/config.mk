@@ -78,6 +78,13 @@ ifeq ($(DESIGN_NICKNAME),pnj_nexthop)
   export CORE_AREA = 10.044 10.260 290.034 370.170
 endif
 
+# Split into halves, the two level-8 register files of the ACL search took a column of their own beside
+# the level-7 one, with its pin edge turned away from the cells. Its 212 pins then had to climb to M5
+# at the macro edge, and the router left shorts there. Kept whole, every pin edge faces the cells.
+ifeq ($(DESIGN_NICKNAME),pnj_acl_search)
+  export MACRO_SPLIT = 0
+endif
+
 ifneq ($(filter $(DESIGN_NICKNAME),$(MACRO_UNITS)),)
   export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_columns.tcl
   export PLACE_DENSITY ?= 0.50

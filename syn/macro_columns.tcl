@@ -38,7 +38,9 @@ foreach inst [$block getInsts] {
   dict lappend arrays "[$master getName] $array" $inst
 }
 
-# an array of more than half the macro area is split in two, one half a side
+# an array of more than half the macro area is split in two, one half a side, unless the unit sets
+# MACRO_SPLIT to 0
+set split [expr {![info exists ::env(MACRO_SPLIT)] || $::env(MACRO_SPLIT)}]
 set total_area 0
 dict for {key insts} $arrays {
   set master [[lindex $insts 0] getMaster]
@@ -47,7 +49,7 @@ dict for {key insts} $arrays {
 dict for {key insts} $arrays {
   set master [[lindex $insts 0] getMaster]
   set count [llength $insts]
-  if {$count > 1 && 2 * $count * [$master getWidth] * [$master getHeight] > $total_area} {
+  if {$split && $count > 1 && 2 * $count * [$master getWidth] * [$master getHeight] > $total_area} {
     set insts [by_name $insts]
     set half [expr {($count + 1) / 2}]
     dict unset arrays $key
