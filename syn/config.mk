@@ -78,11 +78,14 @@ ifeq ($(DESIGN_NICKNAME),pnj_nexthop)
   export CORE_AREA = 10.044 10.260 290.034 370.170
 endif
 
-# Split into halves, the two level-8 register files of the ACL search took a column of their own beside
-# the level-7 one, with its pin edge turned away from the cells. Its 212 pins then had to climb to M5
-# at the macro edge, and the router left shorts there. Kept whole, every pin edge faces the cells.
+# The ACL search keeps its two level-8 register files in one column, so that every pin edge faces the
+# cells, and its core is sized by hand. A macro whose pins have an M5 track 6 nm inside their outer edge
+# (an x of 1 mod 8 sites) gets some 300 router violations at that edge, so the right column is kept off
+# that position.
 ifeq ($(DESIGN_NICKNAME),pnj_acl_search)
   export MACRO_SPLIT = 0
+  export DIE_AREA = 0 0 106.542 106.650
+  export CORE_AREA = 1.026 1.080 105.516 105.570
 endif
 
 ifneq ($(filter $(DESIGN_NICKNAME),$(MACRO_UNITS)),)
