@@ -89,7 +89,13 @@
         "acl_rules": list = '{"status_IN_USE"};
         "acl_parity_rollback": list = '{"status_PARITY", "acl_parity_in_undo"};
         "latency", "rate_share", "rate_burst", "rate_share_full", "rate_burst_full": list = '{"recirculated_lookup"};
-        "reset_mid_traffic": list = '{"reset_in_traffic"};
+        "reset_mid_traffic", "reset_first_cycle", "apb_held_reset": list = '{"reset_in_traffic"};
+        "envelope_edges", "lookup_latency": list = '{"recirculated_lookup"};
+        "recirc_backpressure":
+          list = '{"recirculated_lookup", "rsp_backpressure", "req_stall", "lookups_outstanding_152"};
+        "port_handshake", "valid_withdraw": list = '{"rsp_backpressure", "cpl_backpressure", "req_stall"};
+        "lookup_parity_pass2": list = '{"recirculated_lookup"};
+        "hash_seed_timing": list = '{"rsp_backpressure", "lookups_outstanding_152"};
         "ecmp_rewrite_inflight": list = '{"ecmp_inflight_old", "ecmp_inflight_new", "ecmp_mix_visible"};
         "ecmp_route_before_group": list = '{"ecmp_unwritten_miss", "ecmp_hit_after_write"};
         "ecmp_member_exhaustion": list = '{"status_NO_MEMORY", "ecmp_write_after_no_memory"};

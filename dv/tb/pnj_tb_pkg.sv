@@ -352,6 +352,30 @@ package pnj_tb_pkg;
     longint parity_responses;
     int max_outstanding;
     bit trace_commands;
+    bit keep_latency;
+    int latency_log[$];
+
+    // sender freedoms of the lookup and command ports: any tag, and valid lowered while ready is low
+    bit random_tags;
+    int withdraw_percent;
+    int cmd_withdraw_percent;
+    longint withdrawn;
+    longint cmd_withdrawn;
+    bit cmd_pause;
+
+    // requests inside the rate envelope, at most 0.776 n + 3 in any n cycles, in thousandths of a request
+    bit envelope_pacing;
+    bit envelope_hold;
+    longint envelope_level;
+    longint envelope_low;
+    int burst_position;
+    bit recirc_by_envelope;
+    bit recirc_history[$];
+    longint envelope_requests;
+    longint envelope_recirc;
+
+    // held through a reset by the sender
+    bit valid_through_reset;
 
     // response backpressure
     int rsp_ready_percent = 100;
@@ -691,6 +715,7 @@ package pnj_tb_pkg;
       responded++;
       last_progress = cycle;
       latency = int'(rsp_first_valid - rec.accept_cycle);
+      if (keep_latency) latency_log.push_back(latency);
       if (rec.item.recirc) begin
         if (latency > latency_max_recirc) latency_max_recirc = latency;
       end else begin
@@ -707,11 +732,17 @@ package pnj_tb_pkg;
         fail($sformatf("tag %h: parity_error set on a lookup that read no bad word", r.tag));
         return;
       end
-      if (rec.item.parity == 1 && !r.parity_error) begin
+      if ((rec.item.parity == 1 || rec.item.parity == 3) && !r.parity_error) begin
         fail($sformatf("tag %h: parity_error clear on a lookup that read a bad word", r.tag));
         return;
       end
       if (rec.item.parity == 2 && r.parity_error) return;
+      // a bad acl word met: only the acl miss is known
+      if (rec.item.parity == 3) begin
+        if (r.acl_hit || r.acl_rule != 0 || r.acl_action != 0)
+          fail($sformatf("tag %h: acl rule %0d action %0d after a bad acl word", r.tag, r.acl_rule, r.acl_action));
+        return;
+      end
       if (!r.route_hit && (r.next_hop != 0 || r.match_len != 0))
         fail($sformatf("tag %h: route miss with next_hop %0d match_len %0d", r.tag, r.next_hop, r.match_len));
       if (!r.acl_hit && (r.acl_rule != 0 || r.acl_action != 0))
@@ -874,28 +905,88 @@ package pnj_tb_pkg;
     endfunction
 
     function void drive_idle();
-      vif.req_valid <= 1'b0;
-      vif.cmd_tvalid <= 1'b0;
+      if (!valid_through_reset) begin
+        vif.req_valid <= 1'b0;
+        vif.cmd_tvalid <= 1'b0;
+      end
       vif.rsp_ready <= 1'b0;
       vif.cpl_tready <= 1'b0;
     endfunction
 
+    function logic [15:0] new_tag();
+      if (!random_tags) return next_tag++;
+      case (range(0, 4))
+        0: return req_item.req.tag;
+        1: return range(0, 1) ? 16'hFFFF : 16'h0000;
+        2: return next_tag++;
+        default: return 16'(next32());
+      endcase
+    endfunction
+
+    // recirculation at the start of a burst, as far as the envelope's three limits allow
+    function bit envelope_wants_recirc();
+      int last16 = 0;
+      int last128 = 0;
+      if (burst_position >= 4) return 1'b0;
+      foreach (recirc_history[i]) begin
+        if (i >= recirc_history.size() - 15) last16 += recirc_history[i];
+        last128 += recirc_history[i];
+      end
+      return last16 < 4 && last128 < 18 && 100 * (envelope_recirc + 1) <= 14 * (envelope_requests + 1);
+    endfunction
+
+    function void envelope_note(bit recirc);
+      recirc_history.push_back(recirc);
+      if (recirc_history.size() > 127) void'(recirc_history.pop_front());
+      envelope_requests++;
+      if (recirc) envelope_recirc++;
+    endfunction
+
     function void drive();
+      bit withdraw_req;
+      bit withdraw_cmd;
+      bit pace;
+      bit picked;
+      logic [15:0] tag;
+
       // lookups
       tokens += rate;
       if (tokens > burst) tokens = burst;
-      if (!req_active && !in_reset) begin
-        if (lookup_queue.size() == 0 && auto_lookups > 0 && pool.size() > 0 && cpl_checked >= reload_completions) begin
-          lookup_queue.push_back(auto_item());
+      withdraw_req = req_active && sweep_seen && withdraw_percent > 0 && vif.req_ready !== 1'b1 &&
+                     range(0, 99) < withdraw_percent;
+      if (withdraw_req) begin
+        lookup_queue.push_front(req_item);
+        req_active = 1'b0;
+        withdrawn++;
+      end
+      if (envelope_pacing) pace = !envelope_hold && envelope_level + 224 - envelope_low <= 3000;
+      else pace = tokens >= 1.0;
+      if (!req_active && !in_reset && !withdraw_req) begin
+        if (lookup_queue.size() == 0 && auto_lookups > 0 && pool.size() > 0 && cpl_checked >= reload_completions &&
+            (pace || !envelope_pacing)) begin
+          if (recirc_by_envelope) begin
+            bit want = envelope_wants_recirc() && recirc_pool.size() > 0;
+            address_t a = want ? recirc_pool[range(0, recirc_pool.size() - 1)] : pool[range(0, pool.size() - 1)];
+            lookup_queue.push_back(make_item(a.vrf, a.family, a.addr));
+            envelope_note(lookup_queue[$].recirc);
+          end else begin
+            lookup_queue.push_back(auto_item());
+          end
           auto_lookups--;
         end
-        if (lookup_queue.size() > 0 && tokens >= 1.0 && (gap_percent == 0 || range(0, 99) >= gap_percent))
-        begin
+        if (lookup_queue.size() > 0 && pace && (gap_percent == 0 || range(0, 99) >= gap_percent)) begin
+          tag = new_tag();
           req_item = lookup_queue.pop_front();
-          req_item.req.tag = next_tag++;
+          req_item.req.tag = tag;
           req_active = 1'b1;
+          picked = 1'b1;
           tokens -= 1.0;
         end
+      end
+      if (envelope_pacing) begin
+        envelope_level += picked ? 224 : -776;
+        if (envelope_level < envelope_low) envelope_low = envelope_level;
+        burst_position = picked ? burst_position + 1 : 0;
       end
       vif.req_valid <= req_active;
       if (req_active) vif.req <= req_item.req;
@@ -917,7 +1008,14 @@ package pnj_tb_pkg;
         cmd_active = 1'b1;
         cmd_beat = 0;
       end
-      if (cmd_active && !cmd_valid && (cmd_gap_percent == 0 || range(0, 99) >= cmd_gap_percent))
+      withdraw_cmd = cmd_valid && sweep_seen && cmd_withdraw_percent > 0 && vif.cmd_tready !== 1'b1 && !in_reset &&
+                     range(0, 99) < cmd_withdraw_percent;
+      if (withdraw_cmd) begin
+        cmd_valid = 1'b0;
+        cmd_withdrawn++;
+      end
+      if (cmd_active && !cmd_valid && !withdraw_cmd && !(cmd_pause && cmd_beat > 0) &&
+          (cmd_gap_percent == 0 || range(0, 99) >= cmd_gap_percent))
         cmd_valid = 1'b1;
       vif.cmd_tvalid <= cmd_valid;
       if (cmd_valid) begin
