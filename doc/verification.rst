@@ -289,6 +289,51 @@ register_access          every register, reset values, W1C, write-clear,
                          saturation, unmapped addresses
 random_churn             route, host, ACL and ECMP commands under traffic on
                          each of the nine IPv4 cases and the IPv6 cases
+lookup_latency           lookups alone and back to back on an idle block:
+                         34 cycles to the response, 55 for a recirculated
+                         lookup and for every lookup accepted right behind
+                         one
+envelope_edges           bursts of up to 13 requests back to back after a
+                         pause, within ``0.776 n + 3``, four recirculated
+                         lookups at the head of a burst as far as the
+                         envelope allows, route updates at 500,000 a second
+                         and ``MAINT_SHARE`` changed among 0, 16, 17, 40 and
+                         255: no request stall and at most 64 cycles
+recirc_backpressure      most lookups recirculated, held responses, deep
+                         route updates and ``MAINT_SHARE`` changed at random
+                         from 16 to 255; then plain lookups with gaps under
+                         every command kind with ``MAINT_SHARE`` at any
+                         value, changed every 1 to 200 cycles
+port_handshake           random and repeated tags under backpressure, and
+                         ``ENGINE_BUSY`` over a command stopped after its
+                         first beat and over a held completion
+valid_withdraw           ``req_valid_i`` and ``cmd_tvalid_i`` lowered while
+                         ready is low, and raised again later
+hash_seed_timing         ``HASH_SEED`` written while accepted lookups wait in
+                         the input FIFO behind held responses, then at random
+                         under backpressure
+counter_rules            every write-clear counter cleared by any data at any
+                         byte of its word, and under traffic;
+                         ``MAX_UPDATE_SLOTS`` against ``LAST_UPDATE_SLOTS``;
+                         ``RECIRCULATIONS`` after update walks that
+                         recirculate
+irq_capture              ``irq_o`` under every enable mask, a command's parity
+                         error neither captured nor counted, the lower memory
+                         id captured for errors of one cycle, the capture
+                         kept while ``LOOKUP_PARITY`` is set and rearmed by
+                         its clear, an action word read only on a match
+lookup_parity_pass2      a bad depth-11 node read in the second pass of
+                         recirculated lookups, with plain lookups of the same
+                         /64 between them: the flag, the match above the
+                         node, counter and capture
+reset_first_cycle        a reset alone in mid-traffic with held responses and
+                         completions, then reset values and swept words; a
+                         lookup and a command valid through a reset and the
+                         sweep, with an APB write in the first cycle after
+                         reset and writes during the sweep kept
+apb_held_reset           an APB write and an APB read in their access phase
+                         through a reset, complete in the first cycle after
+                         it
 ======================== ====================================================
 
 ECMP and host table:
