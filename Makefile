@@ -227,10 +227,13 @@ $(BUILD)/test/full/%/$(SIM_NAME).status: FORCE
 	    random_start,tb)) $(if $(call full_default,$*),$(call SIM_PARAM,Reduced,0)) $(call full_args,$*)); \
 	done > $@
 
-# two verilator builds, the test configuration and the default one
+# two verilator builds, the test configuration and the default one; FULL_THREADS gives the
+# simulation threads of both
+FULL_THREADS ?=
+
 $(BUILD)/test/full/verilator-%/build.status: FORCE
 	@mkdir -p $(@D)
-	@if $(VERILATOR_TEST) -GReduced=$(if $(filter default,$*),0,1) -f dv/tb/tb.f $(call c_sources,tb) -Mdir $(@D) \
+	@if $(VERILATOR_TEST) $(if $(FULL_THREADS),--threads $(FULL_THREADS)) -GReduced=$(if $(filter default,$*),0,1) -f dv/tb/tb.f $(call c_sources,tb) -Mdir $(@D) \
 	    > $(@D)/build.log 2>&1; then \
 	  echo "BUILT full verilator $*"; \
 	else \
