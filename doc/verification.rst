@@ -646,7 +646,10 @@ allocator sharing     ``pnj_update``         ``one_requester_a``,
 ===================== ====================== ==================================
 
 ``rsp_bound_a`` allows 512 cycles from acceptance to response while
-``rsp_ready_i`` stays high. That covers 152 lookups outstanding drained at one
+``rsp_ready_i`` stays high and ``CTRL.MAINT_SHARE`` stays at 0 or at 16 or
+more. A share of 1 to 15 lets maintenance take every slot while it waits,
+which is outside the no-stall envelope, and the interface gives no bound
+there. The 512 cycles cover 152 lookups outstanding drained at one
 a cycle, a recirculated lookup's two passes and the input queue.
 
 The allocator checker holds a block owned from its allocation until the

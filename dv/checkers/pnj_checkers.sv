@@ -132,8 +132,10 @@ module pnj_reorder_checker
 endmodule
 
 // every accepted lookup is answered once, in acceptance order, and within RspBound cycles when
-// rsp_ready_i stays high from its acceptance. The bound covers 152 lookups outstanding drained
-// at one a cycle, a recirculated lookup's two passes and the input queue.
+// rsp_ready_i stays high and MAINT_SHARE stays inside the no-stall envelope (0, or 16 and above)
+// from its acceptance. A share of 1 to 15 lets maintenance take every slot while it waits, so the
+// interface gives no bound there. The bound covers 152 lookups outstanding drained at one a cycle,
+// a recirculated lookup's two passes and the input queue.
 module pnj_response_checker
   import pnj_pkg::*;
 #(
@@ -146,27 +148,31 @@ module pnj_response_checker
     input tag_t req_tag_i,
     input logic rsp_valid_o,
     input logic rsp_ready_i,
-    input tag_t rsp_tag_o
+    input tag_t rsp_tag_o,
+    input logic [7:0] maint_share_i
 );
 
   localparam int unsigned QueueDepth = 512;
+  localparam int unsigned EnvelopeShare = 16;
 
   typedef logic [8:0] index_t;
 
-  tag_t          tags_q         [QueueDepth];
-  logic   [31:0] accepted_at_q  [QueueDepth];
+  tag_t          tags_q             [QueueDepth];
+  logic   [31:0] accepted_at_q      [QueueDepth];
   index_t        write_q;
   index_t        read_q;
   logic   [ 9:0] count_q;
   logic   [31:0] cycle_q;
   logic   [31:0] ready_low_at_q;
+  logic   [31:0] share_outside_at_q;
   logic          accept;
   logic          answer;
   logic          held_high;
 
   assign accept = req_valid_i && req_ready_o;
   assign answer = rsp_valid_o && rsp_ready_i;
-  assign held_high = count_q != '0 && accepted_at_q[read_q] > ready_low_at_q;
+  assign held_high = count_q != '0 && accepted_at_q[read_q] > ready_low_at_q
+      && accepted_at_q[read_q] > share_outside_at_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,9 +181,11 @@ module pnj_response_checker
       count_q <= '0;
       cycle_q <= 32'd1;
       ready_low_at_q <= '0;
+      share_outside_at_q <= '0;
     end else begin
       cycle_q <= cycle_q + 1'b1;
       if (!rsp_ready_i) ready_low_at_q <= cycle_q;
+      if (maint_share_i != '0 && maint_share_i < EnvelopeShare) share_outside_at_q <= cycle_q;
       if (accept) begin
         tags_q[write_q] <= req_tag_i;
         accepted_at_q[write_q] <= cycle_q;
@@ -569,14 +577,15 @@ bind pnj_reorder pnj_reorder_checker u_reorder_checker (
 );
 
 bind pnj_lpm pnj_response_checker u_response_checker (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_valid_i(req_valid_i),
-    .req_ready_o(req_ready_o),
-    .req_tag_i  (req_i.tag),
-    .rsp_valid_o(rsp_valid_o),
-    .rsp_ready_i(rsp_ready_i),
-    .rsp_tag_o  (rsp_o.tag)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_valid_i  (req_valid_i),
+    .req_ready_o  (req_ready_o),
+    .req_tag_i    (req_i.tag),
+    .rsp_valid_o  (rsp_valid_o),
+    .rsp_ready_i  (rsp_ready_i),
+    .rsp_tag_o    (rsp_o.tag),
+    .maint_share_i(maint_share)
 );
 
 bind pnj_vrf_table pnj_wdata_checker u_wdata_checker (
