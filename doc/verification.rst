@@ -304,9 +304,10 @@ recirc_backpressure      most lookups recirculated, held responses, deep
                          from 16 to 255; then plain lookups with gaps under
                          every command kind with ``MAINT_SHARE`` at any
                          value, changed every 1 to 200 cycles
-port_handshake           random and repeated tags under backpressure, and
-                         ``ENGINE_BUSY`` over a command stopped after its
-                         first beat and over a held completion
+port_handshake           random and repeated tags under backpressure, 152
+                         lookups accepted back to back with the responses
+                         held, and ``ENGINE_BUSY`` over a command stopped
+                         after its first beat and over a held completion
 valid_withdraw           ``req_valid_i`` and ``cmd_tvalid_i`` lowered while
                          ready is low, and raised again later
 hash_seed_timing         ``HASH_SEED`` written while accepted lookups wait in

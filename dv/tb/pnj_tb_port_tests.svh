@@ -327,8 +327,9 @@
     walk_check("after the share changes");
   endtask
 
-  // lookups with any tag, duplicates included, under backpressure and route and ecmp updates; ENGINE_BUSY over a
-  // command paused between beats and over a completion held
+  // lookups with any tag, duplicates included, under backpressure and route and ecmp updates; 152 lookups
+  // accepted back to back with the responses held; ENGINE_BUSY over a command paused between beats and over a
+  // completion held
 
   task test_port_handshake();
     pnj_command c;
@@ -364,6 +365,22 @@
     env.long_stall_permille = 0;
     env.cmd_gap_percent = 0;
     env.gap_percent = 0;
+
+    // with the responses held from idle, requests back to back are all accepted until 152 are outstanding
+    env.rsp_low_left = 1 << 30;
+    for (int i = 0; i < 170; i++) begin
+      address_t a = env.pool[env.range(0, env.pool.size() - 1)];
+      look(int'(a.vrf), a.family, a.addr);
+    end
+    while (env.outstanding.size() < 152 && env.lookup_queue.size() > 0 && !env.abort) env.wait_cycles(1);
+    env.wait_cycles(100);
+    if (env.outstanding.size() != 152)
+      env.fail($sformatf("%0d lookups accepted with the responses held, 152 expected", env.outstanding.size()));
+    else if (env.outstanding[151].accept_cycle - env.outstanding[0].accept_cycle != 151)
+      env.fail($sformatf("152 lookups back to back accepted over %0d cycles with the responses held",
+                         env.outstanding[151].accept_cycle - env.outstanding[0].accept_cycle + 1));
+    env.rsp_low_left = 0;
+    settle();
 
     // ENGINE_BUSY from the first beat of a command to the transfer of its completion
     env.expect_reg(RegStatus, 32'h1, "STATUS with no command");
