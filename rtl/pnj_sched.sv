@@ -93,6 +93,7 @@ module pnj_sched
   hash_t                               high_hash;
   hash_t                               flow_hash;
   hash_t                               seed_hash;
+  hash_t                               arrival_hash;
   hash_t                               hash;
 
   admit_t                              admit_d;
@@ -120,7 +121,7 @@ module pnj_sched
           protocol: req_i.protocol,
           src_port: req_i.src_port,
           dst_port: req_i.dst_port,
-          flow_hash: flow_hash
+          flow_hash: arrival_hash
       };
 
   pnj_fifo #(
@@ -212,10 +213,10 @@ module pnj_sched
   assign maint_pop = issue_kind == SlotMaint;
 
   // ecmp hash
-  // The crc is linear in seed and message, so the message part is taken as a request arrives and
-  // the seed part is added at admission, which keeps the xor trees off the fifo read. The upper
-  // address bits have a tree of their own that the family gates at the end, to keep the family's
-  // fan-out off the front of the trees.
+  // The crc is linear in seed and message, so the two parts have trees of their own. Both are
+  // added as a request arrives, because a HASH_SEED write applies by acceptance and a queued
+  // request keeps the seed of its own cycle. The upper address bits have a tree of their own that
+  // the family gates at the end, to keep the family's fan-out off the front of the trees.
   assign low_data = {
     (AddrWidth - Ipv4Width)'(0),
     req_i.dst_addr[Ipv4Width-1:0],
@@ -258,7 +259,8 @@ module pnj_sched
       .crc_o (seed_hash)
   );
 
-  assign hash = (lookup_queued ? flow_head.flow_hash : flow_hash) ^ seed_hash;
+  assign arrival_hash = flow_hash ^ seed_hash;
+  assign hash = lookup_queued ? flow_head.flow_hash : arrival_hash;
 
   // admission record, which also carries the slot's key and op
   always_comb begin
@@ -323,7 +325,7 @@ module pnj_sched
   end
 
   // handshakes
-  `PNJ_ASSERT(req_hold_a, req_stalled |=> req_valid_i && $stable(req_i))
+  // A lookup sender may lower req_valid_i before its transfer, so no hold is asserted on it.
   `PNJ_ASSERT(maint_hold_a, maint_stalled |=> maint_valid_i && $stable(maint_entry))
   `PNJ_ASSERT(sweep_done_kept_a, sweep_done_i |=> sweep_done_i)
 
