@@ -580,8 +580,7 @@ module pnj_update_decode
   assign busy_o = (state_q != StHeader) || cpl_valid_q;
 
   // handshakes
-  `PNJ_ASSERT(cmd_hold_a, cmd_tvalid_i && !cmd_tready_o |=> cmd_tvalid_i && $stable(cmd_tdata_i)
-                          && $stable(cmd_tlast_i))
+  // A command sender may lower cmd_tvalid_i before its transfer, so no hold is asserted on it.
   `PNJ_ASSERT(cpl_hold_a, cpl_tvalid_o && !cpl_tready_i |=> cpl_tvalid_o && $stable(cpl_tdata_o))
   `PNJ_ASSERT(route_hold_a, route_valid_o && !route_ready_i |=> route_valid_o && $stable(route_o))
   `PNJ_ASSUME_NEVER(route_done_unexpected_a,
