@@ -536,7 +536,10 @@ Registers
 
 APB transfers complete without wait states once the block is out of reset.
 ``apb_pready_o`` is low while the internal reset is asserted, so a transfer
-started then waits. Registers are 32 bits at byte addresses, and
+started then waits. Because the block takes the read value and the error
+flag in a cycle of its own before the access completes, a transfer held
+through the reset completes in the second cycle after reset, with one wait
+state. Registers are 32 bits at byte addresses, and
 ``apb_paddr_i[1:0]`` is ignored. Unmapped addresses read 0, ignore writes and
 respond with ``apb_pslverr_o`` high. Writes to read-only registers other than
 counters are ignored without error. Reserved bits read 0.

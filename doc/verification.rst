@@ -333,7 +333,7 @@ reset_first_cycle        a reset alone in mid-traffic with held responses and
                          sweep, with an APB write in the first cycle after
                          reset and writes during the sweep kept
 apb_held_reset           an APB write and an APB read in their access phase
-                         through a reset, complete in the first cycle after
+                         through a reset, complete in the second cycle after
                          it
 ======================== ====================================================
 

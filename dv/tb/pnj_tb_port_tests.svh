@@ -831,7 +831,7 @@
   endtask
 
   // APB transfers in their access phase through a reset: they wait while the internal reset is asserted, and
-  // complete without wait states from the first cycle after reset
+  // complete in the second cycle after reset
 
   task test_apb_held_reset();
     lookup_item_t item;
@@ -844,13 +844,13 @@
     env.auto_lookups = 1 << 30;
     env.wait_cycles(env.range(100, 400));
     held_reset(env.range(2, 12), 1'b0, item, null, 1'b1, 1'b1, RegHashSeed, 32'h0000_7A7A, late, data);
-    if (late != 0)
-      env.fail($sformatf("APB write held through the reset completed %0d cycles after the first cycle after reset", late));
+    if (late != 1)
+      env.fail($sformatf("APB write held through the reset completed %0d cycles after the first cycle after reset, not 1", late));
     env.wait_sweep(SweepWords + 4096);
     env.expect_reg(RegHashSeed, 32'h7A7A, "HASH_SEED written by the transfer held through the reset");
     held_reset(env.range(2, 12), 1'b0, item, null, 1'b1, 1'b0, RegId, '0, late, data);
-    if (late != 0)
-      env.fail($sformatf("APB read held through the reset completed %0d cycles after the first cycle after reset", late));
+    if (late != 1)
+      env.fail($sformatf("APB read held through the reset completed %0d cycles after the first cycle after reset, not 1", late));
     if (data !== 32'h504E_4A01) env.fail($sformatf("ID read held through the reset returned 0x%08h", data));
     env.wait_sweep(SweepWords + 4096);
     env.expect_reg(RegHashSeed, 32'hFFFF, "HASH_SEED after the second reset");
