@@ -496,10 +496,3 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   out again from this version's RTL and proven.
 - The testbench repeats some scaffolding between the unit testbenches that a shared package would
   remove.
-- Three cases of the lookup port, the registers and reset fail and are listed in
-  `dv/known_failures.txt`. A lookup accepted before a write of `HASH_SEED` and admitted after it takes
-  the new seed (`tb/hash_seed_timing`), where the interface specification applies a change by
-  acceptance. The RTL assertions `req_hold_a` and `cmd_hold_a` fail when the sender lowers a valid
-  before its transfer (`tb/valid_withdraw`), which the interface specification allows, although every
-  lookup and completion of that case matched the model. An APB transfer held in its access phase
-  through a reset completes in the second cycle after reset instead of the first (`tb/apb_held_reset`).
