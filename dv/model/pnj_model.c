@@ -1471,6 +1471,70 @@ int pnj_model_lookup_check(int vrf, int family, int64_t src_hi, int64_t src_lo, 
   return 0;
 }
 
+/*
+ * The stricter reading of the ordering rule: updates are applied in command
+ * order, so the answer must be that of the table with a leading part of the
+ * updates in flight applied, the same part for the route and the ACL answer.
+ * Returns 2 where an update in flight may still fail in a way the model does
+ * not predict, and the answer is then not judged.
+ */
+int pnj_model_lookup_check_ordered(int vrf, int family, int64_t src_hi, int64_t src_lo, int64_t dst_hi, int64_t dst_lo,
+                                   int protocol, int src_port, int dst_port, int dscp, int seed, int first_optional,
+                                   int route_limit, int route_hit, int next_hop, int match_len, int acl_hit,
+                                   int acl_rule, int acl_action) {
+  request_t r = make_request(vrf, family, src_hi, src_lo, dst_hi, dst_lo, protocol, src_port, dst_port, dscp, seed);
+  answer_t seen = {route_hit, next_hop, match_len, acl_hit, acl_rule, acl_action};
+  answer_t a;
+  int first;
+  int last;
+  int found = 0;
+  int i;
+  size_t used;
+
+  ensure();
+  first = first_optional < cur->log_base ? cur->log_base : first_optional;
+  last = cur->log_base + cur->log_count;
+  for (i = first; i < last; i++) {
+    if (!cmd_at(i)->done && cmd_at(i)->alt) {
+      return 2;
+    }
+  }
+
+  /* undo the window from its end, judging each leading part on the way, then apply it again */
+  evaluate(&r, route_limit, &a);
+  found = answer_eq(&a, &seen);
+  for (i = last - 1; i >= first; i--) {
+    change_apply(&cmd_at(i)->change, 0);
+    if (!found) {
+      evaluate(&r, route_limit, &a);
+      found = answer_eq(&a, &seen);
+    }
+  }
+  for (i = first; i < last; i++) {
+    change_apply(&cmd_at(i)->change, 1);
+  }
+  if (found) {
+    return 1;
+  }
+
+  used = (size_t)snprintf(message, sizeof(message), "answer of no leading part of the %d commands in flight, seen ",
+                          last - first);
+  used += (size_t)answer_text(message + used, sizeof(message) - used, &seen);
+  used += (size_t)snprintf(message + used, sizeof(message) - used, "; by leading part:");
+  for (i = last; i >= first && used < sizeof(message) - 80; i--) {
+    if (i < last) {
+      change_apply(&cmd_at(i)->change, 0);
+    }
+    evaluate(&r, route_limit, &a);
+    used += (size_t)snprintf(message + used, sizeof(message) - used, " [%d] hit %d nh %d len %d acl %d/%d",
+                             i - first, a.route_hit, a.next_hop, a.match_len, a.acl_hit, a.acl_rule);
+  }
+  for (i = i + 1; i < last; i++) {
+    change_apply(&cmd_at(i)->change, 1);
+  }
+  return 0;
+}
+
 void pnj_model_lookup(int vrf, int family, int64_t src_hi, int64_t src_lo, int64_t dst_hi, int64_t dst_lo, int protocol,
                       int src_port, int dst_port, int dscp, int seed, int *route_hit, int *next_hop, int *match_len,
                       int *acl_hit, int *acl_rule, int *acl_action) {

@@ -15,6 +15,10 @@ package pnj_tb_pkg;
       int vrf, int family, longint src_hi, longint src_lo, longint dst_hi, longint dst_lo, int protocol,
       int src_port, int dst_port, int dscp, int seed, int first_optional, int route_limit, int route_hit,
       int next_hop, int match_len, int acl_hit, int acl_rule, int acl_action);
+  import "DPI-C" function int pnj_model_lookup_check_ordered(
+      int vrf, int family, longint src_hi, longint src_lo, longint dst_hi, longint dst_lo, int protocol,
+      int src_port, int dst_port, int dscp, int seed, int first_optional, int route_limit, int route_hit,
+      int next_hop, int match_len, int acl_hit, int acl_rule, int acl_action);
   import "DPI-C" function void pnj_model_lookup(
       int vrf, int family, longint src_hi, longint src_lo, longint dst_hi, longint dst_lo, int protocol,
       int src_port, int dst_port, int dscp, int seed, output int route_hit, output int next_hop,
@@ -353,6 +357,10 @@ package pnj_tb_pkg;
     int max_outstanding;
     bit trace_commands;
 
+    // answers judged against the leading parts of the commands in flight as well
+    bit ordered_lookups;
+    longint ordered_judged;
+
     // response backpressure
     int rsp_ready_percent = 100;
     int long_stall_permille;
@@ -371,6 +379,14 @@ package pnj_tb_pkg;
     int cpl_transferred;
     int cpl_checked;
     int cpl_ready_percent = 100;
+
+    // a request or command beat not yet taken is withdrawn for a cycle, with other data on the bus
+    int withdraw_req_percent;
+    int withdraw_cmd_percent;
+
+    // the beat of each command that waits until this is cleared, -1 for none
+    int cmd_pause_beat = -1;
+
     int status_count[8];
     longint last_completion_cycle;
     logic [63:0] last_completion;
@@ -726,7 +742,33 @@ package pnj_tb_pkg;
                        rec.item.req.vrf, rec.item.req.family ? "ipv6" : "ipv4",
                        rec.item.req.family ? rec.item.req.dst : {96'b0, rec.item.req.dst[31:0]}, rec.accept_cycle,
                        rec.first_optional, pnj_model_message()));
-      else cover_response(rec, r);
+      else begin
+        if (ordered_lookups) check_ordered(rec, r);
+        cover_response(rec, r);
+      end
+    endfunction
+
+    function void check_ordered(lookup_record_t rec, response_t r);
+      int verdict;
+      if (rec.item.parity != 0 || r.parity_error) return;
+      verdict = pnj_model_lookup_check_ordered(
+          int'(rec.item.req.vrf), int'(rec.item.req.family), longint'(rec.item.req.src[127:64]),
+          longint'(rec.item.req.src[63:0]), longint'(rec.item.req.dst[127:64]), longint'(rec.item.req.dst[63:0]),
+          int'(rec.item.req.protocol), int'(rec.item.req.src_port), int'(rec.item.req.dst_port),
+          int'(rec.item.req.dscp), rec.seed, rec.first_optional, rec.item.route_limit, int'(r.route_hit),
+          int'(r.next_hop), int'(r.match_len), int'(r.acl_hit), int'(r.acl_rule), int'(r.acl_action));
+      if (verdict == 1) begin
+        int list[$];
+        ordered_judged++;
+        commands_in_flight(rec, list);
+        if (list.size() > 0) scenarios.hit("ordered_in_flight");
+      end
+      if (verdict == 0)
+        fail($sformatf("tag %h vrf %0d %s dst %h%s accepted at cycle %0d after %0d completions: %s", r.tag,
+                       rec.item.req.vrf, rec.item.req.family ? "ipv6" : "ipv4",
+                       rec.item.req.family ? rec.item.req.dst : {96'b0, rec.item.req.dst[31:0]},
+                       rec.item.recirc ? " (recirculated)" : "", rec.accept_cycle, rec.first_optional,
+                       pnj_model_message()));
     endfunction
 
     // one clock edge: monitors on the values before the edge, then the drivers
@@ -917,7 +959,8 @@ package pnj_tb_pkg;
         cmd_active = 1'b1;
         cmd_beat = 0;
       end
-      if (cmd_active && !cmd_valid && (cmd_gap_percent == 0 || range(0, 99) >= cmd_gap_percent))
+      if (cmd_active && !cmd_valid && cmd_beat != cmd_pause_beat &&
+          (cmd_gap_percent == 0 || range(0, 99) >= cmd_gap_percent))
         cmd_valid = 1'b1;
       vif.cmd_tvalid <= cmd_valid;
       if (cmd_valid) begin
@@ -925,6 +968,16 @@ package pnj_tb_pkg;
         vif.cmd_tlast <= cmd_current.last[cmd_beat];
       end
       vif.cpl_tready <= cpl_ready_percent >= 100 || range(0, 99) < cpl_ready_percent;
+
+      if (withdraw_req_percent > 0 && req_active && range(0, 99) < withdraw_req_percent) begin
+        vif.req_valid <= 1'b0;
+        vif.req <= 331'({random128(), random128(), random128()});
+      end
+      if (withdraw_cmd_percent > 0 && cmd_valid && range(0, 99) < withdraw_cmd_percent) begin
+        vif.cmd_tvalid <= 1'b0;
+        vif.cmd_tdata <= {next32(), next32()};
+        vif.cmd_tlast <= 1'(next32());
+      end
     endfunction
 
     // apb, with a lock that a reset in mid-traffic holds so that the case's accesses never come between its own
