@@ -110,6 +110,17 @@
         "update_parity_walk": list = '{"update_parity_vrf", "update_parity_root", "update_parity_result"};
         "lookup_parity_acl": list = '{"lookup_parity_acl"};
         "acl_parity_late": list = '{"status_PARITY", "update_parity_acl"};
+        "cmd_prefix_train", "cmd_covering_train", "cmd_host_trie_train", "req_valid_withdrawn",
+        "cmd_valid_withdrawn":
+          list = '{"ordered_in_flight", "commit_between_lookups", "status_NOT_FOUND"};
+        "cmd_no_memory_train": list = '{"ordered_in_flight", "status_NO_MEMORY"};
+        "cmd_acl_class_train": list = '{"ordered_in_flight", "status_IN_USE", "status_NOT_FOUND"};
+        "cmd_failed_unchanged": begin
+          for (int reason = 1; reason <= 8; reason++) list.push_back($sformatf("malformed_reason_%0d", reason));
+          list.push_back("status_NOT_FOUND");
+          list.push_back("status_IN_USE");
+          list.push_back("cpl_backpressure");
+        end
         "reset_random_point_tables":
           list = '{"reset_in_traffic", "reset_during_ecmp_write", "reset_during_acl_write", "reset_during_acl_delete"};
         default: ;

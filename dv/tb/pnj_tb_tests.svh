@@ -2150,6 +2150,7 @@ class pnj_tests;
   `include "pnj_tb_ecmp_host_tests.svh"
   `include "pnj_tb_acl_tests.svh"
   `include "pnj_tb_corner_tests.svh"
+  `include "pnj_tb_cmd_tests.svh"
 
   task run_test(string name);
     bit known;
@@ -2199,6 +2200,7 @@ class pnj_tests;
         else begin
           run_ecmp_host(name, known);
           if (!known) run_corner_test(name, known);
+          if (!known) run_cmd_test(name, known);
           if (!known) env.fail($sformatf("unknown test %s", name));
         end
     endcase
