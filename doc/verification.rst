@@ -58,6 +58,13 @@ flight at once in practice, because commands are serialized. A response with
 ``parity_error`` set is checked for tag, order and the flag itself. Its route
 and ACL fields are checked only where the test knows which word was bad.
 
+The command cases below also hold each answer to the ordering section's
+statement that updates are applied in command order. The answer must then be
+that of the table with a leading part of the updates in flight applied, one
+part for the route and the ACL answer together. This judgement is skipped for
+a lookup while an update in flight may still end in an outcome that the model
+accepts but cannot predict (NO_MEMORY, host TABLE_FULL, PARITY).
+
 A backdoor walker reads the trie memories through hierarchical references.
 It checks that no block is reachable twice, that every node has the canonical
 shape (or is a wide node standing in for a compact one, which it counts),
@@ -290,6 +297,42 @@ register_access          every register, reset values, W1C, write-clear,
 random_churn             route, host, ACL and ECMP commands under traffic on
                          each of the nine IPv4 cases and the IPv6 cases
 ======================== ====================================================
+
+Commands that meet on one resource, sent back to back in trains of three to
+eight while lookups of every key of the train run, with random response and
+completion backpressure:
+
+========================== ==================================================
+Test                       Case
+========================== ==================================================
+cmd_prefix_train           one prefix at lengths around the stride edges,
+                           /0 and the longest, under a covering route half
+                           the time, added, replaced and deleted
+cmd_covering_train         a prefix and a route covering it from the same
+                           stride, the stage above or /0, with a longer
+                           prefix inside now and then
+cmd_host_trie_train        a host route, a trie /32 or /127 for its address
+                           and a covering route, with results in ECMP groups
+                           that the same trains rewrite and empty, one of
+                           them unwritten at first
+cmd_acl_class_train        rules of one field at a time whose prefixes or
+                           port ranges share a boundary, touch end to end,
+                           nest or repeat (IPv4 prefixes and their mapped
+                           IPv6 twins), written and deleted at eight indices,
+                           then every rule deleted and every column clear
+cmd_failed_unchanged       an entry in every table, then malformed commands
+                           of every reason that name those entries or a free
+                           rule, deletes that find nothing and a write to a
+                           valid rule, alone and back to back: lookups,
+                           OCCUPANCY, the walk, CMD_COUNT and IRQ_STATUS as
+                           before, LAST_UPDATE_SLOTS 0 after each malformed
+                           command, and STATUS.ENGINE_BUSY set while a
+                           completion waits for ``cpl_tready_i``
+req_valid_withdrawn        requests withdrawn for a cycle before their
+                           transfer, with other data on the bus, under
+                           trains of route and host commands
+cmd_valid_withdrawn        the same for command beats
+========================== ==================================================
 
 ECMP and host table:
 
@@ -699,6 +742,8 @@ recirc_in_update             a recirculated lookup with a route update past
                              bit 67 in flight on its first 68 bits
 commit_between_lookups       two lookups of one address and one hash answered
                              differently
+ordered_in_flight            a lookup held to the leading-part rule with an
+                             update in flight
 delete_removes_node          a route delete that leaves no route at or below
                              a node offset on its path
 status_S, malformed_reason_R every completion status and malformed reason
