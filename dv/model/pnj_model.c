@@ -1535,6 +1535,55 @@ int pnj_model_lookup_check_ordered(int vrf, int family, int64_t src_hi, int64_t 
   return 0;
 }
 
+/*
+ * The leading-part check against a case the independent rule lets pass:
+ * 10.0.0.0/8 held, then an add of 10.1.0.0/16 and a delete of the /8 in
+ * flight. A miss of 10.1.2.3 needs the delete without the add before it.
+ */
+int pnj_model_order_selftest(void) {
+  model_t *saved;
+  model_t scratch;
+  int errors = 0;
+  int index;
+
+  ensure();
+  saved = cur;
+  memset(&scratch, 0, sizeof(scratch));
+  scratch.host_full_threshold = 16384;
+  scratch.parity_mem = -1;
+  cur = &scratch;
+  message[0] = 0;
+
+  pnj_model_cmd_beat((int64_t)(0x01ull << 56 | 1ull << 40 | 8ull << 19 | 1), 0);
+  index = pnj_model_cmd_beat(0x0A000000ll, 1);
+  pnj_model_cmd_complete(index, 0x01, 1, ST_OK, 0);
+  pnj_model_cmd_beat((int64_t)(0x01ull << 56 | 2ull << 40 | 16ull << 19 | 2), 0);
+  pnj_model_cmd_beat(0x0A010000ll, 1);
+  pnj_model_cmd_beat((int64_t)(0x02ull << 56 | 3ull << 40 | 8ull << 19), 0);
+  pnj_model_cmd_beat(0x0A000000ll, 1);
+
+  if (!pnj_model_lookup_check(0, 0, 0, 0, 0, 0x0A010203ll, 6, 1, 2, 0, 0xFFFF, 1, 129, 0, 0, 0, 0, 0, 0)) {
+    errors++;
+  }
+  if (pnj_model_lookup_check_ordered(0, 0, 0, 0, 0, 0x0A010203ll, 6, 1, 2, 0, 0xFFFF, 1, 129, 0, 0, 0, 0, 0, 0) != 0) {
+    errors++;
+  }
+  if (pnj_model_lookup_check_ordered(0, 0, 0, 0, 0, 0x0A010203ll, 6, 1, 2, 0, 0xFFFF, 1, 129, 1, 1, 8, 0, 0, 0) != 1 ||
+      pnj_model_lookup_check_ordered(0, 0, 0, 0, 0, 0x0A010203ll, 6, 1, 2, 0, 0xFFFF, 1, 129, 1, 2, 16, 0, 0, 0) != 1) {
+    errors++;
+  }
+  if (pnj_model_lookup_check_ordered(0, 0, 0, 0, 0, 0x0A020203ll, 6, 1, 2, 0, 0xFFFF, 1, 129, 1, 1, 8, 0, 0, 0) != 1 ||
+      pnj_model_lookup_check_ordered(0, 0, 0, 0, 0, 0x0A020203ll, 6, 1, 2, 0, 0xFFFF, 1, 129, 0, 0, 0, 0, 0, 0) != 1) {
+    errors++;
+  }
+  if (errors) {
+    snprintf(message, sizeof(message), "%d of 4 checks of the leading-part rule wrong", errors);
+  }
+  model_free(&scratch);
+  cur = saved;
+  return errors;
+}
+
 void pnj_model_lookup(int vrf, int family, int64_t src_hi, int64_t src_lo, int64_t dst_hi, int64_t dst_lo, int protocol,
                       int src_port, int dst_port, int dscp, int seed, int *route_hit, int *next_hop, int *match_len,
                       int *acl_hit, int *acl_rule, int *acl_action) {

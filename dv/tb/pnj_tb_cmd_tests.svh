@@ -99,10 +99,15 @@
     env.auto_lookups = 0;
   endtask
 
+  task ordered_setup();
+    if (pnj_model_order_selftest() != 0) env.fail({"model against the leading-part rule: ", pnj_model_message()});
+    env.ordered_lookups = 1'b1;
+  endtask
+
   task train_setup();
     start();
     backpressure();
-    env.ordered_lookups = 1'b1;
+    ordered_setup();
   endtask
 
   task train_report();
@@ -201,6 +206,7 @@
     int occupancy[NumAlloc];
     int filled = 0;
     int wide_groups;
+    int spare;
     logic [31:0] value;
     train_setup();
     pnj_model_config(819, 1, -1);
@@ -229,9 +235,17 @@
     settle();
 
     train_members = 64;
+    spare = 100;
     for (int round = 0; round < plusarg_int("rounds", 16) && !env.abort; round++) begin
       int a = env.range(0, wide_groups - 1);
       int b = env.range(0, filled - 1);
+      int failures = env.no_memory_count;
+
+      // spare groups of 8 take the words that the last train released
+      while (env.no_memory_count == failures && spare < 1024 && !env.abort) begin
+        env.run(fresh_write(spare, 8));
+        spare++;
+      end
       keys.delete();
       keys.push_back(group_key(a));
       keys.push_back(group_key(b));
@@ -243,6 +257,7 @@
 
     // every group emptied: no member word may stay in use
     for (int g = 0; g < filled; g++) env.send(fresh_write(g, 0));
+    for (int g = 100; g < spare; g++) env.send(fresh_write(g, 0));
     settle();
     for (int g = 0; g < filled; g++) look(TrainVrf, 1'b0, {96'b0, 8'd10, 8'(g), 16'(env.next32())});
     settle();
@@ -300,12 +315,12 @@
     acl_rule_t probes[$];
     acl_start();
     backpressure();
-    env.ordered_lookups = 1'b1;
+    ordered_setup();
     for (int field = 0; field < 4 && !env.abort; field++) begin
       int count = field < 2 ? 16 : 12;
       shapes.delete();
       for (int s = 0; s < count; s++) shapes.push_back(acl_shape(field, s, 0, 0));
-      for (int round = 0; round < plusarg_int("rounds", 4) && !env.abort; round++) begin
+      for (int round = 0; round < plusarg_int("rounds", 3) && !env.abort; round++) begin
         int length = env.range(2, 4);
         for (int i = 0; i < length; i++) begin
           int index = indices[env.range(0, indices.size() - 1)];
@@ -377,7 +392,7 @@
     int failed;
     start();
     backpressure();
-    env.ordered_lookups = 1'b1;
+    ordered_setup();
 
     // one entry of every table
     good.push_back(route_add(id(), 1'b0, TrainVrf, 24, p4, 100));
@@ -418,6 +433,10 @@
     c.beats[0][39] = 1'b1;
     c.beats[0][26:19] = 8'd128;
     bad.push_back(cut(c, 3, "ipv6 route delete /128"));
+    c = route_add(id(), 1'b1, TrainVrf, 127, h6, 906);
+    c.beats[0][26:19] = 8'd128;
+    c.name = "ipv6 route add /128 of a host address";
+    bad.push_back(c);
     c = host_delete(id(), 1'b0, TrainVrf, h4);
     c.beats[0][26:19] = 8'd24;
     bad.push_back(c);

@@ -35,6 +35,7 @@ package pnj_tb_pkg;
   import "DPI-C" function int pnj_model_host_count();
   import "DPI-C" function int pnj_model_selftest();
   import "DPI-C" function int pnj_model_acl_selftest();
+  import "DPI-C" function int pnj_model_order_selftest();
 
   // table generator
   import "DPI-C" function int pnj_gen_case(int kind, int target, int seed, int option);
