@@ -336,6 +336,17 @@
             if (!written.exists(index)) written[index] = r;
           end
         end
+        // a write to a valid index and a delete of a free one behind them
+        foreach (written[index]) begin
+          acl_rule_t r = shapes[env.range(0, shapes.size() - 1)];
+          r.rule = index;
+          env.send(acl_expect(acl_write(id(), r), StInUse));
+          break;
+        end
+        foreach (indices[i]) if (!written.exists(indices[i])) begin
+          env.send(acl_expect(acl_delete(id(), indices[i]), StNotFound));
+          break;
+        end
         probes = shapes;
         acl_traffic(probes);
         settle();
