@@ -334,6 +334,10 @@ req_valid_withdrawn        requests withdrawn for a cycle before their
 cmd_valid_withdrawn        the same for command beats
 ========================== ==================================================
 
+Both withdrawn cases fail at present. Each stops on an assertion inside the
+RTL that requires the sender to hold valid until the transfer, and both are
+listed in ``dv/known_failures.txt``.
+
 ECMP and host table:
 
 ========================== ==================================================
