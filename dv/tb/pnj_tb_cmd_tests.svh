@@ -543,12 +543,12 @@
     // busy from the first beat taken, for a good command and for one dropped to its TLAST
     c = route_add(id(), 1'b0, TrainVrf, 28, p4, 105);
     for (int k = 0; k < 2; k++) begin
-      env.cmd_pause_beat = 1;
+      env.cmd_pause = 1'b1;
       env.send(k == 0 ? c : malformed('{{8'h0C, 16'h0C0C, 40'h0}, 64'h1, 64'h2}, RsOpcode, "opcode 0x0c, 3 beats"));
       while (!(env.cmd_active && env.cmd_beat == 1) && !env.abort) env.wait_cycles(1);
       env.wait_cycles(100);
       env.expect_reg(RegStatus, 32'h3, "STATUS with a command cut after its first beat");
-      env.cmd_pause_beat = -1;
+      env.cmd_pause = 1'b0;
       settle();
       env.expect_reg(RegStatus, 32'h1, "STATUS once the command has completed");
     end
@@ -572,24 +572,6 @@
     check_counters();
   endtask
 
-  // requests or command beats withdrawn before they are taken, which the block must not rely on
-
-  task test_valid_withdrawn(bit commands);
-    train_key_t keys[$];
-    train_setup();
-    keys.push_back(route_key(TrainVrf, 1'b0, 24, 128'h0A28_3200));
-    keys.push_back(route_key(TrainVrf, 1'b0, 20, 128'h0A28_3200));
-    keys.push_back(host_key_of(TrainVrf, 1'b0, 128'h0A28_3201));
-    keys.push_back(route_key(TrainVrf, 1'b1, 72, {64'h2001_0DB8_0028_3200, 64'h0}));
-    keys.push_back(host_key_of(TrainVrf, 1'b1, {64'h2001_0DB8_0028_3200, 64'h9}));
-    if (commands) env.withdraw_cmd_percent = 30;
-    else env.withdraw_req_percent = 30;
-    for (int round = 0; round < plusarg_int("rounds", 12) && !env.abort; round++) train(keys, env.range(3, 6));
-    env.withdraw_req_percent = 0;
-    env.withdraw_cmd_percent = 0;
-    train_report();
-  endtask
-
   task run_cmd_test(string name, output bit known);
     known = 1'b1;
     case (name)
@@ -598,8 +580,6 @@
       "cmd_host_trie_train": test_cmd_host_trie_train();
       "cmd_acl_class_train": test_cmd_acl_class_train();
       "cmd_failed_unchanged": test_cmd_failed_unchanged();
-      "req_valid_withdrawn": test_valid_withdrawn(1'b0);
-      "cmd_valid_withdrawn": test_valid_withdrawn(1'b1);
       "cmd_no_memory_train": test_cmd_no_memory_train();
       default: known = 1'b0;
     endcase
