@@ -15,6 +15,10 @@ package pnj_tb_pkg;
       int vrf, int family, longint src_hi, longint src_lo, longint dst_hi, longint dst_lo, int protocol,
       int src_port, int dst_port, int dscp, int seed, int first_optional, int route_limit, int route_hit,
       int next_hop, int match_len, int acl_hit, int acl_rule, int acl_action);
+  import "DPI-C" function int pnj_model_lookup_check_ordered(
+      int vrf, int family, longint src_hi, longint src_lo, longint dst_hi, longint dst_lo, int protocol,
+      int src_port, int dst_port, int dscp, int seed, int first_optional, int route_limit, int route_hit,
+      int next_hop, int match_len, int acl_hit, int acl_rule, int acl_action);
   import "DPI-C" function void pnj_model_lookup(
       int vrf, int family, longint src_hi, longint src_lo, longint dst_hi, longint dst_lo, int protocol,
       int src_port, int dst_port, int dscp, int seed, output int route_hit, output int next_hop,
@@ -31,6 +35,7 @@ package pnj_tb_pkg;
   import "DPI-C" function int pnj_model_host_count();
   import "DPI-C" function int pnj_model_selftest();
   import "DPI-C" function int pnj_model_acl_selftest();
+  import "DPI-C" function int pnj_model_order_selftest();
 
   // table generator
   import "DPI-C" function int pnj_gen_case(int kind, int target, int seed, int option);
@@ -377,6 +382,10 @@ package pnj_tb_pkg;
     // held through a reset by the sender
     bit valid_through_reset;
 
+    // answers judged against the leading parts of the commands in flight as well
+    bit ordered_lookups;
+    longint ordered_judged;
+
     // response backpressure
     int rsp_ready_percent = 100;
     int long_stall_permille;
@@ -395,6 +404,7 @@ package pnj_tb_pkg;
     int cpl_transferred;
     int cpl_checked;
     int cpl_ready_percent = 100;
+
     int status_count[8];
     longint last_completion_cycle;
     logic [63:0] last_completion;
@@ -757,7 +767,33 @@ package pnj_tb_pkg;
                        rec.item.req.vrf, rec.item.req.family ? "ipv6" : "ipv4",
                        rec.item.req.family ? rec.item.req.dst : {96'b0, rec.item.req.dst[31:0]}, rec.accept_cycle,
                        rec.first_optional, pnj_model_message()));
-      else cover_response(rec, r);
+      else begin
+        if (ordered_lookups) check_ordered(rec, r);
+        cover_response(rec, r);
+      end
+    endfunction
+
+    function void check_ordered(lookup_record_t rec, response_t r);
+      int verdict;
+      if (rec.item.parity != 0 || r.parity_error) return;
+      verdict = pnj_model_lookup_check_ordered(
+          int'(rec.item.req.vrf), int'(rec.item.req.family), longint'(rec.item.req.src[127:64]),
+          longint'(rec.item.req.src[63:0]), longint'(rec.item.req.dst[127:64]), longint'(rec.item.req.dst[63:0]),
+          int'(rec.item.req.protocol), int'(rec.item.req.src_port), int'(rec.item.req.dst_port),
+          int'(rec.item.req.dscp), rec.seed, rec.first_optional, rec.item.route_limit, int'(r.route_hit),
+          int'(r.next_hop), int'(r.match_len), int'(r.acl_hit), int'(r.acl_rule), int'(r.acl_action));
+      if (verdict == 1) begin
+        int list[$];
+        ordered_judged++;
+        commands_in_flight(rec, list);
+        if (list.size() > 0) scenarios.hit("ordered_in_flight");
+      end
+      if (verdict == 0)
+        fail($sformatf("tag %h vrf %0d %s dst %h%s accepted at cycle %0d after %0d completions: %s", r.tag,
+                       rec.item.req.vrf, rec.item.req.family ? "ipv6" : "ipv4",
+                       rec.item.req.family ? rec.item.req.dst : {96'b0, rec.item.req.dst[31:0]},
+                       rec.item.recirc ? " (recirculated)" : "", rec.accept_cycle, rec.first_optional,
+                       pnj_model_message()));
     endfunction
 
     // one clock edge: monitors on the values before the edge, then the drivers
