@@ -496,3 +496,14 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   out again from this version's RTL and proven.
 - The testbench repeats some scaffolding between the unit testbenches that a shared package would
   remove.
+- The interface specification states that a lookup sees a leading part of the updates in command order,
+  but its checking rule lets each update in flight be applied or not on its own. The scoreboard of
+  most cases checks the weaker rule. The leading-part check of the reference model runs only in the six
+  `tb/cmd_*` cases, and is skipped while an update in flight may still fail. Whether a recirculated IPv6
+  lookup, which reads the host table at admission and the deep trie stages some 28 to 48 cycles
+  later, always sees a leading part has not been shown. No case has seen it fail.
+- The specification does not say whether a completion may be presented before the last beat of its
+  command, and no case checks it.
+- The interface counts every bad word that a lookup reads in `PARITY_COUNT`, while the architecture
+  counts a host-table lookup once per way memory when both its bucket and a stash entry are bad. The
+  two texts have not been reconciled, and no case reads both in one lookup.
