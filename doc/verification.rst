@@ -58,6 +58,13 @@ flight at once in practice, because commands are serialized. A response with
 ``parity_error`` set is checked for tag, order and the flag itself. Its route
 and ACL fields are checked only where the test knows which word was bad.
 
+The command cases below also hold each answer to the ordering section's
+statement that updates are applied in command order. The answer must then be
+that of the table with a leading part of the updates in flight applied, one
+part for the route and the ACL answer together. This judgement is skipped for
+a lookup while an update in flight may still end in an outcome that the model
+accepts but cannot predict (NO_MEMORY, host TABLE_FULL, PARITY).
+
 A backdoor walker reads the trie memories through hierarchical references.
 It checks that no block is reachable twice, that every node has the canonical
 shape (or is a wide node standing in for a compact one, which it counts),
@@ -289,7 +296,90 @@ register_access          every register, reset values, W1C, write-clear,
                          saturation, unmapped addresses
 random_churn             route, host, ACL and ECMP commands under traffic on
                          each of the nine IPv4 cases and the IPv6 cases
+lookup_latency           lookups alone and back to back on an idle block:
+                         34 cycles to the response, 55 for a recirculated
+                         lookup and for every lookup accepted right behind
+                         one
+envelope_edges           bursts of up to 13 requests back to back after a
+                         pause, within ``0.776 n + 3``, four recirculated
+                         lookups at the head of a burst as far as the
+                         envelope allows, route updates at 500,000 a second
+                         and ``MAINT_SHARE`` changed among 0, 16, 17, 40 and
+                         255: no request stall and at most 64 cycles
+recirc_backpressure      most lookups recirculated, held responses, deep
+                         route updates and ``MAINT_SHARE`` changed at random
+                         from 16 to 255; then plain lookups with gaps under
+                         every command kind with ``MAINT_SHARE`` at any
+                         value, changed every 1 to 200 cycles
+port_handshake           random and repeated tags under backpressure, 152
+                         lookups accepted back to back with the responses
+                         held, and ``ENGINE_BUSY`` over a command stopped
+                         after its first beat and over a held completion
+valid_withdraw           ``req_valid_i`` and ``cmd_tvalid_i`` lowered while
+                         ready is low, and raised again later
+hash_seed_timing         ``HASH_SEED`` written while accepted lookups wait in
+                         the input FIFO behind held responses, then at random
+                         under backpressure
+counter_rules            every write-clear counter cleared by any data at any
+                         byte of its word, and under traffic;
+                         ``MAX_UPDATE_SLOTS`` against ``LAST_UPDATE_SLOTS``;
+                         ``RECIRCULATIONS`` after update walks that
+                         recirculate
+irq_capture              ``irq_o`` under every enable mask, a command's parity
+                         error neither captured nor counted, the lower memory
+                         id captured for errors of one cycle, the capture
+                         kept while ``LOOKUP_PARITY`` is set and rearmed by
+                         its clear, an action word read only on a match
+lookup_parity_pass2      a bad depth-11 node read in the second pass of
+                         recirculated lookups, with plain lookups of the same
+                         /64 between them: the flag, the match above the
+                         node, counter and capture
+reset_first_cycle        a reset alone in mid-traffic with held responses and
+                         completions, then reset values and swept words; a
+                         lookup and a command valid through a reset and the
+                         sweep, with an APB write in the first cycle after
+                         reset and writes during the sweep kept
+apb_held_reset           an APB write and an APB read in their access phase
+                         through a reset, complete in the second cycle after
+                         it
 ======================== ====================================================
+
+Commands that meet on one resource, sent back to back in trains of three to
+eight while lookups of every key of the train run, with random response and
+completion backpressure:
+
+========================== ==================================================
+Test                       Case
+========================== ==================================================
+cmd_prefix_train           one prefix at lengths around the stride edges,
+                           /0 and the longest, under a covering route half
+                           the time, added, replaced and deleted
+cmd_covering_train         a prefix and a route covering it from the same
+                           stride, the stage above or /0, with a longer
+                           prefix inside now and then
+cmd_host_trie_train        a host route, a trie /32 or /127 for its address
+                           and a covering route, with results in ECMP groups
+                           that the same trains rewrite and empty, one of
+                           them unwritten at first
+cmd_acl_class_train        rules of one field at a time whose prefixes or
+                           port ranges share a boundary, touch end to end,
+                           nest or repeat (IPv4 prefixes and their mapped
+                           IPv6 twins), written and deleted at eight indices,
+                           then every rule deleted and every column clear
+cmd_failed_unchanged       an entry in every table, then malformed commands
+                           of every reason that name those entries or a free
+                           rule, deletes that find nothing and a write to a
+                           valid rule, alone and back to back: lookups,
+                           OCCUPANCY, the walk, CMD_COUNT and IRQ_STATUS as
+                           before, LAST_UPDATE_SLOTS 0 after each malformed
+                           command, and STATUS.ENGINE_BUSY set while a
+                           completion waits for ``cpl_tready_i``
+cmd_no_memory_train        the member memory filled again before each train,
+                           then group writes of up to 64 members that fail
+                           NO_MEMORY among writes, empties and routes of the
+                           same groups; OCCUPANCY of the member memory and
+                           LOST_WORDS 0 once every group is empty
+========================== ==================================================
 
 ECMP and host table:
 
@@ -646,7 +736,10 @@ allocator sharing     ``pnj_update``         ``one_requester_a``,
 ===================== ====================== ==================================
 
 ``rsp_bound_a`` allows 512 cycles from acceptance to response while
-``rsp_ready_i`` stays high. That covers 152 lookups outstanding drained at one
+``rsp_ready_i`` stays high and ``CTRL.MAINT_SHARE`` stays at 0 or at 16 or
+more. A share of 1 to 15 lets maintenance take every slot while it waits,
+which is outside the no-stall envelope, and the interface gives no bound
+there. The 512 cycles cover 152 lookups outstanding drained at one
 a cycle, a recirculated lookup's two passes and the input queue.
 
 The allocator checker holds a block owned from its allocation until the
@@ -699,6 +792,8 @@ recirc_in_update             a recirculated lookup with a route update past
                              bit 67 in flight on its first 68 bits
 commit_between_lookups       two lookups of one address and one hash answered
                              differently
+ordered_in_flight            a lookup held to the leading-part rule with an
+                             update in flight
 delete_removes_node          a route delete that leaves no route at or below
                              a node offset on its path
 status_S, malformed_reason_R every completion status and malformed reason
