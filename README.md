@@ -214,13 +214,22 @@ removal of the reset are timed in every routed unit but the reset synchronizer.
 
 Macros are placed in columns from the left and right core edges inward (`syn/macro_columns.tcl`), with
 the cells of the unit in the middle. The columns are mirrored in pairs, so that two pin edges face one
-channel of 14 um and the plain edges of the next pair touch. The cores of S1, the host table, the result
-stage, the VRF table and the next-hop resolver are sized by hand for their columns. Other units are
+channel of 14 um and the plain edges of the next pair touch. An array of more than half the macro area
+of a unit is split between the two sides, except in the ACL search (`MACRO_SPLIT = 0`), which keeps its
+two level-8 register files in one column. The cores of S1, the host table, the result stage, the VRF
+table, the next-hop resolver and the ACL search are sized by hand for their columns. Other units are
 sized at 40% utilization, or 50% with macros. The updaters take the returns of every memory and so have
 more pins than such a core can hold, and a unit like that gets a square core sized for a pin on every
 track of M4 to M7 (`syn/unit_floorplan.tcl`). The same hook refuses a unit whose netlist has more than
 40,000 cells. Those ports also need a hold buffer on nearly every input, more than the flow's repair
 inserts, so hold is repaired once more after the clock tree (`syn/hold_repair.tcl`).
+
+The ACL search's core is sized so that no register file with its pins on the left edge starts at an x
+of 1 modulo 8 sites. There an M5 track runs 6 nm inside the outer edge of the pins, and the router left
+some 300 violations along that pin edge, most of them shorts and spacing faults on M4. It happened in
+two layouts, to a different register file each time, and to no register file placed elsewhere.
+`syn/macro_columns.tcl` does not avoid that position by itself, so a unit whose core changes must be
+checked for it.
 
 ### Units
 
@@ -242,7 +251,7 @@ that fits in one layout.
 | `pnj_acl_search` | `ValueWidth = 16` | range search of one port field, with its level memories and write-data FIFOs | 3 x 128x64 |
 | `pnj_acl_first` | | first-match encoder of a group of 64 rules | 0 |
 | `pnj_reorder` | | reorder buffer | 2 x 128x64 |
-| `pnj_nexthop` | | ECMP group and member reads, response output | 7 x 2048x39 |
+| `pnj_nexthop` | | ECMP group and member reads, response output | 6 x 2048x39 |
 | `pnj_update_decode` | | command decoder and completions | 0 |
 | `pnj_update_walk` | | route walk of the trie updater | 0 |
 | `pnj_update_plan` | | update planner with its locate, spine and step logic | 0 |
@@ -285,53 +294,45 @@ searches (the two address searches come to 50,072 cells each) and the other firs
 
 Figures of `make pnr` at 1,739 ps. Cells are counted after layout, with the buffers and clock tree that
 it added, which take `pnj_update_walk` from 34,908 cells to 90,303. Slacks are in ps and the die area
-in um2. The run time is that of synthesis and layout of the unit on one or two threads of a machine
-loaded far past its eight cores. The routed netlist of a unit is
+in um2. The run time is that of synthesis and layout of the unit on two threads of a machine loaded
+well past its eight cores. The routed netlist of a unit is
 `build/pnr/UNIT/results/asap7/UNIT/base/6_final.v`, and the equivalence column gives the checks of the
 next section.
 
-Every unit was laid out before the change of the ACL rule writes to bit writes at the class-vector
-RAMs was merged, so the rows of `pnj_update_acl_scan`, `pnj_update_acl_stream` and `pnj_acl_search`
-are of the RTL before it.
-
-Most units were synthesized from the RTL before the removal of constant registers was merged, which
-changed the scheduler, the VRF table, the root, the trie stages, the result stage, the host table, the
-reorder buffer's register files, the next-hop resolver, the decoder, the ECMP updater and the host
-updater's slot logic. The units `pnj_rst_sync`, `pnj_trie_root`, `pnj_recirc`, `pnj_acl_search`,
-`pnj_acl_first`, `pnj_update_plan`, `pnj_update_build`, `pnj_update_acl_scan`, `pnj_update_acl_stream`
-and `pnj_update_slots` were synthesized from the merged RTL.
+Every unit but S1 was laid out from the RTL of this version, one at a time with `PNR_THREADS=2`. S1
+keeps its row from the RTL before the removal of constant registers and was not laid out again.
 
 | Unit | Cells | Macros | Die area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Minutes | Equivalence | Target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `pnj_rst_sync` | 10 | 0 | 400 | +1242.5 | +68.1 | +1323.0 | +31.5 | 0 | 2 | not run | `make pnr` |
-| `pnj_regs` | 25,693 | 0 | 8,171 | +31.4 | +78.8 | +751.9 | +27.5 | 0 | 9 | proven | `make pnr` |
-| `pnj_sched` | 30,926 | 0 | 9,194 | +163.3 | +59.1 | +819.7 | +18.0 | 0 | 11 | proven | `make pnr` |
-| `pnj_vrf_table` | 7,525 | 4 | 36,000 | +428.2 | +74.1 | +932.2 | +27.0 | 0 | 8 | proven | `make pnr` |
-| `pnj_trie_root` | 37,124 | 4 | 29,576 | +292.4 | +49.0 | +959.5 | +13.6 | 0 | 23 | not run | `make pnr` |
-| `pnj_recirc` | 12,784 | 0 | 3,540 | +716.2 | +53.5 | +884.2 | +19.2 | 0 | 7 | not run | `make pnr` |
-| `pnj_result_stage` | 8,836 | 10 | 93,600 | +223.9 | +89.5 | +841.0 | +35.2 | 0 | 7 | proven | `make pnr` |
-| `pnj_host_table` | 48,637 | 54 | 307,400 | +133.3 | +63.3 | +819.8 | +17.8 | 0 | 47 | proven | `make pnr` |
-| `pnj_acl_first` | 199 | 0 | 52 | +580.0 | +124.6 | +821.3 | +80.5 | 0 | 4 | not run | `make pnr` |
-| `pnj_reorder` | 39,160 | 2 | 11,144 | +150.6 | +71.0 | +800.9 | +27.7 | 0 | 20 | proven | `make pnr` |
-| `pnj_nexthop` | 10,146 | 7 | 114,000 | +163.8 | +58.8 | +825.5 | +25.3 | 0 | 12 | proven against the RTL it was laid out from | `make pnr` |
-| `pnj_update_decode` | 7,537 | 0 | 2,099 | +275.5 | +28.4 | +874.5 | +12.5 | 0 | 15 | proven | `make pnr` |
-| `pnj_update_walk` | 90,303 | 0 | 45,936 | +177.5 | +12.5 | +590.1 | +1.4 | 0 | 72 | not run | `make pnr` |
-| `pnj_update_plan` | 46,973 | 0 | 11,165 | +137.7 | +63.3 | +674.0 | +19.9 | 0 | 10 | not run | `make pnr` |
-| `pnj_update_blocks` | 9,286 | 0 | 2,057 | +320.1 | +52.5 | +780.1 | +19.8 | 0 | 16 | proven | `make pnr` |
-| `pnj_update_build` | 26,358 | 0 | 12,909 | +25.3 | +44.2 | +540.6 | +25.7 | 0 | 29 | not run | `make pnr` |
-| `pnj_update_host` | 29,411 | 0 | 24,591 | +472.2 | +76.4 | +975.9 | +21.3 | 0 | 40 | not run | `make pnr` |
-| `pnj_update_acl_scan` | 29,642 | 0 | 9,901 | +146.5 | +61.4 | +614.4 | +20.0 | 0 | 7 | not run | `make pnr` |
-| `pnj_update_acl_stream` | 39,662 | 0 | 10,190 | +44.1 | +66.2 | +767.4 | +20.7 | 0 | 13 | not run | `make pnr` |
-| `pnj_update_ecmp` | 12,741 | 0 | 26,736 | +309.3 | +65.7 | +895.9 | +22.4 | 0 | 8 | first layout proven | `make pnr` |
-| `pnj_update_slots` | 22,799 | 0 | 4,473 | +160.9 | +50.4 | +617.5 | +12.6 | 0 | 4 | not run | `make pnr` |
-| `pnj_alloc_class` | 31,055 | 0 | 10,567 | +45.4 | +71.5 | +615.3 | +31.6 | 0 | 22 | not run | `make pnr` |
-| `pnj_alloc_serve` | 10,038 | 0 | 2,429 | +138.5 | +46.4 | +781.8 | +19.9 | 0 | 6 | not run | `make pnr` |
-| `pnj_alloc_relist` | 8,790 | 0 | 2,925 | +106.2 | +60.8 | +583.3 | +25.0 | 0 | 10 | proven | `make pnr` |
-| `pnj_alloc_defer` | 8,304 | 0 | 3,019 | +916.7 | +62.3 | +1150.3 | +21.7 | 0 | 7 | proven | `make pnr` |
-| `pnj_alloc_release` | 3,959 | 0 | 1,075 | +90.7 | +28.2 | +602.4 | +17.4 | 0 | 5 | proven | `make pnr` |
-| `pnj_alloc_issue` | 6,201 | 0 | 1,327 | +253.0 | +13.8 | +679.3 | +9.3 | 0 | 8 | proven | `make pnr` |
-| `pnj_alloc_lost` | 876 | 0 | 162 | +492.8 | +29.9 | +778.4 | +25.3 | 0 | 7 | proven | `make pnr` |
-| `pnj_acl_search` | 28,013 before layout | 3 | 10,539 | not timed | not timed | not timed | not timed | 306 | 21 | not run | `make pnr` |
+| `pnj_rst_sync` | 10 | 0 | 400 | +1242.5 | +68.1 | +1323.0 | +31.5 | 0 | 1 | proven | `make pnr` |
+| `pnj_regs` | 25,501 | 0 | 8,171 | +48.8 | +67.4 | +757.2 | +27.7 | 0 | 2 | proven | `make pnr` |
+| `pnj_sched` | 30,087 | 0 | 9,186 | +425.5 | +65.7 | +948.9 | +17.2 | 0 | 3 | proven | `make pnr` |
+| `pnj_vrf_table` | 7,926 | 4 | 36,000 | +375.4 | +78.6 | +908.8 | +34.9 | 0 | 2 | proven | `make pnr` |
+| `pnj_trie_root` | 37,124 | 4 | 29,576 | +292.4 | +49.0 | +959.5 | +13.6 | 0 | 3 | proven | `make pnr` |
+| `pnj_recirc` | 12,784 | 0 | 3,540 | +716.2 | +53.5 | +884.2 | +19.2 | 0 | 2 | proven | `make pnr` |
+| `pnj_result_stage` | 9,317 | 10 | 93,600 | +116.4 | +88.9 | +771.9 | +40.1 | 0 | 2 | proven | `make pnr` |
+| `pnj_host_table` | 56,391 | 54 | 307,400 | +138.8 | +61.0 | +866.8 | +25.6 | 0 | 7 | proven | `make pnr` |
+| `pnj_acl_search` | 33,131 | 3 | 11,363 | +658.8 | +60.6 | +853.3 | +27.1 | 0 | 3 | proven | `make pnr` |
+| `pnj_acl_first` | 199 | 0 | 52 | +580.0 | +124.6 | +821.3 | +80.5 | 0 | 2 | proven | `make pnr` |
+| `pnj_reorder` | 39,260 | 2 | 11,144 | +294.8 | +53.1 | +894.0 | +27.0 | 0 | 13 | proven | `make pnr` |
+| `pnj_nexthop` | 9,491 | 6 | 114,000 | +38.2 | +28.8 | +783.9 | +23.1 | 0 | 3 | proven | `make pnr` |
+| `pnj_update_decode` | 7,490 | 0 | 2,099 | +419.1 | +40.3 | +931.2 | +17.7 | 0 | 2 | proven | `make pnr` |
+| `pnj_update_walk` | 90,303 | 0 | 45,936 | +177.5 | +12.5 | +590.1 | +1.4 | 0 | 7 | proven | `make pnr` |
+| `pnj_update_plan` | 46,973 | 0 | 11,165 | +137.7 | +63.3 | +674.0 | +19.9 | 0 | 4 | proven | `make pnr` |
+| `pnj_update_blocks` | 9,286 | 0 | 2,057 | +320.1 | +52.5 | +780.1 | +19.8 | 0 | 2 | proven | `make pnr` |
+| `pnj_update_build` | 26,358 | 0 | 12,909 | +25.3 | +44.2 | +540.6 | +25.7 | 0 | 4 | proven | `make pnr` |
+| `pnj_update_host` | 29,508 | 0 | 24,591 | +435.3 | +64.5 | +945.4 | +17.1 | 0 | 8 | proven | `make pnr` |
+| `pnj_update_acl_scan` | 31,579 | 0 | 10,306 | +110.6 | +73.1 | +584.0 | +26.5 | 0 | 9 | proven | `make pnr` |
+| `pnj_update_acl_stream` | 28,695 | 0 | 8,690 | +172.3 | +71.6 | +717.0 | +22.1 | 0 | 9 | proven | `make pnr` |
+| `pnj_update_ecmp` | 12,829 | 0 | 26,736 | +251.2 | +71.5 | +871.0 | +27.6 | 0 | 2 | proven | `make pnr` |
+| `pnj_update_slots` | 22,746 | 0 | 4,473 | +147.1 | +54.4 | +624.2 | +15.7 | 0 | 3 | proven | `make pnr` |
+| `pnj_alloc_class` | 31,055 | 0 | 10,567 | +45.4 | +71.5 | +615.3 | +31.6 | 0 | 4 | proven | `make pnr` |
+| `pnj_alloc_serve` | 10,038 | 0 | 2,429 | +138.5 | +46.4 | +781.8 | +19.9 | 0 | 2 | proven | `make pnr` |
+| `pnj_alloc_relist` | 8,790 | 0 | 2,925 | +106.2 | +60.8 | +583.3 | +25.0 | 0 | 2 | proven | `make pnr` |
+| `pnj_alloc_defer` | 8,304 | 0 | 3,019 | +916.7 | +62.3 | +1150.3 | +21.7 | 0 | 2 | proven | `make pnr` |
+| `pnj_alloc_release` | 3,959 | 0 | 1,075 | +90.7 | +28.2 | +602.4 | +17.4 | 0 | 2 | proven | `make pnr` |
+| `pnj_alloc_issue` | 6,201 | 0 | 1,327 | +253.0 | +13.8 | +679.3 | +9.3 | 0 | 2 | proven | `make pnr` |
+| `pnj_alloc_lost` | 876 | 0 | 162 | +492.8 | +29.9 | +778.4 | +25.3 | 0 | 2 | proven | `make pnr` |
 | `pnj_trie_stage_s1` | 30,942 before layout | 438 | 2,263,200 | -4,791.6 after placement | not timed | not timed | not timed | not routed | 97, stopped | not run | `make pnr` |
 
 ## Gate level and equivalence
@@ -351,8 +352,7 @@ bank were merged, with `tb/mixed_churn` cut to 20 prefixes and 24 updates, seed 
 | Unknown at the first release of reset | 59 of 59 response bits, 34 of 64 completion bits |
 
 Netlists proven equal to their RTL, with the RAM macros compared at their pins, after a reset of one
-cycle. Times are wall times with one or two threads on a machine loaded well past its eight cores. The
-routed next-hop resolver was laid out from the RTL before its member RAM became one bank.
+cycle. Times are wall times with one or two threads on a machine loaded well past its eight cores.
 
 | Netlist | Cells | Result | Time | Make target |
 |---|---|---|---|---|
@@ -361,8 +361,7 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
 | allocator logic outside its sub-modules | 8,435 | proven | 44 s | `make equiv-synth` |
 | allocator sub-modules, six, each alone | 370 to 7,729 | proven | 8 to 32 s | `make equiv-synth` |
 | allocator size class, 13 sets of parameters, each alone | 14,510 to 26,213 | proven | 58 to 532 s | `make equiv-synth` |
-| routed `pnj_regs`, `pnj_sched`, `pnj_reorder`, `pnj_vrf_table`, `pnj_result_stage`, `pnj_host_table`, `pnj_update_decode`, `pnj_update_ecmp`, `pnj_update_blocks`, `pnj_alloc_relist`, `pnj_alloc_defer`, `pnj_alloc_issue`, `pnj_alloc_release`, `pnj_alloc_lost` | 876 to 48,691 | proven against this version's RTL | 6 to 80 s | `make equiv UNITS="..."` |
-| routed `pnj_nexthop` | 10,153 | proven against the RTL it was laid out from; against this version's, no answer (exit 2), because its member RAM has a bank more | 14 s | `make equiv UNITS=pnj_nexthop` |
+| routed netlists of the 29 laid-out units, each alone | 10 to 90,303 | proven against this version's RTL | 2 to 94 s | `make equiv UNITS="..."` |
 
 ## Known issues
 
@@ -389,9 +388,6 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   register. That is more than a change to the RAM wrappers, and S3, with as many compact macros,
   would need the same, adding a cycle or more per pass to a lookup latency of 62 of the 64 cycles
   allowed. It was not made here.
-- The router left 306 DRC violations in `pnj_acl_search`, 70 of them shorts on M5 along the pin edge of
-  a 128x64 register file, which has 212 pins on an edge of 33.6 um. The extraction refused the layout,
-  so it was not timed. It was laid out once.
 - `pnj_update_ecmp` missed hold after routing in its first layout, by 111.7 ps at WC and 61.4 ps at
   BC, because the flow's hold repair stops at a fifth of the unit's cells and the unit takes a register
   input at nearly every one of its ports. With hold repaired once more after the clock tree it passes.
@@ -491,9 +487,8 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   in an earlier run, at 9 GB.
 - Only one short gate-level case has been run, on one seed. The gate-level run checks lookups and
   completions against the model but not the assertions and checkers of the RTL (see the verification
-  plan, Gate-level test). No equivalence check of the whole block's netlist has been run, and of the
-  routed units only the fifteen in the table above were checked. The next-hop resolver must be laid
-  out again from this version's RTL and proven.
+  plan, Gate-level test). No equivalence check of the whole block's netlist has been run. The
+  routed netlist of every unit was proven equal to its RTL, except S1, which was not routed.
 - The testbench repeats some scaffolding between the unit testbenches that a shared package would
   remove.
 - The interface specification states that a lookup sees a leading part of the updates in command order,
