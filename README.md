@@ -133,7 +133,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +15.1 ps | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +42.0 ps | `make synth-stage` |
 | Setup slack of one stride-6 stage (S1, full size) after placement, WC | 0 or more | -4,791.6 ps (missed, not routed) | `make pnr` |
-| Setup slack of the scheduler at 575 MHz | 0 or more | +4.9 ps | `make synth-units` |
+| Setup slack of the scheduler at 575 MHz | 0 or more | +3.8 ps | `make synth-units` |
 | Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +41.3 ps | `make synth-units` |
 | Setup slack of the trie updater at 575 MHz | 0 or more | +19.5 ps | `make build/synth/pnj_update_trie.log` |
 | Setup slack of the host updater at 575 MHz | 0 or more | +13.3 ps | `make build/synth/pnj_update_host.log` |
