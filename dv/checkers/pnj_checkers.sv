@@ -412,6 +412,211 @@ module pnj_alloc_checker
 
 endmodule
 
+// with +alloc_census, each refused allocation prints the free space of its memory as the
+// allocator's own grants, releases and undos left it
+module pnj_alloc_census
+  import pnj_pkg::*;
+#(
+    parameter bit Reduced = 1'b0
+) (
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            alloc_valid_i,
+    input logic                            alloc_ready_o,
+    input alloc_req_t                      alloc_i,
+    input logic                            alloc_rsp_valid_o,
+    input alloc_rsp_t                      alloc_rsp_o,
+    input logic                            free_valid_i,
+    input logic                            free_ready_o,
+    input free_req_t                       free_i,
+    input logic                            cmd_commit_i,
+    input logic                            cmd_abort_i,
+    input logic                            privileged,
+    input logic       [NumAlloc-1:0]       hold,
+    input ptr_t       [NumAlloc-1:0]       bottom,
+    input ptr_t       [NumAlloc-1:0]       top,
+    input logic                            rel_start,
+    input alloc_id_t                       rel_start_mem,
+    input ptr_t                            rel_start_addr,
+    input size_t                           rel_start_size,
+    input logic                            relist_release_valid,
+    input alloc_id_t                       relist_mem,
+    input ptr_t                            relist_addr,
+    input size_t                           relist_size,
+    input logic       [NumAlloc-1:0][31:0] occupancy_o
+);
+
+  typedef struct {
+    free_req_t free;
+    bit        committed;
+  } pending_free_t;
+
+  bit            enabled;
+  bit            taken           [longint];
+  alloc_req_t    pending         [$];
+  pending_free_t frees           [$];
+  int unsigned   refusals;
+  int unsigned   largest_granted [NumAlloc];
+  int unsigned   granted         [NumAlloc][int unsigned];
+  int unsigned   command_takes   [NumAlloc][$];
+  int unsigned   command_frees   [NumAlloc][$];
+  int unsigned   grew            [NumAlloc];
+  int unsigned   shrank          [NumAlloc];
+  int unsigned   added           [NumAlloc][int unsigned];
+  int unsigned   other           [NumAlloc];
+
+  initial enabled = $test$plusargs("alloc_census");
+
+  function automatic longint word_key(int unsigned mem, int unsigned addr);
+    return (longint'(mem) << PtrWidth) + longint'(addr);
+  endfunction
+
+  function automatic void give_back(int unsigned mem, int unsigned addr, int unsigned size);
+    for (int unsigned w = 0; w < size; w++) taken.delete(word_key(mem, addr + w));
+  endfunction
+
+  function automatic string histogram(int unsigned counts[int unsigned]);
+    string text = "";
+    foreach (counts[length]) text = {text, $sformatf(" %0d:%0d", length, counts[length])};
+    return text;
+  endfunction
+
+  function automatic void report(alloc_req_t request);
+    int unsigned mem = int'(request.mem);
+    int unsigned depth = alloc_depth(mem, Reduced);
+    bit banked = (mem >= AllocWideBase) && (mem <= AllocResult);
+    int unsigned runs[int unsigned];
+    int unsigned run = 0;
+    int unsigned run_start = 0;
+    int unsigned run_count = 0;
+    int unsigned run_words = 0;
+    int unsigned largest = 0;
+    int unsigned largest_even = 0;
+    int unsigned singles = 0;
+    int unsigned used = 0;
+    int unsigned earlier = 0;
+    int unsigned own = 0;
+
+    // free runs below the multi-word bump pointer
+    for (int unsigned w = 0; w <= int'(bottom[mem]); w++) begin
+      if (w < int'(bottom[mem]) && !taken.exists(word_key(mem, w))) begin
+        if (run == 0) run_start = w;
+        run++;
+      end else if (run != 0) begin
+        runs[run] = runs.exists(run) ? runs[run] + 1 : 1;
+        run_count++;
+        run_words += run;
+        if (run > largest) largest = run;
+        if ((banked && run_start[0] ? run - 1 : run) > largest_even) largest_even = banked && run_start[0] ? run - 1 : run;
+        run = 0;
+      end
+    end
+
+    // single region and totals
+    for (int unsigned w = int'(top[mem]); w < depth; w++) if (!taken.exists(word_key(mem, w))) singles++;
+    for (int unsigned w = 0; w < depth; w++) if (taken.exists(word_key(mem, w))) used++;
+    foreach (frees[i]) begin
+      if (frees[i].free.mem == request.mem) begin
+        if (frees[i].committed) earlier += frees[i].free.size;
+        else own += frees[i].free.size;
+      end
+    end
+
+    refusals++;
+    $display("allocator refusal %0d: %0d words in memory %0d (%s, memory %s), %0d of %0d words in use (OCCUPANCY %0d)",
+             refusals, request.size, mem, privileged ? "privileged" : "not privileged", hold[mem] ? "held" : "not held",
+             used, depth, occupancy_o[mem]);
+    $display("  bump gap %0d (bottom %0d, top %0d), %0d free single words above top, %0d free words in %0d runs below bottom",
+             int'(top[mem]) - int'(bottom[mem]), bottom[mem], top[mem], singles, run_words, run_count);
+    $display("  largest free run %0d words (%0d from an even start)", largest, largest_even);
+    $display("  free runs below bottom by length (length:count):%s", histogram(runs));
+    $display("  %0d words freed by committed commands and not yet released, %0d by this command", earlier, own);
+    $display("  largest block handed out since reset %0d words; blocks handed out by size (size:count):%s",
+             largest_granted[mem], histogram(granted[mem]));
+    $display("  commands that used the memory: %0d grew a block by one word, %0d shrank one by one word, %0d other; blocks added alone by size (size:count):%s",
+             grew[mem], shrank[mem], other[mem], histogram(added[mem]));
+  endfunction
+
+  // each committed command's use of a memory, by kind
+  function automatic void classify();
+    for (int unsigned m = 0; m < NumAlloc; m++) begin
+      if (command_takes[m].size() == 1 && command_frees[m].size() == 1 &&
+          command_takes[m][0] == command_frees[m][0] + 1)
+        grew[m]++;
+      else if (command_takes[m].size() == 1 && command_frees[m].size() == 1 &&
+               command_takes[m][0] + 1 == command_frees[m][0])
+        shrank[m]++;
+      else if (command_takes[m].size() == 1 && command_frees[m].size() == 0)
+        added[m][command_takes[m][0]] = added[m].exists(command_takes[m][0]) ? added[m][command_takes[m][0]] + 1 : 1;
+      else if (command_takes[m].size() != 0 || command_frees[m].size() != 0) other[m]++;
+      command_takes[m].delete();
+      command_frees[m].delete();
+    end
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken.delete();
+      pending.delete();
+      frees.delete();
+      for (int unsigned m = 0; m < NumAlloc; m++) begin
+        largest_granted[m] = 0;
+        granted[m].delete();
+        command_takes[m].delete();
+        command_frees[m].delete();
+        grew[m] = 0;
+        shrank[m] = 0;
+        added[m].delete();
+        other[m] = 0;
+      end
+    end else begin
+      if (cmd_commit_i) begin
+        foreach (frees[i]) frees[i].committed = 1'b1;
+        classify();
+      end
+      if (cmd_abort_i) begin
+        for (int i = frees.size() - 1; i >= 0; i--) if (!frees[i].committed) frees.delete(i);
+        foreach (command_takes[m]) command_takes[m].delete();
+        foreach (command_frees[m]) command_frees[m].delete();
+      end
+
+      if (alloc_valid_i && alloc_ready_o) pending.push_back(alloc_i);
+      if (alloc_rsp_valid_o && pending.size() != 0) begin
+        alloc_req_t request;
+        request = pending.pop_front();
+        if (alloc_rsp_o.ok) begin
+          for (int unsigned w = 0; w < request.size; w++) taken[word_key(request.mem, alloc_rsp_o.addr + w)] = 1'b1;
+          if (request.size > largest_granted[request.mem]) largest_granted[request.mem] = request.size;
+          granted[request.mem][request.size] = granted[request.mem].exists(request.size) ?
+              granted[request.mem][request.size] + 1 : 1;
+          command_takes[request.mem].push_back(request.size);
+        end else if (enabled) begin
+          report(request);
+        end
+      end
+
+      if (free_valid_i && free_ready_o) begin
+        pending_free_t entry;
+        entry.free = free_i;
+        entry.committed = 1'b0;
+        frees.push_back(entry);
+        command_frees[free_i.mem].push_back(free_i.size);
+      end
+      if (rel_start) begin
+        int found;
+        found = -1;
+        give_back(rel_start_mem, rel_start_addr, rel_start_size);
+        foreach (frees[i]) begin
+          if (found < 0 && frees[i].free.mem == rel_start_mem && frees[i].free.addr == rel_start_addr) found = i;
+        end
+        if (found >= 0) frees.delete(found);
+      end
+      if (relist_release_valid) give_back(relist_mem, relist_addr, relist_size);
+    end
+  end
+
+endmodule
+
 // the trie and ECMP updaters never request the shared allocator in one cycle, and each
 // allocation answer goes to the updater whose request was taken
 module pnj_alloc_share_checker (
@@ -593,6 +798,36 @@ bind pnj_alloc pnj_alloc_checker u_alloc_checker (
     .commit_mtag_i    (commit_mtag_i),
     .cmd_abort_i      (cmd_abort_i),
     .mretire_i        (mretire_i)
+);
+
+bind pnj_alloc pnj_alloc_census #(
+    .Reduced(Reduced)
+) u_alloc_census (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .alloc_valid_i       (alloc_valid_i),
+    .alloc_ready_o       (alloc_ready_o),
+    .alloc_i             (alloc_i),
+    .alloc_rsp_valid_o   (alloc_rsp_valid_o),
+    .alloc_rsp_o         (alloc_rsp_o),
+    .free_valid_i        (free_valid_i),
+    .free_ready_o        (free_ready_o),
+    .free_i              (free_i),
+    .cmd_commit_i        (cmd_commit_i),
+    .cmd_abort_i         (cmd_abort_i),
+    .privileged          (privileged),
+    .hold                (hold),
+    .bottom              (bottom),
+    .top                 (top),
+    .rel_start           (rel_start),
+    .rel_start_mem       (rel_start_mem),
+    .rel_start_addr      (rel_start_addr),
+    .rel_start_size      (rel_start_size),
+    .relist_release_valid(relist_release_valid),
+    .relist_mem          (relist_mem),
+    .relist_addr         (u_relist.record.addr),
+    .relist_size         (u_relist.record.size),
+    .occupancy_o         (occupancy_o)
 );
 
 bind pnj_update pnj_alloc_share_checker u_alloc_share_checker (
