@@ -839,6 +839,12 @@ release of a one-word block        1
 release of a multi-word block      up to 9 (two neighbour reads, two far-end
                                    reads paired with the two tag writes,
                                    four unlink writes, one push write)
+split of a large block whose       5 (four remainder tags, the next
+remainder stays on the large list  block's previous link)
+release that merges onto the       up to 11 (each large neighbour needs two
+large list                         more reads, and the push four tags
+                                   instead of two); 17 in the one-bank
+                                   member RAM
 ================================== =======================================
 
 With ``c`` the new single words below the changed node (at most 15, an IPv6
@@ -893,6 +899,13 @@ case ``slots_worst_shape`` of the top-level testbench builds this shape.
 Host updates use at most 71 slots (see `Host table`_). An ECMP write of ``m`` members uses ``ceil(m/2)`` member words, one
 group read, the commit, one allocation and one release, at most 46 slots.
 
+The figures 122, 104 and 46 and the shapes above count blocks of the size
+lists. An update whose splits take large blocks, or whose releases merge onto
+the large list, costs more: with all three split arrays of the worst route
+update taken from the large list and both of its multi-word releases merging
+onto it, the count passes 128, and an ECMP write whose release merges onto the
+large list can take 52 slots. No case of the testbench builds these shapes.
+
 Allocator
 ---------
 
@@ -905,10 +918,12 @@ Regions and lists
 
 Multi-word blocks are taken upward from the bottom of the memory by one bump
 pointer, and single words downward from the top by another. A memory is full
-when the two meet. Each size from 2 to 64 has a doubly linked list, and single
-words have a singly linked list. Each list keeps its head and the block after
-it in registers, so a pop completes at once and its read only refills the
-second register. A non-empty flag per list feeds a priority encoder.
+when the two meet. Each size from 2 to 64 has a doubly linked list, blocks of
+more than 64 words share one doubly linked large list, and single words have a
+singly linked list. Each list keeps its head and the block after it in
+registers, so a pop completes at once and its read only refills the second
+register. The large list also keeps the size of its head, so its refill reads
+two words. A non-empty flag per list feeds a priority encoder.
 
 A request takes its own list, then the bump pointer of its region, then the
 smallest larger list, splitting that block. For a single word the larger
@@ -932,9 +947,11 @@ Free block tags
 A free block of ``s`` words has its free mark set in its first and last words.
 The data bits of the first word hold ``size`` (6:0) and ``next`` (25:7), the
 address of the next block of its list, and the last word holds ``size`` and
-``prev``. A one-word block in the single region holds ``next`` only. The
-all-ones address means none. Every format, result and member words included,
-has room for these 26 bits.
+``prev``. A block of the large list has ``size`` 0 in its first three words
+and its last word. Bits 25:7 hold the block's length in the first and last
+words, ``next`` in the second and ``prev`` in the third. A one-word block in
+the single region holds ``next`` only. The all-ones address means none. Every
+format, result and member words included, has room for these 26 bits.
 
 Release
 ~~~~~~~
@@ -942,9 +959,12 @@ Release
 A release in the multi-word region reads the word below the block and the
 word above it. A neighbour whose word has the free mark set and good parity is
 free. The release reads the far end of each free neighbour for its other link,
-unlinks it, and writes the merged block's tags and pushes it on its list. It
-merges only while the merged block stays within 64 words. A release in the
-single region pushes the word on the single list.
+unlinks it, and writes the merged block's tags and pushes it on its list. A
+merged block of more than 64 words goes on the large list. A block that ends
+at the multi-word bump pointer has no upper neighbour, and the word above it
+is never read. It returns to the gap, merged with any free lower neighbour,
+whatever its size. A release in the single region pushes the word on the
+single list.
 
 Two rules keep a block from being handed out twice:
 
@@ -958,27 +978,82 @@ Two rules keep a block from being handed out twice:
 Reserve, failure and lost words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each memory holds back a reserve of one command's largest allocation in it:
-65 words in a wide or compact RAM (a 64-word array and one word of the other
-pass), 32 in the result and member RAMs and 1 in the root pool. A request is
-privileged when the command's deferred frees in that memory are at least as
-large as what it takes there, this request included. Any other request must
-leave the reserve free, and takes the bump pointer only while the gap between
-the two bump pointers stays at least the reserve, so the reserve is kept in
-one piece in the gap. A privileged request ignores the reserve, but takes
-words of it only when no list can serve the request.
+Each memory holds back a reserve of one command's largest allocation in it.
+Each memory keeps the size of the largest block it has handed out since reset
+in a register, its high-water mark. A delete builds no array larger than the
+one it replaces (see below), so the reserve is taken from the high-water mark,
+or from the size of the request being served when that is larger (``h``). In
+a two-bank memory the reserve also holds the lead word that an odd bump
+pointer costs.
+
+=================== ========================================= =======
+Memory              Reserve                                   Largest
+=================== ========================================= =======
+wide and compact    ``h + 2``: an array, one word of the      66
+                    other pass and a lead word
+result              ``h + 1``: an array and a lead word       33
+member              ``h``                                     32
+root pool           1                                         1
+=================== ========================================= =======
+
+A request is privileged when the command's deferred frees in that memory are
+at least as large as what it takes there, this request included. Any other
+request must leave the reserve free, and takes the bump pointer only while
+the gap between the two bump pointers stays at least the reserve, so the
+reserve is kept in one piece in the gap. Such a request that raises the
+high-water mark is granted from its own list or by a split only while the gap
+already holds the reserve it sets. A privileged request ignores the reserve,
+but takes words of it only when no list can serve the request.
 
 Every allocation of a route delete that keeps wide nodes wide (see
 `Canonical shape`_) is privileged, because each array it builds replaces a
 larger or equal one in the same memory. A delete that fails NO_MEMORY in its
 canonical shape is run again in that form, and then finds its blocks in the
 lists or in the reserve. The blocks it frees are at least as large as those
-it took, and they return to the lists for the next delete.
+it took, and they return to the lists.
+
+The reserve covers the privileged requests of one command. Words of it that a
+privileged request takes come back to the gap only when released blocks reach
+the bump pointer, and the blocks the delete frees can be taken by any later
+request. Until the gap holds the reserve again, a later delete that no list
+can serve fails NO_MEMORY. A fixed reserve had the same limit, reached after
+as many such deletes as fit in it.
+
+The reserve follows the high-water mark because a fixed reserve is a large
+share of a small memory. Before this rule the RTL held a fixed 64 words in
+every wide and compact RAM, one less than the 65 of the text, which is 3.1% of
+a 2,048-word compact RAM of the reduced configuration. With it, the first
+NO_MEMORY under the insert and delete churn of ``tb/alloc_fill`` came in
+compact S2 as below. Each time the request was the growth of one of the
+memory's largest arrays, no free block below the gap could take it at an even
+start, and the gap held little more than the reserve, or less where privileged
+requests had used it.
+
+==== ========= ======= ===== === ============= ====== ==========
+Seed Occupancy Request Free  Gap Largest free  Blocks High-water
+                       words     block below   below  mark
+                                 the gap       gap
+==== ========= ======= ===== === ============= ====== ==========
+1    84.9%     23      310   66  22            59     31
+2    85.7%     24      292   66  23 (22 even)  57     31
+3    89.9%     27      207   15  27 (26 even)  54     33
+4    84.7%     26      313   64  25 (24 even)  56     32
+5    84.4%     26      319   65  25 (24 even)  58     34
+6    86.3%     19      280   43  19 (18 even)  53     31
+==== ========= ======= ===== === ============= ====== ==========
+
+Sizes are in words. A block that starts on the odd bank holds one word less
+of a multi-word request, given as "even". The rule above would have held 33
+to 36 words of reserve.
 
 A list link that reads back with bad parity ends its list. The blocks after
 it are added to ``LOST_WORDS``, the list is marked broken until reset, and no
 release merges with a free neighbour of a broken list's size. The request is
-served from the next source.
+served from the next source. On the large list the allocator keeps the total
+of its words. A bad length word of the head drops the whole list into
+``LOST_WORDS``, and a bad link drops every block behind the head. Once the
+large list is broken, no release merges with a neighbour of more than 64
+words.
 
 Memories
 --------
@@ -995,28 +1070,28 @@ and counting words per memory:
 * Case B, the same totals spread over 4,096 VRFs, 64 IPv4 and 16 IPv6
   prefixes in each.
 
-Each memory is sized for the larger of the two, plus its reserve, with
-occupancy below 85%, rounded up to whole macros in each bank. The counts
+Each memory is sized for the larger of the two, plus its largest reserve,
+with occupancy below 85%, rounded up to whole macros in each bank. The counts
 below are for seed 1, and seeds 2 and 3 stay within the same depths.
 
 ================ ========== ========== ======= ========= ===========
 Memory           Case A     Case B     Reserve Depth     Occupancy
 ================ ========== ========== ======= ========= ===========
 root pool        2          8,192      1       9,728     84.2%
-wide S1          288        24,437     65      29,184    83.7%
-wide S2          18,432     364        65      22,016    83.7%
-wide S3          7,915      4          65      9,728     81.4%
-wide S4          113        0          65      512       22.1%
-wide S5 to S10   1 or 0     0          65      512       under 1%
-compact S1       3,249      279,872    65      331,776   84.4%
-compact S2       3,249      93,345     65      110,592   84.4%
-compact S3       279,923    54,178     65      331,776   84.4%
-compact S4       49,882     44,344     65      61,440    81.2%
-compact S5       11,213     11,038     65      16,384    68.4%
-compact S6       7,725      7,820      65      12,288    63.6%
-compact S7       7,075      7,139      65      12,288    58.1%
-compact S8 to 10 3,249      3,258      65      4,096     79.5%
-result           15,166     19         32      20,480    74.1%
+wide S1          288        24,437     66      29,184    83.7%
+wide S2          18,432     364        66      22,016    83.7%
+wide S3          7,915      4          66      9,728     81.4%
+wide S4          113        0          66      512       22.1%
+wide S5 to S10   1 or 0     0          66      512       under 1%
+compact S1       3,249      279,872    66      331,776   84.4%
+compact S2       3,249      93,345     66      110,592   84.4%
+compact S3       279,923    54,178     66      331,776   84.4%
+compact S4       49,882     44,344     66      61,440    81.2%
+compact S5       11,213     11,038     66      16,384    68.4%
+compact S6       7,725      7,820      66      12,288    63.6%
+compact S7       7,075      7,139      66      12,288    58.1%
+compact S8 to 10 3,249      3,258      66      4,096     79.5%
+result           15,166     19         33      20,480    74.1%
 member           8,192      8,192      32      10,240    80.0%
 ================ ========== ========== ======= ========= ===========
 

@@ -4,8 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and who reported faults they could show with a
 concrete case. DR-1 to DR-12 come from the first review, DR-13 to DR-18
-from a second review of the revised plan. Each fault was fixed in the plan
-as stated, except where the table says otherwise.
+from a second review of the revised plan, and DR-19 to DR-26 from a review of
+the allocator's reserve rule, given the specification and the change alone.
+Each fault was fixed in the plan as stated, except where the table says
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -159,3 +161,74 @@ as stated, except where the table says otherwise.
        cycles shorter. Queueing after acceptance must stay within 9 cycles
        inside the envelope, and the queue depths follow from that.
      - ``tb/latency``, ``tb/rate_burst``
+   * - DR-19
+     - With the reserve taken from the high-water mark, an ordinary request
+       served from a list raised the mark without any check of the gap. The
+       gap then held less than the new reserve, and a delete that no list
+       could serve failed NO_MEMORY.
+     - high
+     - An ordinary request that raises the high-water mark is granted from a
+       list or by a split only while the gap already holds the reserve it
+       sets.
+     - ``unit/alloc`` (reserve case)
+   * - DR-20
+     - A delete can rebuild a result array at its own size (one result fewer
+       in the same number of words). With the multi-word bump pointer on an
+       odd word it needs a lead word more than a reserve of ``h`` words.
+     - high
+     - The reserve holds a lead word in every two-bank memory: ``h + 2`` in
+       wide and compact RAMs, ``h + 1`` in the result RAM.
+     - ``unit/alloc`` (reserve case, result RAM with an odd bump pointer)
+   * - DR-21
+     - Words of the reserve taken by a delete do not return to the gap. Its
+       freed blocks go to the lists, later ordinary requests take them, and
+       the next delete that no list can serve fails NO_MEMORY.
+     - high
+     - Not fixed. The fault was already in the design with a fixed reserve,
+       where it needs as many such deletes as fit in the reserve. A fix needs
+       the reserve counted across commands and freed blocks kept for
+       privileged requests. The architecture states the limit and the README
+       lists it.
+     - none reproduces it; ``tb/exhaustion_delete_all`` deletes every route
+       after the first NO_MEMORY
+   * - DR-22
+     - The slot table left out the large list. A split whose remainder stays
+       on it costs 5 slots and a release that merges onto it up to 11 (17 in
+       the member RAM), so the worst route update can pass 128 slots and an
+       ECMP write can take 52.
+     - medium
+     - The slot table and the derivation state these costs. The large-list
+       format and split end are not changed, so the bound is open and the
+       README lists it.
+     - ``tb/slots_worst_shape`` and ``tb/ecmp_write_slots`` build size-list
+       shapes only
+   * - DR-23
+     - The text allowed a release that ends at the multi-word bump pointer to
+       read the gap word above it as a neighbour, which holds random or stale
+       tags.
+     - low
+     - The word above the bump pointer is never read. Such a block returns to
+       the gap with any free lower neighbour, whatever its size.
+     - ``unit/alloc`` (assertion ``released_below_bottom_a``, random churn)
+   * - DR-24
+     - The parity rules covered only links, not the length word of a large
+       block or what a broken large list means for merges.
+     - low
+     - A bad length word drops the whole large list into LOST_WORDS, a bad
+       link every block behind its head, and no release merges with a block
+       of more than 64 words once the large list is broken.
+     - ``unit/alloc`` (bad link case, size lists only)
+   * - DR-25
+     - The verification plan still named a 64-word merge limit that the RTL
+       does not have.
+     - low
+     - The plan names merges onto the large list, splits of large blocks and
+       the large-list refill.
+     - ``unit/alloc`` (large list case)
+   * - DR-26
+     - The figures of the change and its wording were inconsistent: the gap
+       at the first failures, and a fixed reserve of 64 words where the text
+       had said 65.
+     - low
+     - Corrected, and the text says that the RTL held 64.
+     - none needed

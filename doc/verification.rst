@@ -137,10 +137,12 @@ next-hop       member choice against the C hash, empty and unwritten groups,
                group rewrite while lookups use it, parity, response
                backpressure, ``mretire_o`` order
 allocator      pops and refills, bump pointers, splits and one-word
-               remainders, release with every neighbour combination, the
-               64-word merge limit, release hold and allocation hold, reserve
-               rule, broken lists and LOST_WORDS, OCCUPANCY; random churn
-               against a bitmap of owned words, with no word owned twice
+               remainders, release with every neighbour combination, merges
+               onto the large list and splits and refills of large blocks,
+               release hold and allocation hold, the reserve from the
+               high-water mark, a raise of it from a list, broken lists and
+               LOST_WORDS, OCCUPANCY; random churn against a bitmap of owned
+               words, with no word owned twice
 scheduler and  priority, admission from the port, owed idle slots, merge
 recirculation  FIFO, forced maintenance, credits, order of sequence numbers,
                queueing bound
@@ -168,6 +170,14 @@ and at full size through ``make host-fill``, outside CI.
 The allocator testbench drives the slot port with a behavioural memory that
 answers reads a random number of cycles later, and checks that a pop never
 returns a block that is owned or lies inside a free block.
+
+With ``+fill=M`` the allocator testbench runs only a fill of memory ``M``
+instead. Each command grows a live block by one word, shrinks one by one word
+or adds a block of one or two words, in the proportions and with the sizes
+that ``tb/alloc_fill`` printed for compact S2, and frees the old block after
+its commit retires. The case ends at the first refused request and prints the
+occupancy of the memory. ``make alloc-fill`` runs it in the shipped
+configuration on compact S2 (110,592 words) with four seeds, outside CI.
 
 Top-level testbench
 -------------------
@@ -393,8 +403,11 @@ bits per IPv4 prefix, /24-     at most 96        ``make figures``
 concentrated random case
 bits per prefix, all nine      printed           ``make figures``
 IPv4 cases and IPv6 cases
-occupancy at first allocation  at least 85%      ``make figures``
-failure
+occupancy at first allocation  at least 85%      ``make figures``, seeds 1
+failure, reduced configuration                     to 6
+occupancy at first allocation  at least 85%      ``make alloc-fill``, seeds
+failure, compact S2 at its                         1 to 4
+shipped depth
 capacity cases A and B         every prefix      none yet (``make test``
                                loaded, every     at 256 prefixes)
                                lookup right
@@ -544,7 +557,7 @@ Cover points
 * copy at every rank, with insert and with delete, in node and result RAMs
 * result copy with every half-word source
 * allocation from list, bump and split, each size class
-* release merging below, above, both, and the 64-word limit
+* release merging below, above, both, and onto the large list
 * one-word remainder absorbed by a release
 * release held by a build, allocation held by a release
 * reserve used by a delete
