@@ -67,6 +67,14 @@ module pnj_alloc
     return MaxBlock / 2;
   endfunction
 
+  // reserve words beyond that allocation: a lead word in a two-bank memory, and one word of the
+  // other pass in a node RAM
+  function automatic int unsigned mem_reserve_extra(input int unsigned alloc);
+    if (!mem_banked(alloc)) return 0;
+    if (alloc < AllocResult) return 2;
+    return 1;
+  endfunction
+
   function automatic int unsigned mem_source(input int unsigned alloc);
     if (alloc == AllocRoot) return RetRoot;
     if (alloc < AllocCompactBase) return RetStageBase + alloc - AllocWideBase;
@@ -498,9 +506,10 @@ module pnj_alloc
     end
 
     pnj_alloc_class #(
-        .Depth  (alloc_depth(a, Reduced)),
-        .Banked (mem_banked(a)),
-        .Reserve(mem_reserve(a))
+        .Depth       (alloc_depth(a, Reduced)),
+        .Banked      (mem_banked(a)),
+        .Reserve     (mem_reserve(a)),
+        .ReserveExtra(mem_reserve_extra(a))
     ) u_class (
         .clk_i(clk_i),
         .rst_ni(rst_ni),

@@ -6,6 +6,7 @@ module pnj_alloc_class
     parameter int unsigned Depth = 512,
     parameter bit Banked = 1'b1,
     parameter int unsigned Reserve = 64,
+    parameter int unsigned ReserveExtra = 2,
     localparam int unsigned NumLists = MaxBlock + 1,
     localparam int unsigned ListWidth = $clog2(NumLists),
     localparam int unsigned FreeTagWidth = SizeWidth + PtrWidth
@@ -85,7 +86,9 @@ module pnj_alloc_class
   localparam int unsigned LargeList = MaxBlock;
   localparam int unsigned ValueWidth = PtrWidth;
   localparam logic [CountWidth-1:0] DepthWords = CountWidth'(Depth);
-  localparam logic [CountWidth-1:0] ReserveWords = CountWidth'(Reserve);
+  localparam size_t ReserveCap = size_t'(Reserve);
+  localparam logic [CountWidth-1:0] ReserveExtraWords = CountWidth'(ReserveExtra);
+  localparam logic [CountWidth-1:0] LargestReserve = CountWidth'(Reserve + ReserveExtra);
 
   localparam logic [1:0] UnlinkHead = 2'd0;
   localparam logic [1:0] UnlinkNext = 2'd1;
@@ -102,6 +105,14 @@ module pnj_alloc_class
   size_t                  size_q;
   logic                   priv_q;
   logic                   stale_q;
+  count_t                 size_reserve_q;
+  count_t                 need_q;
+  count_t                 need_own_q;
+  logic                   raise_q;
+
+  // high-water mark and the reserve it sets
+  size_t                  largest_q;
+  count_t                 reserve_q;
 
   // plan of the held request, registered with a mark that the state it read is unchanged
   logic                   plan_wait;
@@ -182,9 +193,15 @@ module pnj_alloc_class
   logic                  larger_found;
   list_t                 larger_list;
   logic                  larger_ready;
-  count_t                need;
-  count_t                reserve_need;
   logic                  gate_ok;
+  logic                  gap_holds;
+  logic                  large_holds;
+  logic                  large_keeps;
+  logic                  large_split;
+  logic                  raise;
+  logic                  raise_wait;
+  logic                  raise_ok;
+  logic                  split_ok;
   logic                  bump_ok;
   logic                  bump_open;
   logic                  bump_lead;
@@ -209,15 +226,25 @@ module pnj_alloc_class
   assign align = Banked && (size_q >= size_t'(2));
   assign own_parity = !align || !head_q[own_list][0];
   assign own_ready = known_q[own_list] || (count_q[own_list] == count_t'(1));
-  assign reserve_need = priv_q ? '0 : ReserveWords;
-  assign need = count_t'(size_q) + reserve_need;
-  assign gate_ok = free_q >= need;
+  // the reserve is the larger of the high-water mark's and the request's own, so each bound is
+  // checked against both; the sums come registered with the request to keep the adders off
+  // the plan
+  assign gate_ok = priv_q ? (free_q >= count_t'(size_q)) :
+      (free_q >= need_q) && (free_q >= need_own_q);
   assign bump_lead = align && bottom_q[0];
-  assign bump_ok = (size_q == size_t'(1)) ? (gap_q >= count_t'(1) + reserve_need)
-                                               : (gap_q >= need + count_t'(bump_lead));
+  assign bump_open = (gap_q >= need_q + count_t'(bump_lead)) &&
+      (gap_q >= need_own_q + count_t'(bump_lead));
   // a privileged request takes the reserve in the gap only when no list can serve it
-  assign bump_open = (size_q == size_t'(1)) ? (gap_q >= count_t'(1) + ReserveWords)
-      : (gap_q >= count_t'(size_q) + ReserveWords + count_t'(bump_lead));
+  assign bump_ok = priv_q ? (gap_q >= count_t'(size_q) + count_t'(bump_lead)) : bump_open;
+  // an ordinary request must leave a block that holds the reserve it sets, in the gap or at the
+  // head of the large list; a raise from a list and a split of the large head are checked here,
+  // the bump above
+  assign gap_holds = (gap_q >= reserve_q) && (gap_q >= size_reserve_q);
+  assign large_holds = nonempty[LargeList] && known_q[LargeList] && (large_size_q >= LargestReserve);
+  assign large_keeps = large_size_q >= LargestReserve + count_t'(MaxBlock + 1);
+  assign raise = !priv_q && raise_q;
+  assign raise_wait = raise && !gap_holds && nonempty[LargeList] && !known_q[LargeList];
+  assign raise_ok = !raise || gap_holds || large_holds;
 
   always_comb begin
     larger_mask = '0;
@@ -226,6 +253,8 @@ module pnj_alloc_class
     end
   end
   assign larger = nonempty & larger_mask;
+  assign large_split = !(|larger[LargeList-1:0]);
+  assign split_ok = raise_ok && (priv_q || !large_split || gap_holds || large_keeps);
 
   always_comb begin
     larger_found = 1'b0;
@@ -247,13 +276,13 @@ module pnj_alloc_class
     choose_wait = 1'b0;
     if (gate_ok) begin
       if (nonempty[own_list] && own_parity) begin
-        take_own = own_ready;
-        choose_wait = !own_ready;
+        take_own = own_ready && raise_ok;
+        choose_wait = !own_ready || raise_wait;
       end else if (bump_open) begin
         take_bump = 1'b1;
       end else if (larger_found) begin
-        take_larger = larger_ready;
-        choose_wait = !larger_ready;
+        take_larger = larger_ready && split_ok;
+        choose_wait = !larger_ready || raise_wait;
       end else if (bump_ok) begin
         take_bump = 1'b1;
       end
@@ -358,6 +387,14 @@ module pnj_alloc_class
   assign replace_addr = addr_t'(replace_addr_i);
   assign replace_words = count_t'(replace_size_i);
   assign alloc_words = count_t'(plan_size_i);
+
+  // high-water mark after this allocation, and the reserves of the mark and of the request
+  size_t raised;
+  size_t raised_capped;
+  size_t request_capped;
+  assign raised = (plan_size_i > largest_q) ? plan_size_i : largest_q;
+  assign raised_capped = (raised > ReserveCap) ? ReserveCap : raised;
+  assign request_capped = (plan_size_i > ReserveCap) ? ReserveCap : plan_size_i;
   assign apply_lead = Banked && (plan_size_i >= size_t'(2)) && bottom_q[0];
 
   // word counts
@@ -417,6 +454,8 @@ module pnj_alloc_class
       taint_q <= '0;
       large_size_q <= '0;
       large_words_q <= '0;
+      largest_q <= '0;
+      reserve_q <= ReserveExtraWords;
       bottom_q <= '0;
       top_q <= DepthWords;
       gap_q <= DepthWords;
@@ -473,6 +512,10 @@ module pnj_alloc_class
       end
 
       // bump pointers and word counts
+      if (alloc_apply_i) begin
+        largest_q <= raised;
+        reserve_q <= count_t'(raised_capped) + ReserveExtraWords;
+      end
       used_q <= used_q + alloc_taken - released;
       free_q <= free_q - alloc_taken + released - lost_taken;
       gap_q  <= gap_q - bump_taken + bump_returned;
@@ -587,6 +630,10 @@ module pnj_alloc_class
       size_q <= '0;
       priv_q <= 1'b0;
       stale_q <= 1'b1;
+      size_reserve_q <= '0;
+      need_q <= '0;
+      need_own_q <= '0;
+      raise_q <= 1'b0;
       plan_wait_o <= 1'b0;
       plan_ok_o <= 1'b0;
       plan_addr_o <= '0;
@@ -601,7 +648,12 @@ module pnj_alloc_class
       plan_fresh_o <= choice_fresh_q && !changed && !plan_stale_i;
       size_q <= plan_size_i;
       priv_q <= plan_priv_i;
-      stale_q <= plan_stale_i;
+      // the sums registered with the request read the mark, which an allocation moves
+      stale_q <= plan_stale_i || alloc_apply_i;
+      size_reserve_q <= count_t'(request_capped) + ReserveExtraWords;
+      need_q <= count_t'(plan_size_i) + reserve_q;
+      need_own_q <= count_t'(plan_size_i) + count_t'(request_capped) + ReserveExtraWords;
+      raise_q <= plan_size_i > largest_q;
       plan_wait_o <= plan_wait;
       plan_ok_o <= plan_ok;
       plan_addr_o <= plan_addr;
@@ -630,5 +682,7 @@ module pnj_alloc_class
   `PNJ_ASSERT(ret_expected_a, ret_valid_i |-> refill_busy_q)
   `PNJ_ASSERT(one_owner_a, !(alloc_apply_i && (bottom_valid_i || top_raise_i || release_valid_i)))
   `PNJ_ASSERT(replace_large_a, replace_valid_i |-> known_q[LargeList] && nonempty[LargeList])
+  `PNJ_ASSERT(reserve_bound_a,
+              (largest_q <= size_t'(MaxBlock)) && (reserve_q <= count_t'(Reserve + ReserveExtra)))
 
 endmodule
