@@ -1000,10 +1000,13 @@ A request is privileged when the command's deferred frees in that memory are
 at least as large as what it takes there, this request included. Any other
 request must leave the reserve free, and takes the bump pointer only while
 the gap between the two bump pointers stays at least the reserve, so the
-reserve is kept in one piece in the gap. Such a request that raises the
-high-water mark is granted from its own list or by a split only while the gap
-already holds the reserve it sets. A privileged request ignores the reserve,
-but takes words of it only when no list can serve the request.
+reserve is kept in one piece in the gap. Such a request also leaves a free
+block that holds the reserve it sets, in the gap or at the head of the large
+list. It raises the high-water mark from a list only while the gap holds the
+new reserve or the head of the large list holds the largest one, and it splits
+the head of the large list only while the gap holds its reserve or the head
+is at least the largest reserve plus 65 words. A privileged request ignores
+the reserve, but takes words of it only when no list can serve the request.
 
 Every allocation of a route delete that keeps wide nodes wide (see
 `Canonical shape`_) is privileged, because each array it builds replaces a

@@ -167,10 +167,14 @@ otherwise.
        gap then held less than the new reserve, and a delete that no list
        could serve failed NO_MEMORY.
      - high
-     - An ordinary request that raises the high-water mark is granted from a
-       list or by a split only while the gap already holds the reserve it
-       sets.
-     - ``unit/alloc`` (reserve case)
+     - An ordinary request must leave a block that holds the reserve it sets,
+       in the gap or at the head of the large list. It raises the mark from a
+       list only while one of the two holds the new reserve, and it splits
+       the large head only while the gap or what remains of the head holds
+       it. The gap alone was tried first and refused the growth of an array
+       in wide S1 of ``tb/alloc_fill`` at 5.7% occupancy, beside a free block
+       of 452 words.
+     - ``unit/alloc`` (reserve case), ``tb/alloc_fill``
    * - DR-20
      - A delete can rebuild a result array at its own size (one result fewer
        in the same number of words). With the multi-word bump pointer on an
