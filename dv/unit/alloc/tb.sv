@@ -1,8 +1,8 @@
-module tb;
+module tb #(
+    parameter bit Reduced = 1'b1
+);
   import pnj_pkg::*;
 
-  localparam bit Reduced = 1'b1;
-  localparam int unsigned MaxDepth = 4096;
   localparam int unsigned TagBits = SizeWidth + PtrWidth;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned RandomCommands = 700;
@@ -143,18 +143,27 @@ module tb;
   endfunction
 
   // behavioural memories: free mark, tag, parity and whether written since reset
-  logic            [TagBits:0] ram              [NumAlloc] [MaxDepth];
-  bit                          ram_bad          [NumAlloc] [MaxDepth];
-  bit                          ram_written      [NumAlloc] [MaxDepth];
-  int                          owner            [NumAlloc] [MaxDepth];
+  logic            [TagBits:0] ram              [NumAlloc] [];
+  bit                          ram_bad          [NumAlloc] [];
+  bit                          ram_written      [NumAlloc] [];
+  int                          owner            [NumAlloc] [];
 
   block_t                      blocks           [       $];
   pending_ret_t                returns          [  NumRet] [       $];
   pending_retire_t             retires          [       $];
   int unsigned                 last_due         [  NumRet];
 
+  // running totals and indexes of the block list, so that long runs stay linear
+  int unsigned                 held_words       [NumAlloc];
+  int unsigned                 used_words       [NumAlloc];
+  int                          open_blocks      [       $];
+  int                          deferred_blocks  [       $];
+  int                          awaiting         [ longint];
+
   int unsigned                 seed;
   int unsigned                 cycle;
+  int unsigned                 watchdog;
+  int unsigned                 fill_mem;
   int unsigned                 errors;
   int unsigned                 ready_percent;
   int unsigned                 latency_min;
@@ -193,7 +202,7 @@ module tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle == WatchdogCycles) begin
+    if (watchdog != 0 && cycle == watchdog) begin
 `ifndef VERILATOR
       $error("watchdog");
 `endif
@@ -333,12 +342,26 @@ module tb;
   end
 
   task automatic retire_commit(input mtag_t mtag);
-    foreach (blocks[i]) begin
-      if (blocks[i].state == BlockDeferred && blocks[i].mtag == mtag) begin
-        blocks[i].state = BlockGone;
+    for (int k = deferred_blocks.size() - 1; k >= 0; k--) begin
+      int i;
+      i = deferred_blocks[k];
+      if (blocks[i].mtag == mtag) begin
+        give_back(i);
+        deferred_blocks.delete(k);
       end
     end
   endtask
+
+  function automatic longint block_key(input int unsigned m, input int unsigned addr);
+    return (longint'(m) << 32) | longint'(addr);
+  endfunction
+
+  // a block the model no longer uses, which the allocator must release once
+  function automatic void give_back(input int index);
+    blocks[index].state = BlockGone;
+    used_words[blocks[index].mem] -= blocks[index].size;
+    awaiting[block_key(blocks[index].mem, blocks[index].addr)] = index;
+  endfunction
 
   int trace_mem = -1;
   initial void'($value$plusargs("trace=%d", trace_mem));
@@ -384,17 +407,19 @@ module tb;
   // every release or undo the allocator makes is of a block the model has given back, once
   task automatic match_release(input int unsigned m, input int unsigned addr,
                                input int unsigned size);
+    longint key;
     int found;
-    found = -1;
-    foreach (blocks[i]) begin
-      if (found < 0 && blocks[i].state == BlockGone && !blocks[i].released && blocks[i].mem == m &&
-          blocks[i].addr == addr && blocks[i].size == size)
-        found = i;
-    end
-    if (found < 0)
+    key = block_key(m, addr);
+    found = awaiting.exists(key) ? awaiting[key] : -1;
+    if (found >= 0 && blocks[found].size != size) found = -1;
+    if (found < 0) begin
       fail($sformatf(
            "release of %0d+%0d in memory %0d that the model does not expect", addr, size, m));
-    else blocks[found].released = 1'b1;
+    end else begin
+      blocks[found].released = 1'b1;
+      held_words[m] -= size;
+      awaiting.delete(key);
+    end
     releases_checked++;
   endtask
 
@@ -433,23 +458,11 @@ module tb;
   // model of the free space
   // words still held by the allocator: in use, or given back and not yet released
   function automatic int unsigned words_held(input int unsigned m);
-    int unsigned total;
-    total = 0;
-    foreach (blocks[i]) begin
-      if (blocks[i].mem == m && (blocks[i].state != BlockGone || !blocks[i].released)) begin
-        total += blocks[i].size;
-      end
-    end
-    return total;
+    return held_words[m];
   endfunction
 
   function automatic int unsigned words_in_use(input int unsigned m);
-    int unsigned total;
-    total = 0;
-    foreach (blocks[i]) begin
-      if (blocks[i].mem == m && blocks[i].state != BlockGone) total += blocks[i].size;
-    end
-    return total;
+    return used_words[m];
   endfunction
 
   task automatic check_grant(input int unsigned m, input int unsigned size,
@@ -476,7 +489,10 @@ module tb;
     b.state = BlockCurrent;
     b.mtag = '0;
     b.released = 1'b0;
+    open_blocks.push_back(blocks.size());
     blocks.push_back(b);
+    held_words[m] += size;
+    used_words[m] += size;
   endtask
 
   // updater side
@@ -529,6 +545,7 @@ module tb;
     @(negedge clk);
     free_valid = 1'b0;
     blocks[index].state = BlockFreeing;
+    open_blocks.push_back(index);
   endtask
 
   // build writes clear the free marks; they reach the memory before any later allocator slot
@@ -543,7 +560,7 @@ module tb;
   endtask
 
   task automatic build_all();
-    foreach (blocks[i]) if (blocks[i].state == BlockCurrent) build(i);
+    foreach (open_blocks[k]) if (blocks[open_blocks[k]].state == BlockCurrent) build(open_blocks[k]);
   endtask
 
   task automatic commit(input int unsigned delay);
@@ -553,13 +570,17 @@ module tb;
     @(negedge clk);
     cmd_commit  = 1'b1;
     commit_mtag = mtag;
-    foreach (blocks[i]) begin
+    foreach (open_blocks[k]) begin
+      int i;
+      i = open_blocks[k];
       if (blocks[i].state == BlockCurrent) blocks[i].state = BlockLive;
       if (blocks[i].state == BlockFreeing) begin
         blocks[i].state = BlockDeferred;
         blocks[i].mtag  = mtag;
+        deferred_blocks.push_back(i);
       end
     end
+    open_blocks.delete();
     retires.push_back('{due: cycle + delay, mtag: mtag});
     @(negedge clk);
     cmd_commit = 1'b0;
@@ -569,10 +590,13 @@ module tb;
   task automatic abort();
     @(negedge clk);
     cmd_abort = 1'b1;
-    foreach (blocks[i]) begin
-      if (blocks[i].state == BlockCurrent) blocks[i].state = BlockGone;
+    foreach (open_blocks[k]) begin
+      int i;
+      i = open_blocks[k];
+      if (blocks[i].state == BlockCurrent) give_back(i);
       if (blocks[i].state == BlockFreeing) blocks[i].state = BlockLive;
     end
+    open_blocks.delete();
     @(negedge clk);
     cmd_abort  = 1'b0;
     in_command = 1'b0;
@@ -595,10 +619,10 @@ module tb;
             $sformatf(
             "%s: occupancy of memory %0d is %0d, model %0d", where, m, occupancy[m], words_in_use(m)
             ));
-        foreach (blocks[i]) begin
-          if (blocks[i].mem == m && blocks[i].state == BlockGone && !blocks[i].released) begin
-            $display("  block %0d+%0d given back but never released", blocks[i].addr,
-                     blocks[i].size);
+        foreach (awaiting[key]) begin
+          if (blocks[awaiting[key]].mem == m) begin
+            $display("  block %0d+%0d given back but never released", blocks[awaiting[key]].addr,
+                     blocks[awaiting[key]].size);
           end
         end
       end
@@ -608,8 +632,13 @@ module tb;
   task automatic reset_model();
     blocks.delete();
     retires.delete();
+    open_blocks.delete();
+    deferred_blocks.delete();
+    awaiting.delete();
     for (int unsigned m = 0; m < NumAlloc; m++) begin
-      for (int unsigned w = 0; w < MaxDepth; w++) begin
+      held_words[m] = 0;
+      used_words[m] = 0;
+      for (int unsigned w = 0; w < depth_of(m); w++) begin
         owner[m][w] = -1;
         ram_written[m][w] = 1'b0;
       end
@@ -873,6 +902,133 @@ module tb;
     check_occupancy("reserve case");
   endtask
 
+  function automatic int unsigned gap_of(input int unsigned m);
+    return int'(u_dut.top[m]) - int'(u_dut.bottom[m]);
+  endfunction
+
+  // allocations of one size, 16 to a command and then one, until one is refused
+  task automatic fill_with(input int unsigned m, input int unsigned size);
+    bit ok;
+    int unsigned got;
+    for (int batch = 16; batch >= 1; batch -= 15) begin
+      ok = 1'b1;
+      while (ok) begin
+        start_command();
+        for (int i = 0; i < batch && ok; i++) allocate(m, size, ok, got);
+        if (!ok) abort();
+        else begin
+          build_all();
+          commit(3);
+        end
+        wait_idle();
+      end
+    end
+  endtask
+
+  task automatic expect_block(input string what, input int unsigned m, input int unsigned size,
+                              input bit ok_expected, input int addr_expected);
+    bit ok;
+    int unsigned got;
+    allocate(m, size, ok, got);
+    if (ok != ok_expected || (ok && addr_expected >= 0 && got != addr_expected))
+      fail($sformatf(
+           "%s: %0d words in memory %0d %s at %0d, expected %s at %0d",
+           what,
+           size,
+           m,
+           ok ? "granted" : "refused",
+           got,
+           ok_expected ? "granted" : "refused",
+           addr_expected
+           ));
+  endtask
+
+  // directed: the reserve follows the largest block handed out, holds a lead word, and a
+  // request that raises it from a list must find that reserve already in the gap
+  task automatic case_reserve_mark();
+    int list[$];
+    int first;
+    int unsigned gap;
+    $display("case: reserve from the high-water mark");
+
+    // result RAM: 5-word blocks leave the bump pointer odd; the reserve is 6
+    fill_with(21, 5);
+    gap = gap_of(21);
+    if (gap < 6 || gap >= 12 || !u_dut.bottom[21][0])
+      fail($sformatf("mark case: result RAM gap %0d, bottom %0d after the fill", gap,
+                     u_dut.bottom[21]));
+    live_blocks_of(21, list);
+    while (blocks[list[0]].size != 5) void'(list.pop_front());
+    start_command();
+    free_block(list[0]);
+    expect_block("mark case, delete at the odd bump pointer", 21, 5, 1'b1, -1);
+    build_all();
+    commit(3);
+    wait_idle();
+
+    // compact S8: one 20-word block, then 4-word blocks; the reserve is 22
+    first = blocks.size();
+    start_command();
+    expect_block("mark case, first block", 18, 20, 1'b1, 0);
+    expect_block("mark case, neighbour", 18, 4, 1'b1, 20);
+    build_all();
+    commit(3);
+    wait_idle();
+    fill_with(18, 4);
+    gap = gap_of(18);
+    if (gap < 22 || gap >= 26) fail($sformatf("mark case: compact S8 gap %0d after the fill", gap));
+
+    // the two merge into a listed 24-word block; 24 words would raise the mark with a short gap
+    start_command();
+    free_block(first);
+    free_block(first + 1);
+    commit(3);
+    wait_idle();
+    start_command();
+    expect_block("mark case, raise from a list", 18, 24, 1'b0, -1);
+    abort();
+    wait_idle();
+    start_command();
+    expect_block("mark case, split within the mark", 18, 20, 1'b1, 0);
+    build_all();
+    commit(3);
+    wait_idle();
+    check_occupancy("mark case");
+  endtask
+
+  // directed: merges past 64 words go on the large list, whose blocks split in place
+  task automatic case_large();
+    int first;
+    $display("case: large list");
+    first = blocks.size();
+    start_command();
+    expect_block("large case, block a", 19, 40, 1'b1, 0);
+    expect_block("large case, block b", 19, 40, 1'b1, 40);
+    expect_block("large case, block c", 19, 8, 1'b1, 80);
+    build_all();
+    commit(3);
+    wait_idle();
+    fill_with(19, 64);
+    fill_with(19, 8);
+
+    // a and b merge into one 80-word block on the large list
+    start_command();
+    free_block(first);
+    free_block(first + 1);
+    commit(3);
+    wait_idle();
+    if (u_dut.gen_class[19].u_class.count_q[MaxBlock] != 1)
+      fail("large case: the merged block is not on the large list");
+    start_command();
+    expect_block("large case, split with a large remainder", 19, 10, 1'b1, 0);
+    expect_block("large case, split to a size list", 19, 10, 1'b1, 10);
+    expect_block("large case, remainder", 19, 60, 1'b1, 20);
+    build_all();
+    commit(3);
+    wait_idle();
+    check_occupancy("large case");
+  endtask
+
   // random commands over a few memories so that requests meet
   task automatic random_commands(input int unsigned count);
     int unsigned mems[5] = '{0, 1, 11, 21, 22};
@@ -938,6 +1094,95 @@ module tb;
     end
   endtask
 
+  // fill: one memory churned to its first refusal. A command grows a block by one word, shrinks
+  // one by one word or adds one, in the proportions and with the sizes that the top-level churn
+  // of tb/alloc_fill showed in compact S2 (reduced configuration, seeds 1 to 6, up to the first
+  // NO_MEMORY). The freed block is released only after the commit retires.
+  localparam int unsigned FillSizes = 38;
+  localparam int unsigned FillWeight[FillSizes] = '{
+      66, 107, 105, 111, 114, 115, 115, 120, 115, 118, 129, 132, 137, 136, 149, 157, 150, 154, 157,
+      141, 129, 120, 105, 88, 61, 32, 21, 12, 8, 5, 1, 0, 0, 0, 0, 0, 0, 0};
+  localparam int unsigned FillGrew = 2305;
+  localparam int unsigned FillShrank = 706;
+  localparam int unsigned FillAddedOne = 57;
+  localparam int unsigned FillAddedTwo = 42;
+
+  function automatic int unsigned fill_size();
+    int unsigned total;
+    int unsigned pick;
+    total = 0;
+    foreach (FillWeight[i]) total += FillWeight[i];
+    pick = $urandom_range(total - 1);
+    foreach (FillWeight[i]) begin
+      if (pick < FillWeight[i]) return i + 1;
+      pick -= FillWeight[i];
+    end
+    return 1;
+  endfunction
+
+  task automatic fill(input int unsigned m);
+    int live[int unsigned][$];
+    int unsigned commands;
+    int unsigned total;
+    int unsigned depth;
+    bit ok;
+    real percent;
+    $display("case: fill memory %0d of %0d words", m, depth_of(m));
+    depth = depth_of(m);
+    total = FillGrew + FillShrank + FillAddedOne + FillAddedTwo;
+    commands = 0;
+    ok = 1'b1;
+    ready_percent = 90;
+    while (ok && errors == 0) begin
+      int unsigned pick;
+      int unsigned take;
+      int unsigned from;
+      int victim;
+      int unsigned addr;
+      pick = $urandom_range(total - 1);
+      take = 0;
+      victim = -1;
+
+      // grow or shrink a live block of a drawn size; add one when none is found
+      for (int t = 0; t < 8 && take == 0 && pick < FillGrew + FillShrank; t++) begin
+        int unsigned size;
+        size = fill_size();
+        from = (pick < FillGrew) ? size - 1 : size;
+        if (size >= 2 && live.exists(from) && live[from].size() != 0) begin
+          int k;
+          take = (pick < FillGrew) ? size : size - 1;
+          k = $urandom_range(live[from].size() - 1);
+          victim = live[from][k];
+          live[from].delete(k);
+        end
+      end
+      if (take == 0) take = ($urandom_range(FillAddedOne + FillAddedTwo - 1) < FillAddedOne) ? 1 : 2;
+
+      start_command();
+      if (victim >= 0) free_block(victim);
+      allocate(m, take, ok, addr);
+      if (!ok) begin
+        abort();
+        if (victim >= 0) live[blocks[victim].size].push_back(victim);
+        $display("first refusal: %0d words after %0d commands, %0d free words, %0d freed by the command",
+                 take, commands, depth - words_in_use(m), (victim >= 0) ? blocks[victim].size : 0);
+        break;
+      end
+      live[take].push_back(blocks.size() - 1);
+      build_all();
+      commit(20 + $urandom_range(40));
+      commands++;
+      if (commands % 20000 == 0)
+        $display("%0d commands, %0d of %0d words in use", commands, words_in_use(m), depth);
+    end
+    wait_idle();
+    check_occupancy("fill");
+    percent = 100.0 * real'(occupancy[m]) / real'(depth);
+    $display("FIGURE alloc_unit_fill_percent %0.1f 85", percent);
+    $display("first refusal in memory %0d at %0d of %0d words", m, occupancy[m], depth);
+    if (percent < 85.0) fail($sformatf("first refusal at %0.1f%% occupancy of memory %0d", percent, m));
+  endtask
+
   // reset in mid-traffic: the allocator starts over on memories that keep their contents
   task automatic reset_in_traffic();
     bit ok;
@@ -976,6 +1221,7 @@ module tb;
     void'($urandom(seed));
     $display("seed %0d", seed);
     cycle = 0;
+    watchdog = WatchdogCycles;
     errors = 0;
     ready_percent = 70;
     latency_min = 2;
@@ -993,7 +1239,11 @@ module tb;
     checking = 1'b1;
     for (int unsigned s = 0; s < NumRet; s++) last_due[s] = 0;
     for (int unsigned m = 0; m < NumAlloc; m++) begin
-      for (int unsigned w = 0; w < MaxDepth; w++) begin
+      ram[m] = new[depth_of(m)];
+      ram_bad[m] = new[depth_of(m)];
+      ram_written[m] = new[depth_of(m)];
+      owner[m] = new[depth_of(m)];
+      for (int unsigned w = 0; w < depth_of(m); w++) begin
         ram[m][w] = TagBits'({$urandom, $urandom});
         ram_bad[m][w] = 1'($urandom);
       end
@@ -1007,22 +1257,29 @@ module tb;
     repeat (4) @(posedge clk);
     #2 rst_n = 1'b1;
 
-    case_hold();
-    case_fragment();
-    case_refill();
-    case_abort();
-    case_link_parity();
-    case_reserve();
-    reset_in_traffic();
-    latency_span  = 40;
-    ready_percent = 40;
-    random_commands(RandomCommands / 2);
-    reset_in_traffic();
-    latency_span  = 8;
-    ready_percent = 90;
-    random_commands(RandomCommands / 2);
-    wait_idle();
-    check_occupancy("end");
+    if ($value$plusargs("fill=%d", fill_mem)) begin
+      watchdog = 0;
+      fill(fill_mem);
+    end else begin
+      case_hold();
+      case_fragment();
+      case_refill();
+      case_abort();
+      case_link_parity();
+      case_reserve();
+      case_reserve_mark();
+      case_large();
+      reset_in_traffic();
+      latency_span  = 40;
+      ready_percent = 40;
+      random_commands(RandomCommands / 2);
+      reset_in_traffic();
+      latency_span  = 8;
+      ready_percent = 90;
+      random_commands(RandomCommands / 2);
+      wait_idle();
+      check_occupancy("end");
+    end
 
     $display("%0d allocations (%0d refused), %0d reads, %0d writes, %0d lost words in %0d reports",
              allocations, failures, reads_seen, writes_seen, lost_all, lost_events);
