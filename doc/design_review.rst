@@ -226,8 +226,8 @@ otherwise.
      - The verification plan still named a 64-word merge limit that the RTL
        does not have.
      - low
-     - The plan names merges onto the large list, splits of large blocks and
-       the large-list refill.
+     - The plan names merges onto the large list and splits of large blocks.
+       The large-list refill has no directed case.
      - ``unit/alloc`` (large list case)
    * - DR-26
      - The figures of the change and its wording were inconsistent: the gap

@@ -138,11 +138,11 @@ next-hop       member choice against the C hash, empty and unwritten groups,
                backpressure, ``mretire_o`` order
 allocator      pops and refills, bump pointers, splits and one-word
                remainders, release with every neighbour combination, merges
-               onto the large list and splits and refills of large blocks,
-               release hold and allocation hold, the reserve from the
-               high-water mark, a raise of it from a list, broken lists and
-               LOST_WORDS, OCCUPANCY; random churn against a bitmap of owned
-               words, with no word owned twice
+               onto the large list and splits of large blocks, release hold
+               and allocation hold, the reserve from the high-water mark and
+               a raise of it from a list, broken lists and LOST_WORDS,
+               OCCUPANCY; random churn against a bitmap of owned words, with
+               no word owned twice
 scheduler and  priority, admission from the port, owed idle slots, merge
 recirculation  FIFO, forced maintenance, credits, order of sequence numbers,
                queueing bound
