@@ -89,6 +89,7 @@ module pnj_alloc_class
   localparam size_t ReserveCap = size_t'(Reserve);
   localparam logic [CountWidth-1:0] ReserveExtraWords = CountWidth'(ReserveExtra);
   localparam logic [CountWidth-1:0] LargestReserve = CountWidth'(Reserve + ReserveExtra);
+  localparam int unsigned OtherPassWords = (ReserveExtra > 1) ? 1 : 0;
 
   localparam logic [1:0] UnlinkHead = 2'd0;
   localparam logic [1:0] UnlinkNext = 2'd1;
@@ -108,11 +109,13 @@ module pnj_alloc_class
   count_t                 size_reserve_q;
   count_t                 need_q;
   count_t                 need_own_q;
+  count_t                 split_floor_q;
   logic                   raise_q;
 
-  // high-water mark and the reserve it sets
+  // high-water mark, the reserve it sets, and the size lists whose blocks hold that reserve
   size_t                  largest_q;
   count_t                 reserve_q;
+  logic   [LargeList-1:0] holding_q;
 
   // plan of the held request, registered with a mark that the state it read is unchanged
   logic                   plan_wait;
@@ -135,6 +138,7 @@ module pnj_alloc_class
   count_t                 large_size_q;
   count_t                 large_words_q;
   logic   [ NumLists-1:0] nonempty;
+  logic   [LargeList-1:0] several;
 
   // bump pointers and word counts
   count_t                 bottom_q;
@@ -179,48 +183,54 @@ module pnj_alloc_class
     if (k == LargeList) begin : gen_large
       assign refill_need[k] = nonempty[k] && !known_q[k];
     end else begin : gen_class
-      assign refill_need[k] = (count_q[k] >= count_t'(2)) && !known_q[k];
+      assign several[k] = count_q[k] >= count_t'(2);
+      assign refill_need[k] = several[k] && !known_q[k];
     end
   end
 
   // allocation plan
-  list_t                 own_list;
-  logic                  own_parity;
-  logic                  own_ready;
-  logic                  align;
-  logic   [NumLists-1:0] larger_mask;
-  logic   [NumLists-1:0] larger;
-  logic                  larger_found;
-  list_t                 larger_list;
-  logic                  larger_ready;
-  logic                  gate_ok;
-  logic                  gap_holds;
-  logic                  large_holds;
-  logic                  large_keeps;
-  logic                  large_split;
-  logic                  raise;
-  logic                  raise_wait;
-  logic                  raise_ok;
-  logic                  split_ok;
-  logic                  bump_ok;
-  logic                  bump_open;
-  logic                  bump_lead;
-  logic                  choose_wait;
-  logic                  choice_own_q;
-  logic                  choice_bump_q;
-  logic                  choice_larger_q;
-  logic                  choice_wait_q;
-  list_t                 choice_list_q;
-  size_t                 choice_size_q;
-  logic                  choice_fresh_q;
-  list_t                 choice_own_list;
-  logic                  choice_align;
-  count_t                split_base;
-  logic                  take_own;
-  logic                  take_bump;
-  logic                  take_larger;
-  logic                  lead;
-  logic                  high;
+  list_t                  own_list;
+  logic                   own_parity;
+  logic                   own_ready;
+  logic                   align;
+  logic   [ NumLists-1:0] larger_mask;
+  logic   [ NumLists-1:0] larger;
+  logic                   larger_found;
+  list_t                  larger_list;
+  logic                   larger_ready;
+  logic                   gate_ok;
+  logic                   gap_holds;
+  logic                   large_holds;
+  logic                   large_keeps;
+  logic                   large_split;
+  logic                   short_reserve;
+  logic                   holds_ok;
+  logic                   list_holds;
+  logic                   list_split_holds;
+  logic   [LargeList-1:0] holding;
+  logic                   any_holding;
+  logic                   two_holding;
+  logic                   split_shorter;
+  logic                   split_ok;
+  logic                   bump_ok;
+  logic                   bump_open;
+  logic                   bump_lead;
+  logic                   choose_wait;
+  logic                   choice_own_q;
+  logic                   choice_bump_q;
+  logic                   choice_larger_q;
+  logic                   choice_wait_q;
+  list_t                  choice_list_q;
+  size_t                  choice_size_q;
+  logic                   choice_fresh_q;
+  list_t                  choice_own_list;
+  logic                   choice_align;
+  count_t                 split_base;
+  logic                   take_own;
+  logic                   take_bump;
+  logic                   take_larger;
+  logic                   lead;
+  logic                   high;
 
   assign own_list = list_t'(size_q - 1'b1);
   assign align = Banked && (size_q >= size_t'(2));
@@ -236,15 +246,29 @@ module pnj_alloc_class
       (gap_q >= need_own_q + count_t'(bump_lead));
   // a privileged request takes the reserve in the gap only when no list can serve it
   assign bump_ok = priv_q ? (gap_q >= count_t'(size_q) + count_t'(bump_lead)) : bump_open;
-  // an ordinary request must leave a block that holds the reserve it sets, in the gap or at the
-  // head of the large list; a raise from a list and a split of the large head are checked here,
-  // the bump above
+  // an ordinary request must leave a block that holds the reserve it sets, the gap or a block
+  // of the large list; every large block holds a reserve of up to 65 words, and only a larger one
+  // needs the size of the head, which counts only while it is known. The bump is checked above
   assign gap_holds = (gap_q >= reserve_q) && (gap_q >= size_reserve_q);
-  assign large_holds = nonempty[LargeList] && known_q[LargeList] && (large_size_q >= LargestReserve);
-  assign large_keeps = large_size_q >= LargestReserve + count_t'(MaxBlock + 1);
-  assign raise = !priv_q && raise_q;
-  assign raise_wait = raise && !gap_holds && nonempty[LargeList] && !known_q[LargeList];
-  assign raise_ok = !raise || gap_holds || large_holds;
+  assign short_reserve = (reserve_q <= count_t'(MaxBlock + 1)) &&
+      (size_reserve_q <= count_t'(MaxBlock + 1));
+  assign large_holds = nonempty[LargeList] &&
+      (short_reserve || (known_q[LargeList] && (large_size_q >= LargestReserve)));
+  // what is left of a split head, a lead word counted, must stay on the large list and hold
+  // the reserve
+  assign large_keeps = ((count_q[LargeList] >= count_t'(2)) && short_reserve) ||
+      ((large_size_q > need_q) && (large_size_q > need_own_q) &&
+       (large_size_q > split_floor_q));
+  // a block of a size list holds the reserve but for the word of the other pass. A pop never
+  // takes such a block, being no longer than the mark, and a split takes one only when no
+  // shorter list serves it, so then a second one must be left. A raise does not count them
+  assign holding = holding_q & nonempty[LargeList-1:0];
+  assign any_holding = holding != '0;
+  assign two_holding = ((holding & (holding - 1'b1)) != '0) || ((holding & several) != '0);
+  assign split_shorter = (larger[LargeList-1:0] & ~holding_q) != '0;
+  assign list_holds = !raise_q && any_holding;
+  assign list_split_holds = !raise_q && (split_shorter ? any_holding : two_holding);
+  assign holds_ok = priv_q || gap_holds || large_holds || list_holds;
 
   always_comb begin
     larger_mask = '0;
@@ -254,7 +278,8 @@ module pnj_alloc_class
   end
   assign larger = nonempty & larger_mask;
   assign large_split = !(|larger[LargeList-1:0]);
-  assign split_ok = raise_ok && (priv_q || !large_split || gap_holds || large_keeps);
+  assign split_ok = large_split ? (priv_q || gap_holds || large_keeps || list_holds) :
+      (priv_q || gap_holds || large_holds || list_split_holds);
 
   always_comb begin
     larger_found = 1'b0;
@@ -276,13 +301,13 @@ module pnj_alloc_class
     choose_wait = 1'b0;
     if (gate_ok) begin
       if (nonempty[own_list] && own_parity) begin
-        take_own = own_ready && raise_ok;
-        choose_wait = !own_ready || raise_wait;
+        take_own = own_ready && holds_ok;
+        choose_wait = !own_ready;
       end else if (bump_open) begin
         take_bump = 1'b1;
       end else if (larger_found) begin
         take_larger = larger_ready && split_ok;
-        choose_wait = !larger_ready || raise_wait;
+        choose_wait = !larger_ready;
       end else if (bump_ok) begin
         take_bump = 1'b1;
       end
@@ -456,6 +481,7 @@ module pnj_alloc_class
       large_words_q <= '0;
       largest_q <= '0;
       reserve_q <= ReserveExtraWords;
+      holding_q <= '0;
       bottom_q <= '0;
       top_q <= DepthWords;
       gap_q <= DepthWords;
@@ -515,6 +541,9 @@ module pnj_alloc_class
       if (alloc_apply_i) begin
         largest_q <= raised;
         reserve_q <= count_t'(raised_capped) + ReserveExtraWords;
+        for (int unsigned k = 0; k < LargeList; k++) begin
+          holding_q[k] <= k + 1 + OtherPassWords >= 32'(raised_capped) + ReserveExtra;
+        end
       end
       used_q <= used_q + alloc_taken - released;
       free_q <= free_q - alloc_taken + released - lost_taken;
@@ -633,6 +662,7 @@ module pnj_alloc_class
       size_reserve_q <= '0;
       need_q <= '0;
       need_own_q <= '0;
+      split_floor_q <= '0;
       raise_q <= 1'b0;
       plan_wait_o <= 1'b0;
       plan_ok_o <= 1'b0;
@@ -653,6 +683,7 @@ module pnj_alloc_class
       size_reserve_q <= count_t'(request_capped) + ReserveExtraWords;
       need_q <= count_t'(plan_size_i) + reserve_q;
       need_own_q <= count_t'(plan_size_i) + count_t'(request_capped) + ReserveExtraWords;
+      split_floor_q <= count_t'(plan_size_i) + count_t'(MaxBlock + 1);
       raise_q <= plan_size_i > largest_q;
       plan_wait_o <= plan_wait;
       plan_ok_o <= plan_ok;
