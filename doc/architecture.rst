@@ -998,15 +998,20 @@ root pool           1                                         1
 
 A request is privileged when the command's deferred frees in that memory are
 at least as large as what it takes there, this request included. Any other
-request must leave the reserve free, and takes the bump pointer only while
-the gap between the two bump pointers stays at least the reserve, so the
-reserve is kept in one piece in the gap. Such a request also leaves a free
-block that holds the reserve it sets, in the gap or at the head of the large
-list. It raises the high-water mark from a list only while the gap holds the
-new reserve or the head of the large list holds the largest one, and it splits
-the head of the large list only while the gap holds its reserve or the head
-is at least the largest reserve plus 65 words. A privileged request ignores
-the reserve, but takes words of it only when no list can serve the request.
+request must leave the reserve free. It takes the bump pointer only while the
+gap between the two bump pointers stays at least the reserve, and it is served
+from a list only while a free block other than the one it takes holds the
+reserve: the gap, a block of the large list, or a block of a size list as long
+as the reserve less the word of the other pass. Every large block holds a
+reserve of up to 65 words, and a reserve of 66 words needs a large head of 66
+words whose length has been read. A split of the large head must leave what
+remains of it on the large list and long enough, or find the reserve held
+elsewhere. A request that raises the high-water mark counts only the gap and
+the large list. While privileged requests have drawn the reserve down and no
+free block holds it, every other request in the memory is refused, so the
+blocks that the deletes free stay for the next delete. A privileged request
+ignores the reserve, but takes words of it only when no list can serve the
+request.
 
 Every allocation of a route delete that keeps wide nodes wide (see
 `Canonical shape`_) is privileged, because each array it builds replaces a
@@ -1017,10 +1022,11 @@ it took, and they return to the lists.
 
 The reserve covers the privileged requests of one command. Words of it that a
 privileged request takes come back to the gap only when released blocks reach
-the bump pointer, and the blocks the delete frees can be taken by any later
-request. Until the gap holds the reserve again, a later delete that no list
-can serve fails NO_MEMORY. A fixed reserve had the same limit, reached after
-as many such deletes as fit in it.
+the bump pointer. Until a free block holds the reserve again, other requests
+are refused and a later delete is served from the blocks that the deletes
+before it freed. A delete that needs a block longer than all of these and than
+the gap still fails NO_MEMORY. A fixed reserve had the same limit, reached
+after as many such deletes as fit in it.
 
 The reserve follows the high-water mark because a fixed reserve is a large
 share of a small memory. Before this rule the RTL held a fixed 64 words in

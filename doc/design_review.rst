@@ -167,13 +167,12 @@ otherwise.
        gap then held less than the new reserve, and a delete that no list
        could serve failed NO_MEMORY.
      - high
-     - An ordinary request must leave a block that holds the reserve it sets,
-       in the gap or at the head of the large list. It raises the mark from a
-       list only while one of the two holds the new reserve, and it splits
-       the large head only while the gap or what remains of the head holds
-       it. The gap alone was tried first and refused the growth of an array
-       in wide S1 of ``tb/alloc_fill`` at 5.7% occupancy, beside a free block
-       of 452 words.
+     - An ordinary request is served from a list only while a free block
+       other than the one it takes holds the reserve it sets: the gap, a
+       large block, or a long enough block of a size list. A raise counts
+       only the gap and the large list. The gap alone was tried first and
+       refused the growth of an array in wide S1 of ``tb/alloc_fill`` at
+       5.7% occupancy, beside a free block of 452 words.
      - ``unit/alloc`` (reserve case), ``tb/alloc_fill``
    * - DR-20
      - A delete can rebuild a result array at its own size (one result fewer
@@ -188,13 +187,15 @@ otherwise.
        freed blocks go to the lists, later ordinary requests take them, and
        the next delete that no list can serve fails NO_MEMORY.
      - high
-     - Not fixed. The fault was already in the design with a fixed reserve,
-       where it needs as many such deletes as fit in the reserve. A fix needs
-       the reserve counted across commands and freed blocks kept for
-       privileged requests. The architecture states the limit and the README
-       lists it.
-     - none reproduces it; ``tb/exhaustion_delete_all`` deletes every route
-       after the first NO_MEMORY
+     - Partly fixed. While no free block holds the reserve, every ordinary
+       request is refused, so the blocks that deletes free stay for the next
+       delete. A delete that needs a block longer than all of them and than
+       the gap still fails NO_MEMORY, as it could with a fixed reserve after
+       as many such deletes as fit in it. Without the refusal, seed 4 of
+       ``tb/alloc_fill`` had a delete fail NO_MEMORY at 88.3% occupancy. The
+       architecture states the limit and the README lists it.
+     - ``tb/alloc_fill`` (its deletes, seeds 1 to 6),
+       ``tb/exhaustion_delete_all``
    * - DR-22
      - The slot table left out the large list. A split whose remainder stays
        on it costs 5 slots and a release that merges onto it up to 11 (17 in
