@@ -1098,14 +1098,14 @@ module tb #(
   // one by one word or adds one, in the proportions and with the sizes that the top-level churn
   // of tb/alloc_fill showed in compact S2 (reduced configuration, seeds 1 to 6, up to the first
   // NO_MEMORY). The freed block is released only after the commit retires.
-  localparam int unsigned FillSizes = 38;
+  localparam int unsigned FillSizes = 34;
   localparam int unsigned FillWeight[FillSizes] = '{
-      66, 107, 105, 111, 114, 115, 115, 120, 115, 118, 129, 132, 137, 136, 149, 157, 150, 154, 157,
-      141, 129, 120, 105, 88, 61, 32, 21, 12, 8, 5, 1, 0, 0, 0, 0, 0, 0, 0};
-  localparam int unsigned FillGrew = 2305;
-  localparam int unsigned FillShrank = 706;
-  localparam int unsigned FillAddedOne = 57;
-  localparam int unsigned FillAddedTwo = 42;
+      373, 666, 676, 691, 707, 709, 691, 704, 731, 742, 756, 780, 811, 835, 867, 922, 955, 958, 941,
+      874, 795, 679, 558, 451, 319, 200, 125, 72, 37, 24, 14, 6, 3, 1};
+  localparam int unsigned FillGrew = 13898;
+  localparam int unsigned FillShrank = 4168;
+  localparam int unsigned FillAddedOne = 337;
+  localparam int unsigned FillAddedTwo = 270;
 
   function automatic int unsigned fill_size();
     int unsigned total;
