@@ -27,7 +27,7 @@ has_top = $(filter rtl/pnj_lpm.sv,$(call list_files,$(1)))
 list_tops = $(if $(call has_top,$(1)),pnj_lpm,$(call list_modules,$(call list_files,$(1))))
 macro_tops = $(if $(call has_top,rtl/lpm.f),pnj_lpm,pnj_ram_sp pnj_rf_1r1w)
 
-.PHONY: all check-tools lint test test-long elab formal model mutants figures figures-full host-fill coverage synth-stage synth-units synth FORCE
+.PHONY: all check-tools lint test test-long elab formal model mutants figures figures-full host-fill alloc-fill coverage synth-stage synth-units synth FORCE
 all: lint test elab
 
 check-tools:
@@ -176,13 +176,21 @@ $(BUILD)/test/%.run: $$(call run_build,$$*) FORCE
 	  echo "FAIL $(call run_case,$*) verilator seed $(call run_seed,$*): build failed, see $(<D)/build.log"; \
 	fi > $@
 
-# measured figures: the measurement cases of the top-level testbench, one seed, FIGURE lines collected
+# measured figures: the measurement cases of the top-level testbench, one seed (alloc_fill six),
+# FIGURE lines collected
 FIGURE_CASES := latency rate_share rate_burst memstats alloc_fill ecmp_groups slots_worst_shape
+FIGURE_ALLOC_SEEDS := 1 2 3 4 5 6
+figure_logs = $(if $(filter alloc_fill,$(1)),$(foreach seed,$(FIGURE_ALLOC_SEEDS),\
+  $(BUILD)/test/tb/$(1)/$(SIM_NAME)-$(seed).log),$(BUILD)/test/tb/$(1)/$(SIM_NAME)-1.log)
 figures: SEEDS = 1
-figures: $(foreach case,$(FIGURE_CASES),$(BUILD)/test/tb/$(case)/$(SIM_NAME).status)
+figures: $(foreach case,$(filter-out alloc_fill,$(FIGURE_CASES)),$(BUILD)/test/tb/$(case)/$(SIM_NAME).status) \
+  $(BUILD)/test/tb/alloc_fill/figures.status
 	@cat $^
-	@grep -h '^FIGURE' $(foreach case,$(FIGURE_CASES),$(BUILD)/test/tb/$(case)/$(SIM_NAME)-1.log) \
-	  | tee $(BUILD)/figures.txt
+	@grep -h '^FIGURE' $(foreach case,$(FIGURE_CASES),$(call figure_logs,$(case))) | tee $(BUILD)/figures.txt
+
+$(BUILD)/test/tb/alloc_fill/figures.status: $(foreach seed,$(FIGURE_ALLOC_SEEDS),\
+  $(BUILD)/test/tb/alloc_fill/$(SIM_NAME)-$(seed).run)
+	@cat $^ > $@
 
 # long runs outside CI: both rate runs over 200,000 cycles in the test configuration, and memory per
 # prefix of the nine IPv4 cases loaded through the command port in the default configuration
@@ -241,6 +249,21 @@ host-fill: $(foreach case,$(HOST_FILL_CASES),$(BUILD)/test/$(case)/$(SIM_NAME).s
 	@grep -h '^FIGURE' $(foreach case,$(HOST_FILL_CASES),$(foreach seed,$(HOST_FILL_SEEDS),\
 	  $(BUILD)/test/$(case)/$(SIM_NAME)-$(seed).log)) | tee $(BUILD)/host_fill.txt
 	@! grep -q '^FAIL' $^
+
+# allocator fill at the shipped depth of compact S2, outside CI: the allocator testbench churns the
+# memory to its first refusal with the sizes that tb/alloc_fill printed for it
+ALLOC_FILL_SEEDS ?= 1 2 3 4
+ALLOC_FILL_MEMORY ?= 12
+alloc-fill: $(foreach seed,$(ALLOC_FILL_SEEDS),$(BUILD)/test/alloc-fill/$(SIM_NAME)-$(seed).run)
+	@cat $^ | tee $(BUILD)/test/alloc-fill/$(SIM_NAME).status
+	@grep -h '^FIGURE' $(foreach seed,$(ALLOC_FILL_SEEDS),$(BUILD)/test/alloc-fill/$(SIM_NAME)-$(seed).log) \
+	  | tee $(BUILD)/alloc_fill.txt
+	@! grep -q '^FAIL' $^
+
+$(BUILD)/test/alloc-fill/$(SIM_NAME)-%.run: FORCE
+	@mkdir -p $(@D)
+	@$(call run_one,alloc-fill,$(SIM_NAME),$*,$(call SIM_RUN,dv/unit/alloc/tb.f,,$*,$(call \
+	  random_start,unit/alloc)) $(call SIM_PARAM,Reduced,0) +fill=$(ALLOC_FILL_MEMORY)) > $@
 
 # line and branch coverage of rtl/ by the Verilator runs of the top-level cases, waivers matched by
 # file and line text, and the cover points of the test plan summed over the same runs
