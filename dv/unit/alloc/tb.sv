@@ -958,13 +958,17 @@ module tb #(
       fail($sformatf("mark case: result RAM gap %0d, bottom %0d after the fill", gap,
                      u_dut.bottom[21]));
     live_blocks_of(21, list);
-    while (blocks[list[0]].size != 5) void'(list.pop_front());
-    start_command();
-    free_block(list[0]);
-    expect_block("mark case, delete at the odd bump pointer", 21, 5, 1'b1, -1);
-    build_all();
-    commit(3);
-    wait_idle();
+    while (list.size() != 0 && blocks[list[0]].size != 5) void'(list.pop_front());
+    if (list.size() == 0) begin
+      fail("mark case: no 5-word block in the result RAM");
+    end else begin
+      start_command();
+      free_block(list[0]);
+      expect_block("mark case, delete at the odd bump pointer", 21, 5, 1'b1, -1);
+      build_all();
+      commit(3);
+      wait_idle();
+    end
 
     // compact S8: one 20-word block, then 4-word blocks; the reserve is 22
     first = blocks.size();
@@ -979,9 +983,17 @@ module tb #(
     if (gap < 22 || gap >= 26) fail($sformatf("mark case: compact S8 gap %0d after the fill", gap));
 
     // the two merge into a listed 24-word block; 24 words would raise the mark with a short gap
+    if (blocks.size() < first + 2) begin
+      fail("mark case: the first blocks were not handed out");
+      return;
+    end
+    // every other 4-word block of the fill is freed too, so that the free words would cover
+    // the raise and only the reserve refuses it
+    live_blocks_of(18, list);
     start_command();
     free_block(first);
     free_block(first + 1);
+    for (int k = 3; k < 24 && k < list.size(); k += 2) free_block(list[k]);
     commit(3);
     wait_idle();
     start_command();
@@ -1012,6 +1024,10 @@ module tb #(
     fill_with(19, 8);
 
     // a and b merge into one 80-word block on the large list
+    if (blocks.size() < first + 2) begin
+      fail("large case: the first blocks were not handed out");
+      return;
+    end
     start_command();
     free_block(first);
     free_block(first + 1);
