@@ -72,6 +72,7 @@ make test-long           # the long ACL cases at their full counts, both simulat
 make figures             # the measurement cases of the top-level testbench, FIGURE lines
 make figures-full        # the 200,000-cycle rate runs, the memory runs and capacity cases A and B (outside CI)
 make host-fill           # the host table filled at full size, four seeds (outside CI)
+make alloc-fill          # compact S2 churned to its first refusal at its shipped depth, four seeds (outside CI)
 make model               # Murphi models of the slot protocol (outside CI)
 make synth-stage         # one trie stage and the root, alone, at 575 MHz
 make synth-units         # the scheduler and the next-hop resolver, each alone, at 575 MHz
@@ -118,7 +119,8 @@ layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of the worst route update shape (122 derived) | at most 128 | 94 | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
-| Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 84.9% (missed; seed 2 of `make test`: 85.7%) | `make figures` (alloc_fill) |
+| Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 84.5% to 87.3% (seed 5 missed at 84.5%) | `make figures` (alloc_fill) |
+| Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 95.3% to 96.1% | `make alloc-fill` |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=memstats_concentrated_random_step` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
@@ -134,7 +136,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of the host updater at 575 MHz | 0 or more | +13.3 ps | `make build/synth/pnj_update_host.log` |
 | Setup slack of the ACL rule updater at 575 MHz | 0 or more | +78.8 ps | `make build/synth/pnj_update_acl.log` |
 | Setup slack of the ECMP group updater at 575 MHz | 0 or more | +19.3 ps | `make build/synth/pnj_update_ecmp.log` |
-| Setup slack of the allocator (full size) at 575 MHz | 0 or more | +7.9 ps | `make build/synth/pnj_alloc.log` |
+| Setup slack of the allocator (full size) at 575 MHz | 0 or more | +8.7 ps | `make build/synth/pnj_alloc.log` |
 
 The memory-per-prefix line of every one of the nine IPv4 cases and of the IPv6 cases is printed by the
 same run, at 200 prefixes each. `make figures-full FULL_COUNT=4096` gives the nine IPv4 cases at 4,096
@@ -338,9 +340,29 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
 
 ## Known issues
 
-- Under insert and delete churn the first NO_MEMORY came at 84.9% occupancy with seed 1 of
-  `tb/alloc_fill`, under the 85% target, after two attempts at the allocator's placement. Seed 2 gives
-  85.7%, and seeds 3 to 6, run by hand, gave 89.9%, 84.7%, 84.4% and 86.3%.
+- Under insert and delete churn in the reduced configuration the first NO_MEMORY, always in compact
+  S2, came at 87.3%, 87.1%, 86.1%, 85.6%, 84.5% and 86.6% occupancy with seeds 1 to 6 of
+  `tb/alloc_fill`. Seed 5 misses the 85% target, on the growth of an array to 27 words with 280 words
+  free, most of them in blocks of 1 to 25 words and 38 in the gap, where the reserve held 36. With the
+  fixed reserve of 64 words that the allocator had before, the same seeds gave 84.9%, 85.7%, 89.9%,
+  84.7%, 84.4% and 86.3% (the architecture gives the free space at each of those failures).
+- The shipped figure is measured on the allocator alone, not through the command port, because a
+  top-level fill of a shipped memory would take days of simulation. `make alloc-fill` runs the
+  allocator's unit testbench in the shipped configuration on compact S2, the memory that fails first
+  in the reduced churn and one of the three that the capacity cases fill most (84.4%). Each command
+  grows a block by one word, shrinks one by one word or adds a block of one or two words, with the
+  proportions and sizes that `tb/alloc_fill` printed for compact S2 over seeds 1 to 6 (blocks of 1 to
+  34 words), and the freed block is released only once the commit has retired. Whether compact S2 is
+  also the memory that fails first in a shipped configuration under top-level churn was not measured.
+- A route delete can still fail NO_MEMORY when earlier deletes have drawn the allocator's reserve down
+  and no free block is as long as the array it needs, although the interface says it never does. The
+  allocator refuses every other request in that memory until the reserve is held again, so the blocks
+  that deletes free stay for the next delete. The limit was the same with the fixed reserve, after as
+  many such deletes as fit in it.
+- The slot costs of the large list (blocks merged past 64 words) are not in the derived bounds. A
+  split whose remainder stays on it costs 5 slots and a release that merges onto it up to 11 (17 in the
+  member RAM), so the worst route update could pass 128 slots and an ECMP write of 64 members could take
+  52. No case builds these shapes, and the measured maxima stay at 94 and 38.
 - The whole block misses 575 MHz by 28.5 ps by the layout estimate, on the S1 wide RAM read path and
   in the allocator. Both paths met in the run before the removals of this version (by 12.0 ps and
   7.1 ps) with the same logic, so the margin of the block is smaller than the change that a small edit
@@ -397,7 +419,7 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   split it gave no answer within its budget, so only the tests show these two unchanged from the single
   modules. Their netlists are now proven equal to their own RTL (see Gate level and equivalence), which
   shows synthesis right but says nothing of the split.
-- The allocator meets 575 MHz by only 7.9 ps when synthesized alone, on the path from the request
+- The allocator meets 575 MHz by only 8.7 ps when synthesized alone, on the path from the request
   size through the plan of every memory. The same logic before the split missed by 24.9 ps on that
   path.
 - CI must end within 120 minutes on two cores, and aims at 30 minutes and at most 200 CPU minutes on
@@ -441,16 +463,16 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   establish it. The allocator sharing of the trie and ECMP updaters and the response bound at the
   block's ports are not proved. Each of these is checked by a concurrent assertion in every
   top-level case as well (see the verification plan, section Formal properties).
-- The allocator and its specification disagree in two places, found while writing the ownership
-  proof and not yet resolved. The release hold of a command is cleared when its commit slot is issued,
-  not when it retires, which is safe only because a command starts while the allocator is not busy.
-  A release merges free neighbours past 64 words onto the large list, where the architecture says a
-  merge stops at 64 words.
+- The allocator and its specification disagree on the release hold, found while writing the ownership
+  proof and not yet resolved. The hold of a command is cleared when its commit slot is issued, not
+  when it retires, which is safe only because a command starts while the allocator is not busy. The
+  architecture now describes the large list, onto which a release merges free neighbours past 64 words.
 - The two allocator proofs took about 90 s of CPU each, but failed on the 600 s wall-clock limit of
   `make formal` once, at a load average of 60 to 70.
 - The allocator's netlist was proven in parts, each synthesized alone. The flat netlist of the whole
   allocator was not proven, because the checker ran out of memory on it, with a budget of 6 GB and,
-  in an earlier run, at 9 GB.
+  in an earlier run, at 9 GB. These proofs and the whole-block synthesis were made before the change
+  of the allocator's reserve rule in `pnj_alloc_class`, and were not repeated on it.
 - Only one short gate-level case has been run, on one seed. The gate-level run checks lookups and
   completions against the model but not the assertions and checkers of the RTL (see the verification
   plan, Gate-level test). No equivalence check of the whole block's netlist has been run, and of the
