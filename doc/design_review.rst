@@ -4,7 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and who reported faults they could show with a
 concrete case. DR-1 to DR-12 come from the first review, DR-13 to DR-18
-from a second review of the revised plan, and DR-19 to DR-26 from a review of
+from a second review of the revised plan. DR-19 to DR-26 come from a review,
+on the specification and a description of the change alone, of the change
+that lets the ACL rule updater issue one slot a cycle (bit writes at the
+class-vector RAMs and a 32-read window), and DR-27 to DR-34 from a review of
 the allocator's reserve rule, given the specification and the change alone.
 Each fault was fixed in the plan as stated, except where the table says
 otherwise.
@@ -162,6 +165,68 @@ otherwise.
        inside the envelope, and the queue depths follow from that.
      - ``tb/latency``, ``tb/rate_burst``
    * - DR-19
+     - An ACL boundary move ends in a run of writes made from returns that
+       have waited, every second one to level 8 and every fourth to level 7
+       of the field. With 8 and 4 credits against credit loops of 22 and 20
+       cycles the run stalls, about 10 cycles a move.
+     - medium
+     - The level 8 write-data FIFOs are 12 deep and the level 7 ones 6.
+     - ``tb/acl_update_slots`` (cycles per slot of moves across every rank)
+   * - DR-20
+     - With bit writes that need no return, a delete could complete with the
+       column clear's last reads in flight, and the next ACL command would
+       take their returns as its own.
+     - low (the failure it allows is high)
+     - A command completes, and the updater takes the next one, only once
+       every read it issued has returned. The updater already waited for
+       this, and the specification now says so.
+     - ``unit/update_acl`` (commands back to back), assertion
+       ``done_idle_a``
+   * - DR-21
+     - The column clear after a failed column pass reads the bad class again.
+       The interface let that second error end the undo and keep the rule's
+       bit in later classes, while the architecture let the clear go on.
+     - low
+     - No parity error ends a column clear. The second-error rule covers
+       boundary moves and releases only, in both documents.
+     - ``tb/acl_parity_late``, ``unit/update_acl``
+   * - DR-22
+     - The classifier was said to have no read path for the protocol and DSCP
+       tables, which lookups read.
+     - low
+     - It has no maintenance read path for them.
+     - none needed (wording)
+   * - DR-23
+     - The verification plan named neither assertion of the copy-register
+       rules nor a case for bit writes past a bad return or for a column
+       clear that meets a bad word.
+     - low
+     - The plan names both assertions and the cases, in the ACL unit
+       testbenches and ``acl_parity_late``.
+     - ``unit/acl``, ``unit/update_acl``, ``tb/acl_parity_late``
+   * - DR-24
+     - The specification text of the change was missing from the documents
+       the review read.
+     - low
+     - None needed. The text is in the specification of the change.
+     - none
+   * - DR-25
+     - A write that fails near the end of its column pass costs about 30,500
+       slots (the pass, the releases of eight new boundaries and the clear),
+       above the 17,631 of the interface figures.
+     - low
+     - None. The figures are for writes that complete OK, and the design
+       before this change had the same case.
+     - none
+   * - DR-26
+     - A class-vector word with bad parity makes every later ACL write and
+       delete fail PARITY at its scan until reset, because only a column pass
+       would rewrite it and no command reaches one.
+     - medium
+     - None in this change, which does not cause it. It is listed in the
+       known issues of the README.
+     - none
+   * - DR-27
      - With the reserve taken from the high-water mark, an ordinary request
        served from a list raised the mark without any check of the gap. The
        gap then held less than the new reserve, and a delete that no list
@@ -174,7 +239,7 @@ otherwise.
        refused the growth of an array in wide S1 of ``tb/alloc_fill`` at
        5.7% occupancy, beside a free block of 452 words.
      - ``unit/alloc`` (reserve case), ``tb/alloc_fill``
-   * - DR-20
+   * - DR-28
      - A delete can rebuild a result array at its own size (one result fewer
        in the same number of words). With the multi-word bump pointer on an
        odd word it needs a lead word more than a reserve of ``h`` words.
@@ -182,7 +247,7 @@ otherwise.
      - The reserve holds a lead word in every two-bank memory: ``h + 2`` in
        wide and compact RAMs, ``h + 1`` in the result RAM.
      - ``unit/alloc`` (reserve case, result RAM with an odd bump pointer)
-   * - DR-21
+   * - DR-29
      - Words of the reserve taken by a delete do not return to the gap. Its
        freed blocks go to the lists, later ordinary requests take them, and
        the next delete that no list can serve fails NO_MEMORY.
@@ -196,7 +261,7 @@ otherwise.
        architecture states the limit and the README lists it.
      - ``tb/alloc_fill`` (its deletes, seeds 1 to 6),
        ``tb/exhaustion_delete_all``
-   * - DR-22
+   * - DR-30
      - The slot table left out the large list. A split whose remainder stays
        on it costs 5 slots and a release that merges onto it up to 11 (17 in
        the member RAM), so the worst route update can pass 128 slots and an
@@ -207,7 +272,7 @@ otherwise.
        README lists it.
      - ``tb/slots_worst_shape`` and ``tb/ecmp_write_slots`` build size-list
        shapes only
-   * - DR-23
+   * - DR-31
      - The text allowed a release that ends at the multi-word bump pointer to
        read the gap word above it as a neighbour, which holds random or stale
        tags.
@@ -215,7 +280,7 @@ otherwise.
      - The word above the bump pointer is never read. Such a block returns to
        the gap with any free lower neighbour, whatever its size.
      - ``unit/alloc`` (assertion ``released_below_bottom_a``, random churn)
-   * - DR-24
+   * - DR-32
      - The parity rules covered only links, not the length word of a large
        block or what a broken large list means for merges.
      - low
@@ -223,14 +288,14 @@ otherwise.
        link every block behind its head, and no release merges with a block
        of more than 64 words once the large list is broken.
      - ``unit/alloc`` (bad link case, size lists only)
-   * - DR-25
+   * - DR-33
      - The verification plan still named a 64-word merge limit that the RTL
        does not have.
      - low
      - The plan names merges onto the large list and splits of large blocks.
        The large-list refill has no directed case.
      - ``unit/alloc`` (large list case)
-   * - DR-26
+   * - DR-34
      - The figures of the change and its wording were inconsistent: the gap
        at the first failures, and a fixed reserve of 64 words where the text
        had said 65.

@@ -15,7 +15,7 @@ package pnj_acl_pkg;
   localparam int unsigned FieldDscp = 5;
 
   // boundary search tree
-  localparam int unsigned NumLevels = 9;
+  localparam int unsigned NumLevels = AclLevels;
   localparam int unsigned LevelWidth = 4;
   localparam int unsigned IndexWidth = NumLevels - 1;
   localparam int unsigned ClassWidth = 9;
@@ -75,6 +75,22 @@ package pnj_acl_pkg;
       default: return ClassDepth;
     endcase
   endfunction
+
+  // a bit write names the rule's bit and its new value in the read address
+  function automatic ptr_t bit_write_field(input rule_t rule, input logic value);
+    return ptr_t'({value, rule});
+  endfunction
+
+  // each takes its own bits of the read address
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rule_t bit_write_rule(input ptr_t field);
+    return rule_t'(field);
+  endfunction
+
+  function automatic logic bit_write_value(input ptr_t field);
+    return field[AclRuleWidth];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // bit of wdata_pop_o and of the push decode for a memory id
   function automatic int unsigned acl_mem_index(input mem_id_t mem);

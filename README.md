@@ -52,7 +52,9 @@ Built and tested at the top level:
   DSCP tables, class vectors ANDed with the rule-valid vector, first match by lowest index. Rules are
   written and deleted by boundary insert and release with duplicate moves, with the rule-valid bit as
   the commit, and a delete clears the rule's column after it. A write that fails leaves the tables as
-  they were.
+  they were. The rule's bit is set or cleared in each class vector by a bit write from a copy register
+  at the class-vector RAM, so the updater keeps no whole vector and issues a slot in every cycle the
+  scheduler gives it while a step streams.
 - Per-word parity on every RAM, a parity flag per response, per-memory error counters, first-error
   capture and an interrupt. A sweep after reset clears every RAM word that can be read before it is
   written.
@@ -119,6 +121,9 @@ layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of the worst route update shape (122 derived) | at most 128 | 94 | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
+| Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
+| Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
+| Cycles to load the random rules of tb/acl_random_scan | none set | 630,948 for 256 rules; 2,576,392 for 1,024 rules (539 s in Verilator, 538 s CPU) | `make test`, `make test-long` (tb/acl_random_scan) |
 | Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 84.5% to 87.3% (seed 5 missed at 84.5%) | `make figures` (alloc_fill) |
 | Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 95.3% to 96.1% | `make alloc-fill` |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=memstats_concentrated_random_step` |
@@ -134,7 +139,8 @@ layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +41.3 ps | `make synth-units` |
 | Setup slack of the trie updater at 575 MHz | 0 or more | +19.5 ps | `make build/synth/pnj_update_trie.log` |
 | Setup slack of the host updater at 575 MHz | 0 or more | +13.3 ps | `make build/synth/pnj_update_host.log` |
-| Setup slack of the ACL rule updater at 575 MHz | 0 or more | +78.8 ps | `make build/synth/pnj_update_acl.log` |
+| Setup slack of the ACL rule updater at 575 MHz | 0 or more | +65.8 ps | `make build/synth/pnj_update_acl.log` |
+| Setup slack of the ACL classifier and matcher (`pnj_acl`) at 575 MHz | 0 or more | +61.3 ps | `make build/synth/pnj_acl.log` |
 | Setup slack of the ECMP group updater at 575 MHz | 0 or more | +19.3 ps | `make build/synth/pnj_update_ecmp.log` |
 | Setup slack of the allocator (full size) at 575 MHz | 0 or more | +8.7 ps | `make build/synth/pnj_alloc.log` |
 
@@ -206,7 +212,7 @@ A unit passes with every net routed, no DRC violation left by the router, and no
 slack at the WC and BC corners, at a period of 1,739 ps. Every input and output has a minimum delay of
 20 ps and a maximum delay of 20% of the period. The false path on `rst_ni` is lifted before clock tree
 synthesis (`syn/reset_timing.tcl`), once placement has buffered the reset net, so the recovery and
-removal of the reset are timed in every routed unit.
+removal of the reset are timed in every routed unit but the reset synchronizer.
 
 Macros are placed in columns from the left and right core edges inward (`syn/macro_columns.tcl`), with
 the cells of the unit in the middle. The columns are mirrored in pairs, so that two pin edges face one
@@ -214,12 +220,15 @@ channel of 14 um and the plain edges of the next pair touch. The cores of S1, th
 stage, the VRF table and the next-hop resolver are sized by hand for their columns. Other units are
 sized at 40% utilization, or 50% with macros. The updaters take the returns of every memory and so have
 more pins than such a core can hold, and a unit like that gets a square core sized for a pin on every
-track of M4 to M7 (`syn/unit_floorplan.tcl`). The same hook refuses a unit of more than 40,000 cells.
+track of M4 to M7 (`syn/unit_floorplan.tcl`). The same hook refuses a unit whose netlist has more than
+40,000 cells. Those ports also need a hold buffer on nearly every input, more than the flow's repair
+inserts, so hold is repaired once more after the clock tree (`syn/hold_repair.tcl`).
 
 ### Units
 
 Each unit is one module with the parameters that it has in the block, except where the table says
-otherwise. Where a module is used several times with other sizes, the largest is laid out.
+otherwise. Where a module is used several times with other sizes, one of them is laid out, the largest
+that fits in one layout.
 
 | Unit | Parameters | Contains | Macros |
 |---|---|---|---|
@@ -262,51 +271,70 @@ units below it, is over the 40,000 cells of one layout. Their logic is covered b
 | Module | Cells when synthesized alone | What lies above its units |
 |---|---|---|
 | `pnj_lpm` | 1,298,692 | unit wiring, write-data pops by memory, sweep-done gate |
-| `pnj_update` | over 518,145 (the allocator alone) | command routing to the updaters, slot count of a command that reaches none |
-| `pnj_alloc` | 518,145 | the free lists of 23 memories (`pnj_alloc_class`), request hold and plan choice |
+| `pnj_update` | over 518,145, the allocator's count | command routing to the updaters, slot count of a command that reaches none |
+| `pnj_alloc` | 518,145 | request hold and plan choice over the free lists of 23 memories |
 | `pnj_update_trie` | 82,246 | sequencing of walk, plan, blocks and build, commit |
 | `pnj_update_acl` | 58,174 | rule write and delete sequencing around its scan and stream |
 | `pnj_acl` | 296,178 | classifier and matcher joined in admission order |
-| `pnj_acl_classifier` | not synthesized alone | protocol and DSCP tables, and the searches of the four range fields |
+| `pnj_acl_classifier` | not synthesized alone | protocol and DSCP tables with their write data, beside the four range searches |
 | `pnj_acl_matcher` | 114,138 | class vectors of six fields, their AND with the rule-valid vector, action read |
 
 The other instances of a laid-out module are not laid out either: S2 to S10 (S3 has as many compact
-macros as S1), the free lists of the 22 other memories of the allocator, the three other range searches (the two
-address searches come to 50,072 cells each) and the other first-match encoders.
+macros as S1), the free lists of the 22 other memories of the allocator, the three other range
+searches (the two address searches come to 50,072 cells each) and the other first-match encoders.
 
 ### Results
 
-Figures of `make pnr` at 1,739 ps. Cells are counted after layout, with the buffers and clock tree
-that it added. Slacks are in ps and the die area in um2. The run time is that of synthesis and layout
-of the unit on one or two threads of a machine loaded far past its eight cores. The routed netlist of a
-unit is `build/pnr/UNIT/results/asap7/UNIT/base/6_final.v`, and the equivalence column gives the
-checks of the next section.
+Figures of `make pnr` at 1,739 ps. Cells are counted after layout, with the buffers and clock tree that
+it added, which take `pnj_update_walk` from 34,908 cells to 90,303. Slacks are in ps and the die area
+in um2. The run time is that of synthesis and layout of the unit on one or two threads of a machine
+loaded far past its eight cores. The routed netlist of a unit is
+`build/pnr/UNIT/results/asap7/UNIT/base/6_final.v`, and the equivalence column gives the checks of the
+next section.
+
+Every unit was laid out before the change of the ACL rule writes to bit writes at the class-vector
+RAMs was merged, so the rows of `pnj_update_acl_scan`, `pnj_update_acl_stream` and `pnj_acl_search`
+are of the RTL before it.
 
 Most units were synthesized from the RTL before the removal of constant registers was merged, which
 changed the scheduler, the VRF table, the root, the trie stages, the result stage, the host table, the
 reorder buffer's register files, the next-hop resolver, the decoder, the ECMP updater and the host
-updater's slot logic. Every unit in the table was synthesized from the RTL before that merge.
+updater's slot logic. The units `pnj_rst_sync`, `pnj_trie_root`, `pnj_recirc`, `pnj_acl_search`,
+`pnj_acl_first`, `pnj_update_plan`, `pnj_update_build`, `pnj_update_acl_scan`, `pnj_update_acl_stream`
+and `pnj_update_slots` were synthesized from the merged RTL.
 
 | Unit | Cells | Macros | Die area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Minutes | Equivalence | Target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
+| `pnj_rst_sync` | 10 | 0 | 400 | +1242.5 | +68.1 | +1323.0 | +31.5 | 0 | 2 | not run | `make pnr` |
 | `pnj_regs` | 25,693 | 0 | 8,171 | +31.4 | +78.8 | +751.9 | +27.5 | 0 | 9 | proven | `make pnr` |
 | `pnj_sched` | 30,926 | 0 | 9,194 | +163.3 | +59.1 | +819.7 | +18.0 | 0 | 11 | proven | `make pnr` |
 | `pnj_vrf_table` | 7,525 | 4 | 36,000 | +428.2 | +74.1 | +932.2 | +27.0 | 0 | 8 | proven | `make pnr` |
+| `pnj_trie_root` | 37,124 | 4 | 29,576 | +292.4 | +49.0 | +959.5 | +13.6 | 0 | 23 | not run | `make pnr` |
+| `pnj_recirc` | 12,784 | 0 | 3,540 | +716.2 | +53.5 | +884.2 | +19.2 | 0 | 7 | not run | `make pnr` |
 | `pnj_result_stage` | 8,836 | 10 | 93,600 | +223.9 | +89.5 | +841.0 | +35.2 | 0 | 7 | proven | `make pnr` |
-| `pnj_host_table` | 48,637 | 54 | 307,400 | +133.3 | +63.3 | +819.8 | +17.8 | 0 | 47 | not run | `make pnr` |
+| `pnj_host_table` | 48,637 | 54 | 307,400 | +133.3 | +63.3 | +819.8 | +17.8 | 0 | 47 | proven | `make pnr` |
+| `pnj_acl_first` | 199 | 0 | 52 | +580.0 | +124.6 | +821.3 | +80.5 | 0 | 4 | not run | `make pnr` |
 | `pnj_reorder` | 39,160 | 2 | 11,144 | +150.6 | +71.0 | +800.9 | +27.7 | 0 | 20 | proven | `make pnr` |
-| `pnj_nexthop` | 10,146 | 7 | 114,000 | +163.8 | +58.8 | +825.5 | +25.3 | 0 | 12 | not run | `make pnr` |
-| `pnj_update_decode` | 7,537 | 0 | 2,099 | +275.5 | +28.4 | +874.5 | +12.5 | 0 | 15 | not run | `make pnr` |
-| `pnj_update_blocks` | 9,286 | 0 | 2,057 | +320.1 | +52.5 | +780.1 | +19.8 | 0 | 16 | not run | `make pnr` |
-| `pnj_update_ecmp` | 9,694 | 0 | 26,736 | +500.3 | -111.7 | +980.6 | -61.4 | 0 | 9 | not run | `make pnr` |
+| `pnj_nexthop` | 10,146 | 7 | 114,000 | +163.8 | +58.8 | +825.5 | +25.3 | 0 | 12 | proven against the RTL it was laid out from | `make pnr` |
+| `pnj_update_decode` | 7,537 | 0 | 2,099 | +275.5 | +28.4 | +874.5 | +12.5 | 0 | 15 | proven | `make pnr` |
+| `pnj_update_walk` | 90,303 | 0 | 45,936 | +177.5 | +12.5 | +590.1 | +1.4 | 0 | 72 | not run | `make pnr` |
+| `pnj_update_plan` | 46,973 | 0 | 11,165 | +137.7 | +63.3 | +674.0 | +19.9 | 0 | 10 | not run | `make pnr` |
+| `pnj_update_blocks` | 9,286 | 0 | 2,057 | +320.1 | +52.5 | +780.1 | +19.8 | 0 | 16 | proven | `make pnr` |
+| `pnj_update_build` | 26,358 | 0 | 12,909 | +25.3 | +44.2 | +540.6 | +25.7 | 0 | 29 | not run | `make pnr` |
+| `pnj_update_host` | 29,411 | 0 | 24,591 | +472.2 | +76.4 | +975.9 | +21.3 | 0 | 40 | not run | `make pnr` |
+| `pnj_update_acl_scan` | 29,642 | 0 | 9,901 | +146.5 | +61.4 | +614.4 | +20.0 | 0 | 7 | not run | `make pnr` |
+| `pnj_update_acl_stream` | 39,662 | 0 | 10,190 | +44.1 | +66.2 | +767.4 | +20.7 | 0 | 13 | not run | `make pnr` |
+| `pnj_update_ecmp` | 12,741 | 0 | 26,736 | +309.3 | +65.7 | +895.9 | +22.4 | 0 | 8 | first layout proven | `make pnr` |
+| `pnj_update_slots` | 22,799 | 0 | 4,473 | +160.9 | +50.4 | +617.5 | +12.6 | 0 | 4 | not run | `make pnr` |
+| `pnj_alloc_class` | 31,055 | 0 | 10,567 | +45.4 | +71.5 | +615.3 | +31.6 | 0 | 22 | not run | `make pnr` |
+| `pnj_alloc_serve` | 10,038 | 0 | 2,429 | +138.5 | +46.4 | +781.8 | +19.9 | 0 | 6 | not run | `make pnr` |
 | `pnj_alloc_relist` | 8,790 | 0 | 2,925 | +106.2 | +60.8 | +583.3 | +25.0 | 0 | 10 | proven | `make pnr` |
 | `pnj_alloc_defer` | 8,304 | 0 | 3,019 | +916.7 | +62.3 | +1150.3 | +21.7 | 0 | 7 | proven | `make pnr` |
-| `pnj_alloc_release` | 3,959 | 0 | 1,075 | +90.7 | +28.2 | +602.4 | +17.4 | 0 | 5 | not run | `make pnr` |
-| `pnj_alloc_issue` | 6,201 | 0 | 1,327 | +253.0 | +13.8 | +679.3 | +9.3 | 0 | 8 | not run | `make pnr` |
-| `pnj_alloc_lost` | 876 | 0 | 162 | +492.8 | +29.9 | +778.4 | +25.3 | 0 | 7 | not run | `make pnr` |
+| `pnj_alloc_release` | 3,959 | 0 | 1,075 | +90.7 | +28.2 | +602.4 | +17.4 | 0 | 5 | proven | `make pnr` |
+| `pnj_alloc_issue` | 6,201 | 0 | 1,327 | +253.0 | +13.8 | +679.3 | +9.3 | 0 | 8 | proven | `make pnr` |
+| `pnj_alloc_lost` | 876 | 0 | 162 | +492.8 | +29.9 | +778.4 | +25.3 | 0 | 7 | proven | `make pnr` |
+| `pnj_acl_search` | 28,013 before layout | 3 | 10,539 | not timed | not timed | not timed | not timed | 306 | 21 | not run | `make pnr` |
 | `pnj_trie_stage_s1` | 30,942 before layout | 438 | 2,263,200 | -4,791.6 after placement | not timed | not timed | not timed | not routed | 97, stopped | not run | `make pnr` |
-
-These units were not laid out in the time of this version: `pnj_rst_sync`, `pnj_trie_root`, `pnj_recirc`, `pnj_acl_search`, `pnj_acl_first`, `pnj_update_walk`, `pnj_update_plan`, `pnj_update_build`, `pnj_update_host`, `pnj_update_acl_scan`, `pnj_update_acl_stream`, `pnj_update_slots`, `pnj_alloc_class`, `pnj_alloc_serve`.
 
 ## Gate level and equivalence
 
@@ -383,22 +411,29 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   register. That is more than a change to the RAM wrappers, and S3, with as many compact macros,
   would need the same, adding a cycle or more per pass to a lookup latency of 62 of the 64 cycles
   allowed. It was not made here.
-- `pnj_update_ecmp` misses hold after routing, by 111.7 ps at WC and 61.4 ps at BC (`make pnr`). It
-  was laid out once, and the hold miss has not been looked into.
+- The router left 306 DRC violations in `pnj_acl_search`, 70 of them shorts on M5 along the pin edge of
+  a 128x64 register file, which has 212 pins on an edge of 33.6 um. The extraction refused the layout,
+  so it was not timed. It was laid out once.
+- `pnj_update_ecmp` missed hold after routing in its first layout, by 111.7 ps at WC and 61.4 ps at
+  BC, because the flow's hold repair stops at a fifth of the unit's cells and the unit takes a register
+  input at nearly every one of its ports. With hold repaired once more after the clock tree it passes.
 - Not every module was laid out (see Layout). Seven modules that join units (`pnj_lpm`, `pnj_update`,
   `pnj_alloc`, `pnj_update_trie`, `pnj_update_acl`, `pnj_acl`, `pnj_acl_classifier`) and the ACL
   matcher are over 40,000 cells with their units, and would have to be laid out with their units as
   blocks, or split further in the RTL. The root stage was laid out at the reduced depth, 4 of its 152
   macros, because at full depth its read mux takes it to 44,457 cells.
-- The ACL cases are the longest of `make test`. Loading takes 10.1 million cycles for the 1,024 rules
-  of `tb/acl_random_scan` (about 9,900 a rule, at about 2,000 slots each) and 3.6 million for the 255
-  rules of `tb/acl_table_full`. A write stays within its slot figure but takes three to five cycles a
-  slot (17,279 slots in 53,056 cycles at 510 boundaries per field in `tb/acl_update_slots`), because
-  the updater keeps at most eight reads, and four class vectors, in flight against the round trip of a
-  read through the pipeline. With 1,024 rules `tb/acl_random_scan` took up to 1,100 s in Verilator and
-  once ran past the 1,200 s test time-out, so `make test` runs it with 256 rules and
-  `tb/acl_update_slots` with 64. The full counts are left to `make test-long`, whose time-out is two
-  hours.
+- The ACL cases are still among the longest of `make test`. A rule write or delete issues a
+  maintenance slot in every cycle that the scheduler gives it while a step streams, and waits about 27
+  cycles, the round trip of a read, where a step needs the returns of the one before. With lookups
+  offered at 60% of cycles in `tb/acl_update_slots`, these waits take 5% of the cycles left to the
+  updater at 128 boundaries per field and under 2% at 508. Loading takes 2.58 million cycles for the
+  1,024 rules of `tb/acl_random_scan` (about 2,500 a rule, at about 2,000 slots each, 539 s in
+  Verilator) and 896,615 cycles for the 255 rules of `tb/acl_table_full`. `make test` still runs
+  `tb/acl_random_scan` with 256 rules and `tb/acl_update_slots` with 64, and the full counts are left
+  to `make test-long`.
+- A class-vector word that goes bad makes every later ACL write and delete complete PARITY at its scan
+  until reset, because only a column pass would rewrite the word and no command reaches one (design
+  review DR-26).
 - The capacity cases A and B have not been loaded at their full count (262,144 IPv4 and 65,536 IPv6
   prefixes). Their runs (`make figures-full FULL_SIMULATOR=verilator FULL_RUNS="capacity_single_vrf
   capacity_spread_vrf"`) were started on the RTL at the start of this version and stopped before their
@@ -423,16 +458,19 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   size through the plan of every memory. The same logic before the split missed by 24.9 ps on that
   path.
 - CI must end within 120 minutes on two cores, and aims at 30 minutes and at most 200 CPU minutes on
-  eight. Neither aim has been shown. The run before the changes here took 44.7 minutes on eight cores
-  and 345 CPU minutes. Since then each case runs once in each simulator instead of twice, a mutant
-  stops at the first seed that kills it, and the mutants' build check elaborates only the mutated
-  module in Verilator (the whole testbench took 489 s of CPU time for each ACL updater row). Measured on an
-  eight-core machine shared with other runs (load average 40 to 90), from the status lines and `make
+  eight. Neither aim has been shown, and `make coverage` has not been run on the data of the seed-1 Verilator runs alone, which are all that `make test` now writes. The run before the changes here took 44.7 minutes on eight cores
+  and 345 CPU minutes. Since then each case runs once in each simulator instead of twice, a mutant stops
+  at the first seed that kills it, and the mutants' build check elaborates only the mutated module in
+  Verilator (the whole testbench took 489 s of CPU time for each ACL updater row). Measured on an
+  eight-core machine shared with other runs (load average 20 to 90), from the status lines and `make
   times`: lint took 0.9 CPU minutes, elab 0.1, the seven proofs 3.1 and the 64 mutation rows 12.0 (with
-  two jobs, before the mutant fixes below). The Verilator builds of the top-level testbench take 12.7 CPU minutes with coverage and
-  11.6 at full size, and a unit build about half a minute. A whole `.ci/run` with eight jobs on a fresh
-  clone of this branch was started on the same machine and had not ended after 50 minutes, so
-  the totals of `make test` and of the run are still to be measured.
+  two jobs, before the mutant fixes below). The Verilator builds of the top-level testbench took 9.7 to
+  12.7 CPU minutes with coverage and 7.5 to 11.6 at full size, and most unit builds about half a minute.
+  The build of the ACL updater's unit testbench took 22.8 CPU minutes, the most of any job. Verilator
+  spends 8 of them converting that testbench into 64 MB of C++, and the rest goes into compiling it,
+  while the updater alone elaborates in about a second. A whole `.ci/run` with eight jobs on a fresh
+  clone was stopped from outside after 64 minutes, before the top-level runs had started, so the totals
+  of `make test` and of the run are still to be measured.
 - Four mutation rows counted as killed in earlier runs killed nothing. The team simulator refuses to
   compile the mutants of three rows (a value assigned to an enum without a cast), which Verilator
   accepts, so these rows do not build and were taken out of the table, which now has 61 rows. The
