@@ -909,13 +909,16 @@ release of a one-word block        1
 release of a multi-word block      up to 9 (two neighbour reads, two far-end
                                    reads paired with the two tag writes,
                                    four unlink writes, one push write)
-split of a large block whose       5 (four remainder tags, the next
-remainder stays on the large list  block's previous link)
-release that merges onto the       up to 11 (each large neighbour needs two
-large list                         more reads, and the push four tags
-                                   instead of two); 17 in the one-bank
-                                   member RAM
+split of the large head            2 (the rest's length in its first word
+                                   and its new last word), 3 with a
+                                   fragment word; no refill
 ================================== =======================================
+
+A release that merges onto the large list takes one neighbour only, so it
+needs two neighbour reads, one far-end read, two unlink writes and five push
+writes (four tags and the previous link of the old head). That is 10 ops, one
+fewer than a release that merges two neighbours of the size lists, and it
+stays within the same bound.
 
 With ``c`` the new single words below the changed node (at most 15, an IPv6
 /127 below a depth-1 node) and a parent holding ``n_c`` compact and ``n_w``
@@ -966,15 +969,14 @@ slots. Every IPv4 update costs at most 104, the same shape with no singles.
 ``MAX_UPDATE_SLOTS`` in the target run reports the measured figure, and the
 case ``slots_worst_shape`` of the top-level testbench builds this shape.
 
-Host updates use at most 71 slots (see `Host table`_). An ECMP write of ``m`` members uses ``ceil(m/2)`` member words, one
-group read, the commit, one allocation and one release, at most 46 slots.
+Host updates use at most 71 slots (see `Host table`_). An ECMP write of ``m``
+members uses ``ceil(m/2)`` member words, one group read, the commit, one
+allocation and one release, at most 46 slots.
 
-The figures 122, 104 and 46 and the shapes above count blocks of the size
-lists. An update whose splits take large blocks, or whose releases merge onto
-the large list, costs more: with all three split arrays of the worst route
-update taken from the large list and both of its multi-word releases merging
-onto it, the count passes 128, and an ECMP write whose release merges onto the
-large list can take 52 slots. No case of the testbench builds these shapes.
+The figures 122, 104 and 46 hold with the large list as well. A split of the
+large head costs fewer slots than a split of a size-list block and needs no
+refill read, and a release onto the large list costs no more ops than one onto
+a size list.
 
 Allocator
 ---------
@@ -1001,15 +1003,22 @@ lists are those of the multi-word region. A privileged request (see
 `Reserve, failure and lost words`_) that would take the bump pointer into the
 reserve tries the larger lists first.
 
-A split gives the request the low end of the block. In a two-bank memory a
-block of two words or more must start on the even bank, and an odd head then
-costs a lead word. The request takes the high end of a listed block instead
+A split of a size-list block gives the request the low end of the block. In a
+two-bank memory a block of two words or more must start on the even bank, and
+an odd head then costs a lead word. The request takes the high end instead
 when that end starts on the even bank and either the head is odd, so no lead
 word is lost, or the request is odd in size, so the remainder keeps the even
-start. Blocks of the large list are split from the low end only. A remainder
-of two words or more goes on its list. A lead word or a one-word remainder
-stays in the multi-word region off every list, marked free with size 1, so
-that the next release beside it absorbs it.
+start. A remainder of two words or more goes on its list. A lead word or a
+one-word remainder stays in the multi-word region off every list, marked free
+with size 1, so that the next release beside it absorbs it.
+
+Only the head of the large list is split, always from its high end, and only
+while more than 64 words remain, so the rest stays in place at the head with
+the same links. A request of ``r`` words therefore takes the large head only
+when it has at least ``r + 66`` words, and otherwise passes over the large list
+as if it were empty. When the high end would start on the odd bank, the
+request moves down one word and the word above it stays free as a fragment.
+No allocation pops the large list.
 
 Free block tags
 ~~~~~~~~~~~~~~~
@@ -1033,15 +1042,24 @@ unlinks it, and writes the merged block's tags and pushes it on its list. A
 merged block of more than 64 words goes on the large list. A block that ends
 at the multi-word bump pointer has no upper neighbour, and the word above it
 is never read. It returns to the gap, merged with any free lower neighbour,
-whatever its size. A release in the single region pushes the word on the
+whatever its size.
+
+Every other release leaves a neighbour of the large list alone, and when its
+two free neighbours together with the block would pass 64 words it merges the
+lower one only. A release therefore never unlinks more than one block to push
+onto the large list. A release in the single region pushes the word on the
 single list.
 
 Two rules keep a block from being handed out twice:
 
 * A block just taken still carries free marks until its build writes land.
   Releases in a memory are therefore held from a command's first allocation
-  in that memory until its commit slot has retired, or its blocks have been
-  relisted after a failure.
+  in that memory until its commit slot has been issued, or its blocks have
+  been relisted after a failure. Every build write of the command is issued
+  before its commit slot and reaches the RAM before any later slot does, so a
+  release started after that reads the build's words. The command's old
+  blocks are released only once the commit slot has retired (see `Commit and
+  deferred free`_).
 * No allocation is made in a memory while a release there is between its
   first read and its last write.
 
@@ -1074,14 +1092,13 @@ from a list only while a free block other than the one it takes holds the
 reserve: the gap, a block of the large list, or a block of a size list as long
 as the reserve less the word of the other pass. Every large block holds a
 reserve of up to 65 words, and a reserve of 66 words needs a large head of 66
-words whose length has been read. A split of the large head must leave what
-remains of it on the large list and long enough, or find the reserve held
-elsewhere. A request that raises the high-water mark counts only the gap and
-the large list. While privileged requests have drawn the reserve down and no
-free block holds it, every other request in the memory is refused, so the
-blocks that the deletes free stay for the next delete. A privileged request
-ignores the reserve, but takes words of it only when no list can serve the
-request.
+words whose length has been read. What a split leaves of the large head holds
+the reserve only when it is at least as long. A request that raises the
+high-water mark counts only the gap and the large list. While privileged
+requests have drawn the reserve down and no free block holds it, every other
+request in the memory is refused, so the blocks that the deletes free stay for
+the next delete. A privileged request ignores the reserve, but takes words of
+it only when no list can serve the request.
 
 Every allocation of a route delete that keeps wide nodes wide (see
 `Canonical shape`_) is privileged, because each array it builds replaces a
@@ -1095,8 +1112,10 @@ privileged request takes come back to the gap only when released blocks reach
 the bump pointer. Until a free block holds the reserve again, other requests
 are refused and a later delete is served from the blocks that the deletes
 before it freed. A delete that needs a block longer than all of these and than
-the gap still fails NO_MEMORY. A fixed reserve had the same limit, reached
-after as many such deletes as fit in it.
+the gap still fails NO_MEMORY. No rule for the reserve can exclude this
+without moving live arrays, because a delete that needs a few words may split
+the block that a larger delete freed before it. A fixed reserve had the same
+limit, reached after as many such deletes as fit in it.
 
 The reserve follows the high-water mark because a fixed reserve is a large
 share of a small memory. Before this rule the RTL held a fixed 64 words in
