@@ -284,7 +284,6 @@ module pnj_alloc
       .active_o         (serve_active),
       .query_list_o     (serve_query_list),
       .query_head_i     (query_head),
-      .query_next_i     (query_next),
       .query_count_i    (query_count),
       .unlink_valid_o   (serve_unlink_valid),
       .unlink_list_o    (serve_unlink_list),

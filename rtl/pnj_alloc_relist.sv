@@ -83,7 +83,7 @@ module pnj_alloc_relist
   // the record and then the list state it names are registered, so a step waits two cycles
   assign record = record_q;
   assign start = (record.source != SourceLarger) ? record.addr :
-      record.high ? record.addr - (record.whole - ptr_t'(record.size)) :
+      record.high ? record.addr - (record.whole - ptr_t'(record.size) - ptr_t'(record.lead)) :
       record.addr - ptr_t'(record.lead);
   assign rest_size = record.whole - ptr_t'(record.lead) - ptr_t'(record.size);
   assign rest_list = list_of(rest_size);
@@ -113,15 +113,11 @@ module pnj_alloc_relist
       // the remainder is still the head of its list
       undo = UndoUnlink;
     end else if (undo_rest) begin
-      // the large head goes back to the whole block in front of the same next block
+      // the large head takes back its whole length; its links never moved
       undo = UndoReplace;
       burst[0] = tag_write(start, LargeMark, record.whole);
-      burst[1] = tag_write(start + 1'b1, LargeMark,
-                           (query_count_i >= ptr_t'(2)) ? query_next_i : NullLink);
-      burst[2] = tag_write(start + ptr_t'(2), LargeMark, NullLink);
-      burst[3] = tag_write(start + record.whole - 1'b1, LargeMark, record.whole);
-      burst[4] = prev_write(query_next_i, record.whole, start);
-      burst_count = (query_count_i >= ptr_t'(2)) ? 3'd5 : 3'd4;
+      burst[1] = tag_write(start + record.whole - 1'b1, LargeMark, record.whole);
+      burst_count = 3'd2;
     end else if (record.source == SourceBump) begin
       undo = (record.size == size_t'(1)) ? UndoTop : UndoBottom;
     end else if (record.size == size_t'(1) && (record.source == SourceOwn)) begin

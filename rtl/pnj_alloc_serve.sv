@@ -55,7 +55,6 @@ module pnj_alloc_serve
     output logic                 active_o,
     output logic [ListWidth-1:0] query_list_o,
     input  ptr_t [ NumAlloc-1:0] query_head_i,
-    input  ptr_t [ NumAlloc-1:0] query_next_i,
     input  ptr_t [ NumAlloc-1:0] query_count_i,
     output logic                 unlink_valid_o,
     output logic [ListWidth-1:0] unlink_list_o,
@@ -108,7 +107,6 @@ module pnj_alloc_serve
   logic                                             privileged;
   logic                                             apply_valid_q;
   ptr_t                                             head_q;
-  ptr_t                                             next_q;
   ptr_t                                             count_q;
   alloc_burst_t                                     plan_burst;
   logic          [          2:0]                    plan_burst_count;
@@ -187,15 +185,15 @@ module pnj_alloc_serve
     alloc_burst_t rem;
     logic [2:0] rem_count;
     logic old_valid;
-    logic next_valid;
     old_valid = count_q != '0;
-    next_valid = count_q >= ptr_t'(2);
     plan_burst = '0;
     plan_burst_count = '0;
     rem = '0;
     rem_count = '0;
+    // a lead word below the block, or above it in a split of the large head
     if (plan_lead_q) begin
-      plan_burst[0] = tag_write(plan_lead_addr_q, SizeWidth'(1), '0);
+      plan_burst[0] = tag_write(plan_high_q ? plan_addr_q + ptr_t'(req_q.size) : plan_lead_addr_q,
+                                SizeWidth'(1), '0);
       plan_burst_count = 3'd1;
     end
     case (rest)
@@ -210,14 +208,10 @@ module pnj_alloc_serve
         rem_count = old_valid ? 3'd3 : 3'd2;
       end
       RestReplace: begin
-        // the rest stays at the head of the large list in front of the same next block
+        // the rest keeps the head's place and links, and takes a new length and last word
         rem[0] = tag_write(rest_start, LargeMark, rest_size);
-        rem[1] = tag_write(plan_addr_q + (ptr_t'(req_q.size) + ptr_t'(1)), LargeMark,
-                           next_valid ? next_q : NullLink);
-        rem[2] = tag_write(plan_addr_q + (ptr_t'(req_q.size) + ptr_t'(2)), LargeMark, NullLink);
-        rem[3] = tag_write(plan_last_q, LargeMark, rest_size);
-        rem[4] = tag_write(next_q + ptr_t'(2), LargeMark, rest_start);
-        rem_count = next_valid ? 3'd5 : 3'd4;
+        rem[1] = tag_write(plan_last_q, LargeMark, rest_size);
+        rem_count = 3'd2;
       end
       default: ;
     endcase
@@ -236,11 +230,9 @@ module pnj_alloc_serve
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q  <= '0;
-      next_q  <= '0;
       count_q <= '0;
     end else begin
       head_q  <= query_head_i[req_q.mem];
-      next_q  <= query_next_i[req_q.mem];
       count_q <= query_count_i[req_q.mem];
     end
   end
@@ -347,5 +339,9 @@ module pnj_alloc_serve
   assign record_o = record;
 
   `PNJ_ASSERT(no_allocation_in_relist_a, relist_active_i |-> !plan_valid_q && !apply_valid_q)
+
+  `PNJ_ASSERT(
+      large_in_place_a,
+      served_o && plan_larger_q && (plan_list_q == list_t'(LargeList)) |-> (rest == RestReplace) && plan_high_q)
 
 endmodule

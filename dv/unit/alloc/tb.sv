@@ -1008,22 +1008,26 @@ module tb #(
     check_occupancy("mark case");
   endtask
 
-  // directed: merges past 64 words go on the large list, whose blocks split in place
+  // directed: merges past 64 words go on the large list, whose head splits in place from its
+  // high end while more than 64 words remain
   task automatic case_large();
     int first;
+    int split_first;
+    bit ok;
+    int unsigned got;
     $display("case: large list");
     first = blocks.size();
     start_command();
-    expect_block("large case, block a", 19, 40, 1'b1, 0);
-    expect_block("large case, block b", 19, 40, 1'b1, 40);
-    expect_block("large case, block c", 19, 8, 1'b1, 80);
+    expect_block("large case, block a", 19, 60, 1'b1, 0);
+    expect_block("large case, block b", 19, 60, 1'b1, 60);
+    expect_block("large case, block c", 19, 8, 1'b1, 120);
     build_all();
     commit(3);
     wait_idle();
     fill_with(19, 64);
     fill_with(19, 8);
 
-    // a and b merge into one 80-word block on the large list
+    // a and b merge into one 120-word block on the large list
     if (blocks.size() < first + 2) begin
       fail("large case: the first blocks were not handed out");
       return;
@@ -1035,14 +1039,132 @@ module tb #(
     wait_idle();
     if (u_dut.gen_class[19].u_class.count_q[MaxBlock] != 1)
       fail("large case: the merged block is not on the large list");
+
+    // 120 - 10 leaves 110 in place; 110 - 7 starts on the odd bank, so the request moves down
+    // a word; 102 - 36 leaves exactly 66
+    split_first = blocks.size();
     start_command();
-    expect_block("large case, split with a large remainder", 19, 10, 1'b1, 0);
-    expect_block("large case, split to a size list", 19, 10, 1'b1, 10);
-    expect_block("large case, remainder", 19, 60, 1'b1, 20);
+    expect_block("large case, split at the high end", 19, 10, 1'b1, 110);
+    expect_block("large case, split with a word above", 19, 7, 1'b1, 102);
+    expect_block("large case, split to 66 words", 19, 36, 1'b1, 66);
     build_all();
     commit(3);
     wait_idle();
+    if (u_dut.gen_class[19].u_class.large_size_q != 66 ||
+        u_dut.gen_class[19].u_class.head_q[MaxBlock] != 0)
+      fail($sformatf(
+           "large case: large head %0d words at %0d, expected 66 at 0",
+           u_dut.gen_class[19].u_class.large_size_q,
+           u_dut.gen_class[19].u_class.head_q[MaxBlock]
+           ));
+
+    // 66 words are too few for a split that keeps more than 64; the request may still fit the gap
+    start_command();
+    allocate(19, 4, ok, got);
+    if (ok && got < 66) fail($sformatf("large case: a short large head was split at %0d", got));
+    abort();
+    wait_idle();
+
+    // the 7-word block takes the free word above it back when it is released
+    start_command();
+    free_block(split_first + 1);
+    commit(3);
+    wait_idle();
+    if (u_dut.gen_class[19].u_class.count_q[7] == 0)
+      fail("large case: the 7-word block did not merge with the word above it");
     check_occupancy("large case");
+  endtask
+
+  // directed: an ordinary request that would raise the high-water mark from a list is refused
+  // while the gap holds only the old reserve, and a delete of the largest array then finds it.
+  // Had the raise been granted, the gap would hold 22 words against the 23 that a delete of the
+  // raised array needs
+  task automatic case_raise_then_delete();
+    int first;
+    int unsigned gap;
+    $display("case: delete after a refused raise");
+    first = blocks.size();
+    start_command();
+    expect_block("raise case, block a", 20, 20, 1'b1, 0);
+    expect_block("raise case, block b", 20, 4, 1'b1, 20);
+    build_all();
+    commit(3);
+    wait_idle();
+    fill_with(20, 2);
+    gap = gap_of(20);
+    if (gap != 22) fail($sformatf("raise case: compact S10 gap %0d after the fill, expected 22", gap));
+
+    start_command();
+    free_block(first);
+    free_block(first + 1);
+    commit(3);
+    wait_idle();
+    if (u_dut.gen_class[20].u_class.count_q[23] != 1)
+      fail("raise case: the 24-word block is not listed");
+    start_command();
+    expect_block("raise case, raise from a list", 20, 24, 1'b0, -1);
+    abort();
+    wait_idle();
+
+    // the array keeps 20 words, taken from the listed block, and a delete shrinks it
+    start_command();
+    expect_block("raise case, array at the mark", 20, 20, 1'b1, -1);
+    build_all();
+    commit(3);
+    wait_idle();
+    start_command();
+    free_block(blocks.size() - 1);
+    expect_block("raise case, delete of the largest array", 20, 19, 1'b1, -1);
+    build_all();
+    commit(3);
+    wait_idle();
+    check_occupancy("raise case");
+  endtask
+
+  // directed: after a delete has drawn the reserve from the gap, an ordinary request may not take
+  // the block that the delete freed, so the next delete of an array of the same size finds it.
+  // Granting the ordinary request would leave the second delete 29 words against a gap of 3
+  task automatic case_deletes_back_to_back();
+    int first;
+    int unsigned gap;
+    int unsigned bottom;
+    $display("case: deletes back to back");
+    first = blocks.size();
+    start_command();
+    expect_block("delete case, array x", 17, 30, 1'b1, 0);
+    expect_block("delete case, array w", 17, 30, 1'b1, 30);
+    build_all();
+    commit(3);
+    wait_idle();
+    fill_with(17, 2);
+    gap = gap_of(17);
+    if (gap != 32) fail($sformatf("delete case: compact S7 gap %0d after the fill, expected 32", gap));
+
+    // the first delete shrinks x from 30 to 29 words out of the gap
+    bottom = u_dut.bottom[17];
+    start_command();
+    free_block(first);
+    expect_block("delete case, first delete", 17, 29, 1'b1, int'(bottom));
+    build_all();
+    commit(3);
+    wait_idle();
+    if (u_dut.gen_class[17].u_class.count_q[29] != 1)
+      fail("delete case: the freed 30-word block is not listed");
+
+    // an add that grows another array to 30 words is refused
+    start_command();
+    expect_block("delete case, ordinary request", 17, 30, 1'b0, -1);
+    abort();
+    wait_idle();
+
+    // the second delete shrinks w and takes the block that x left
+    start_command();
+    free_block(first + 1);
+    expect_block("delete case, second delete", 17, 29, 1'b1, 0);
+    build_all();
+    commit(3);
+    wait_idle();
+    check_occupancy("delete case");
   endtask
 
   // random commands over a few memories so that requests meet
@@ -1285,6 +1407,8 @@ module tb #(
       case_reserve();
       case_reserve_mark();
       case_large();
+      case_raise_then_delete();
+      case_deletes_back_to_back();
       reset_in_traffic();
       latency_span  = 40;
       ready_percent = 40;
