@@ -111,7 +111,6 @@ module pnj_alloc_class
   count_t                 need_own_q;
   count_t                 split_floor_q;
   logic                   raise_q;
-  logic                   large_fits_q;
 
   // high-water mark, the reserve it sets, and the size lists whose blocks hold that reserve
   size_t                  largest_q;
@@ -195,7 +194,6 @@ module pnj_alloc_class
   logic                   own_ready;
   logic                   align;
   logic   [ NumLists-1:0] larger_mask;
-  logic   [ NumLists-1:0] usable;
   logic   [ NumLists-1:0] larger;
   logic                   larger_found;
   list_t                  larger_list;
@@ -281,13 +279,7 @@ module pnj_alloc_class
       larger_mask[k] = k > 32'(own_list);
     end
   end
-  // the large head serves only a request that leaves more than 64 words of it in place; a head
-  // whose length is still being read is waited for
-  always_comb begin
-    usable = nonempty;
-    usable[LargeList] = nonempty[LargeList] && (!known_q[LargeList] || large_fits_q);
-  end
-  assign larger = usable & larger_mask;
+  assign larger = nonempty & larger_mask;
   assign large_split = !(|larger[LargeList-1:0]);
   assign split_ok = large_split ? (priv_q || gap_holds || large_keeps || list_holds) :
       (priv_q || gap_holds || large_holds || list_split_holds);
@@ -658,15 +650,10 @@ module pnj_alloc_class
     end
   end
 
-  assign refill_req_o  = refill_want_q && !refill_busy_q && !block_i;
+  assign refill_req_o = refill_want_q && !refill_busy_q && !block_i;
   assign refill_addr_o = widen(count_t'(refill_addr_q));
   assign refill_pair_o = refill_pick_q == list_t'(LargeList);
   assign refill_busy_o = refill_busy_q;
-
-  // a change to the length of the large head, which a registered compare reads
-  logic large_moved;
-  assign large_moved = (do_push && (push_list == list_t'(LargeList))) || do_replace ||
-      (ret_take && refill_first);
 
   // any change to the state that a plan reads
   assign changed = do_unlink || do_push || do_replace || bottom_valid_i || top_raise_i ||
@@ -688,7 +675,6 @@ module pnj_alloc_class
       need_own_q <= '0;
       split_floor_q <= '0;
       raise_q <= 1'b0;
-      large_fits_q <= 1'b0;
       plan_wait_o <= 1'b0;
       plan_ok_o <= 1'b0;
       plan_addr_o <= '0;
@@ -703,15 +689,13 @@ module pnj_alloc_class
       plan_fresh_o <= choice_fresh_q && !changed && !plan_stale_i;
       size_q <= plan_size_i;
       priv_q <= plan_priv_i;
-      // the sums registered with the request read the mark, which an allocation moves, and the
-      // length of the large head
-      stale_q <= plan_stale_i || alloc_apply_i || large_moved;
+      // the sums registered with the request read the mark, which an allocation moves
+      stale_q <= plan_stale_i || alloc_apply_i;
       size_reserve_q <= count_t'(request_capped) + ReserveExtraWords;
       need_q <= count_t'(plan_size_i) + reserve_q;
       need_own_q <= count_t'(plan_size_i) + count_t'(request_capped) + ReserveExtraWords;
       split_floor_q <= count_t'(plan_size_i) + count_t'(MaxBlock + 1);
       raise_q <= plan_size_i > largest_q;
-      large_fits_q <= large_size_q >= count_t'(plan_size_i) + count_t'(MaxBlock + 2);
       plan_wait_o <= plan_wait;
       plan_ok_o <= plan_ok;
       plan_addr_o <= plan_addr;
@@ -741,7 +725,6 @@ module pnj_alloc_class
   `PNJ_ASSERT(one_owner_a, !(alloc_apply_i && (bottom_valid_i || top_raise_i || release_valid_i)))
   `PNJ_ASSERT(replace_large_a, replace_valid_i |-> known_q[LargeList] && nonempty[LargeList])
   `PNJ_ASSERT(large_rest_a, replace_valid_i |-> replace_words > count_t'(MaxBlock))
-  `PNJ_ASSERT(large_kept_a, alloc_apply_i && do_unlink |-> (unlink_list != list_t'(LargeList)))
   `PNJ_ASSERT(reserve_bound_a,
               (largest_q <= size_t'(MaxBlock)) && (reserve_q <= count_t'(Reserve + ReserveExtra)))
 

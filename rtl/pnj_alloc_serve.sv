@@ -340,8 +340,7 @@ module pnj_alloc_serve
 
   `PNJ_ASSERT(no_allocation_in_relist_a, relist_active_i |-> !plan_valid_q && !apply_valid_q)
 
-  `PNJ_ASSERT(
-      large_in_place_a,
-      served_o && plan_larger_q && (plan_list_q == list_t'(LargeList)) |-> (rest == RestReplace) && plan_high_q)
+  `PNJ_ASSERT(large_high_a,
+              served_o && plan_larger_q && (plan_list_q == list_t'(LargeList)) |-> plan_high_q)
 
 endmodule

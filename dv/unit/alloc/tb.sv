@@ -1008,13 +1008,11 @@ module tb #(
     check_occupancy("mark case");
   endtask
 
-  // directed: merges past 64 words go on the large list, whose head splits in place from its
-  // high end while more than 64 words remain
+  // directed: merges past 64 words go on the large list, whose head splits from its high end,
+  // in place while more than 64 words remain
   task automatic case_large();
     int first;
     int split_first;
-    bit ok;
-    int unsigned got;
     $display("case: large list");
     first = blocks.size();
     start_command();
@@ -1058,12 +1056,15 @@ module tb #(
            u_dut.gen_class[19].u_class.head_q[MaxBlock]
            ));
 
-    // 66 words are too few for a split that keeps more than 64; the request may still fit the gap
+    // 66 - 30 leaves 36 words, which leave the large list for their size list
     start_command();
-    allocate(19, 4, ok, got);
-    if (ok && got < 66) fail($sformatf("large case: a short large head was split at %0d", got));
-    abort();
+    expect_block("large case, split to a size list", 19, 30, 1'b1, 36);
+    build_all();
+    commit(3);
     wait_idle();
+    if (u_dut.gen_class[19].u_class.count_q[MaxBlock] != 0 ||
+        u_dut.gen_class[19].u_class.count_q[35] != 1)
+      fail("large case: the 36-word rest is not on its size list");
 
     // the 7-word block takes the free word above it back when it is released
     start_command();
