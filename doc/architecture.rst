@@ -909,9 +909,12 @@ release of a one-word block        1
 release of a multi-word block      up to 9 (two neighbour reads, two far-end
                                    reads paired with the two tag writes,
                                    four unlink writes, one push write)
-split of the large head            2 (the rest's length in its first word
-                                   and its new last word), 3 with a
+split of the large head, more      2 (the rest's length in its first word
+than 64 words left                 and its new last word), 3 with a
                                    fragment word; no refill
+split of the large head, 64 words  5 (two refill reads, the rest's two
+or fewer left                      tags and its push), 6 with a fragment
+                                   word
 ================================== =======================================
 
 A release that merges onto the large list takes one neighbour only, so it
@@ -973,10 +976,13 @@ Host updates use at most 71 slots (see `Host table`_). An ECMP write of ``m``
 members uses ``ceil(m/2)`` member words, one group read, the commit, one
 allocation and one release, at most 46 slots.
 
-The figures 122, 104 and 46 hold with the large list as well. A split of the
-large head costs fewer slots than a split of a size-list block and needs no
-refill read, and a release onto the large list costs no more ops than one onto
-a size list.
+A split of the large head that pops it costs one read more than a split of a
+size-list block, and its two refill reads go out alone. Each of the three
+splits of the worst route update can therefore add two slots, which gives 128
+at most, and every IPv4 update stays within 110. A release onto the large list
+costs no more ops than one onto a size list. The 46 slots of an ECMP write
+count its allocation as a pop. A split of a size-list block adds 3 slots to
+that, and a split that pops the large head adds 5.
 
 Allocator
 ---------
@@ -1012,13 +1018,12 @@ start. A remainder of two words or more goes on its list. A lead word or a
 one-word remainder stays in the multi-word region off every list, marked free
 with size 1, so that the next release beside it absorbs it.
 
-Only the head of the large list is split, always from its high end, and only
-while more than 64 words remain, so the rest stays in place at the head with
-the same links. A request of ``r`` words therefore takes the large head only
-when it has at least ``r + 66`` words, and otherwise passes over the large list
-as if it were empty. When the high end would start on the odd bank, the
-request moves down one word and the word above it stays free as a fragment.
-No allocation pops the large list.
+Only the head of the large list is split, always from its high end. When the
+high end would start on the odd bank, the request moves down one word and the
+word above it stays free as a fragment. While more than 64 words remain, the
+rest stays in place at the head with the same links, and only its length and
+its last word are written. A shorter rest leaves the large list and goes on
+its size list like any remainder, and the large list is refilled.
 
 Free block tags
 ~~~~~~~~~~~~~~~
