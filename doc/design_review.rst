@@ -238,7 +238,8 @@ otherwise.
        only the gap and the large list. The gap alone was tried first and
        refused the growth of an array in wide S1 of ``tb/alloc_fill`` at
        5.7% occupancy, beside a free block of 452 words.
-     - ``unit/alloc`` (reserve case), ``tb/alloc_fill``
+     - ``unit/alloc`` (reserve cases, delete after a refused raise),
+       ``tb/alloc_fill``
    * - DR-28
      - A delete can rebuild a result array at its own size (one result fewer
        in the same number of words). With the multi-word bump pointer on an
@@ -257,21 +258,27 @@ otherwise.
        delete. A delete that needs a block longer than all of them and than
        the gap still fails NO_MEMORY, as it could with a fixed reserve after
        as many such deletes as fit in it. Without the refusal, seed 4 of
-       ``tb/alloc_fill`` had a delete fail NO_MEMORY at 88.3% occupancy. The
-       architecture states the limit and the README lists it.
-     - ``tb/alloc_fill`` (its deletes, seeds 1 to 6),
-       ``tb/exhaustion_delete_all``
+       ``tb/alloc_fill`` had a delete fail NO_MEMORY at 88.3% occupancy. No
+       rule for the reserve can close the rest without moving live arrays,
+       because a small delete can split the block that a larger one freed.
+       The architecture states the limit and the README lists it.
+     - ``unit/alloc`` (deletes back to back), ``tb/alloc_fill`` (its deletes,
+       seeds 1 to 6), ``tb/exhaustion_delete_all``
    * - DR-30
      - The slot table left out the large list. A split whose remainder stays
        on it costs 5 slots and a release that merges onto it up to 11 (17 in
        the member RAM), so the worst route update can pass 128 slots and an
        ECMP write can take 52.
      - medium
-     - The slot table and the derivation state these costs. The large-list
-       format and split end are not changed, so the bound is open and the
-       README lists it.
-     - ``tb/slots_worst_shape`` and ``tb/ecmp_write_slots`` build size-list
-       shapes only
+     - A release that merges onto the large list takes one neighbour only,
+       and a large neighbour merges only into the gap. The large head is
+       split from its high end and keeps its place and links while more than
+       64 words remain (2 writes, 3 with a fragment word). A split that pops
+       the head still costs one read more than a size-list split, which
+       brings the worst route update to 128 at most. The 46 of an ECMP write
+       holds only when its allocation is a pop, as before the change.
+     - ``unit/alloc`` (large list case); ``tb/slots_worst_shape`` and
+       ``tb/ecmp_write_slots`` build size-list shapes only
    * - DR-31
      - The text allowed a release that ends at the multi-word bump pointer to
        read the gap word above it as a neighbour, which holds random or stale
