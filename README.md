@@ -387,10 +387,11 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   allocator refuses every other request in that memory until the reserve is held again, so the blocks
   that deletes free stay for the next delete. The limit was the same with the fixed reserve, after as
   many such deletes as fit in it.
-- The slot costs of the large list (blocks merged past 64 words) are not in the derived bounds. A
-  split whose remainder stays on it costs 5 slots and a release that merges onto it up to 11 (17 in the
-  member RAM), so the worst route update could pass 128 slots and an ECMP write of 64 members could take
-  52. No case builds these shapes, and the measured maxima stay at 94 and 38.
+- The derived slot bounds leave little room once the large list (blocks merged past 64 words) is
+  split. A split that pops the large head costs one read more than a split of a size-list block, which
+  brings the worst route update to 128 at most, the limit itself. The 46 of an ECMP write holds only when
+  its allocation is a pop: a split adds 3 slots, or 5 when it pops the large head. No case builds these
+  shapes, and the measured maxima stay at 94 and 38.
 - The whole block misses 575 MHz by 28.5 ps by the layout estimate, on the S1 wide RAM read path and
   in the allocator. Both paths met in the run before the removals of this version (by 12.0 ps and
   7.1 ps) with the same logic, so the margin of the block is smaller than the change that a small edit
@@ -501,10 +502,6 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   establish it. The allocator sharing of the trie and ECMP updaters and the response bound at the
   block's ports are not proved. Each of these is checked by a concurrent assertion in every
   top-level case as well (see the verification plan, section Formal properties).
-- The allocator and its specification disagree on the release hold, found while writing the ownership
-  proof and not yet resolved. The hold of a command is cleared when its commit slot is issued, not
-  when it retires, which is safe only because a command starts while the allocator is not busy. The
-  architecture now describes the large list, onto which a release merges free neighbours past 64 words.
 - The two allocator proofs took about 90 s of CPU each, but failed on the 600 s wall-clock limit of
   `make formal` once, at a load average of 60 to 70.
 - The allocator's netlist was proven in parts, each synthesized alone. The flat netlist of the whole
