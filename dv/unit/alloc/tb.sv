@@ -1082,6 +1082,7 @@ module tb #(
   // raised array needs
   task automatic case_raise_then_delete();
     int first;
+    int fill_first;
     int unsigned gap;
     $display("case: delete after a refused raise");
     first = blocks.size();
@@ -1091,13 +1092,17 @@ module tb #(
     build_all();
     commit(3);
     wait_idle();
+    fill_first = blocks.size();
     fill_with(20, 2);
     gap = gap_of(20);
     if (gap != 22) fail($sformatf("raise case: compact S10 gap %0d after the fill, expected 22", gap));
 
+    // four 2-word blocks apart from each other are freed too, so that the free words would cover
+    // the raise and only the reserve refuses it
     start_command();
     free_block(first);
     free_block(first + 1);
+    for (int k = 0; k < 4; k++) free_block(fill_first + 1 + 2 * k);
     commit(3);
     wait_idle();
     if (u_dut.gen_class[20].u_class.count_q[23] != 1)
@@ -1122,11 +1127,62 @@ module tb #(
     check_occupancy("raise case");
   endtask
 
+  // every live block of a memory freed from the top down, so that each release returns to the gap
+  task automatic empty_memory(input int unsigned m);
+    int list[$];
+    live_blocks_of(m, list);
+    list.sort() with (-blocks[item].addr);
+    while (list.size() != 0) begin
+      start_command();
+      for (int k = 0; k < 16 && list.size() != 0; k++) free_block(list.pop_front());
+      commit(3);
+      wait_idle();
+    end
+    if (gap_of(m) != depth_of(m))
+      fail($sformatf("memory %0d holds %0d words outside the gap once emptied", m,
+                     depth_of(m) - gap_of(m)));
+  endtask
+
+  // directed: a result array rebuilt at its own size needs a lead word when the bump pointer is
+  // odd. With a high-water mark of 5 the reserve is 6, so an ordinary 3-word request is refused
+  // at a gap of 8; a reserve of 5 would grant it and leave the delete 6 words against a gap of 5
+  task automatic case_equal_rebuild();
+    int array;
+    int unsigned gap;
+    $display("case: result array rebuilt at its own size");
+    empty_memory(21);
+    start_command();
+    array = blocks.size();
+    expect_block("rebuild case, array", 21, 5, 1'b1, 0);
+    expect_block("rebuild case, pad after a lead word", 21, 2, 1'b1, 6);
+    build_all();
+    commit(3);
+    wait_idle();
+    fill_with(21, 4);
+    gap = gap_of(21);
+    if (gap != 8 || u_dut.bottom[21][0])
+      fail($sformatf("rebuild case: result RAM gap %0d, bottom %0d after the fill", gap,
+                     u_dut.bottom[21]));
+    start_command();
+    expect_block("rebuild case, ordinary request", 21, 3, 1'b0, -1);
+    abort();
+    wait_idle();
+    start_command();
+    free_block(array);
+    expect_block("rebuild case, delete", 21, 5, 1'b1, -1);
+    build_all();
+    commit(3);
+    wait_idle();
+    empty_memory(21);
+    check_occupancy("rebuild case");
+  endtask
+
   // directed: after a delete has drawn the reserve from the gap, an ordinary request may not take
   // the block that the delete freed, so the next delete of an array of the same size finds it.
   // Granting the ordinary request would leave the second delete 29 words against a gap of 3
   task automatic case_deletes_back_to_back();
     int first;
+    int fill_first;
     int unsigned gap;
     int unsigned bottom;
     $display("case: deletes back to back");
@@ -1137,9 +1193,17 @@ module tb #(
     build_all();
     commit(3);
     wait_idle();
+    fill_first = blocks.size();
     fill_with(17, 2);
     gap = gap_of(17);
     if (gap != 32) fail($sformatf("delete case: compact S7 gap %0d after the fill, expected 32", gap));
+
+    // sixteen 2-word blocks apart from each other are freed, so that the free words would cover
+    // the ordinary request below and only the reserve refuses it
+    start_command();
+    for (int k = 0; k < 16; k++) free_block(fill_first + 2 * k);
+    commit(3);
+    wait_idle();
 
     // the first delete shrinks x from 30 to 29 words out of the gap
     bottom = u_dut.bottom[17];
@@ -1409,6 +1473,7 @@ module tb #(
       case_reserve_mark();
       case_large();
       case_raise_then_delete();
+      case_equal_rebuild();
       case_deletes_back_to_back();
       reset_in_traffic();
       latency_span  = 40;
