@@ -88,8 +88,9 @@ module pnj_alloc_class
   localparam logic [CountWidth-1:0] DepthWords = CountWidth'(Depth);
   localparam size_t ReserveCap = size_t'(Reserve);
   localparam logic [CountWidth-1:0] ReserveExtraWords = CountWidth'(ReserveExtra);
-  localparam logic [CountWidth-1:0] LargestReserve = CountWidth'(Reserve + ReserveExtra);
-  localparam int unsigned OtherPassWords = (ReserveExtra > 1) ? 1 : 0;
+  // a free block holds the reserve with a word to spare in a node RAM, so that an array and the
+  // single word of the other pass both fit at either bank parity
+  localparam int unsigned HoldSlack = (ReserveExtra > 1) ? 1 : 0;
 
   localparam logic [1:0] UnlinkHead = 2'd0;
   localparam logic [1:0] UnlinkNext = 2'd1;
@@ -109,7 +110,10 @@ module pnj_alloc_class
   count_t                 size_reserve_q;
   count_t                 need_q;
   count_t                 need_own_q;
-  count_t                 split_floor_q;
+  count_t                 keep_floor_q;
+  count_t                 keep_own_floor_q;
+  count_t                 hold_floor_q;
+  count_t                 hold_own_floor_q;
   logic                   raise_q;
 
   // high-water mark, the reserve it sets, and the size lists whose blocks hold that reserve
@@ -203,7 +207,6 @@ module pnj_alloc_class
   logic                   large_holds;
   logic                   large_keeps;
   logic                   large_split;
-  logic                   short_reserve;
   logic                   holds_ok;
   logic                   list_holds;
   logic                   list_split_holds;
@@ -249,19 +252,14 @@ module pnj_alloc_class
       (gap_q >= need_own_q + count_t'(bump_lead));
   // a privileged request takes the reserve in the gap only when no list can serve it
   assign bump_ok = priv_q ? (gap_q >= count_t'(size_q) + count_t'(bump_lead)) : bump_open;
-  // an ordinary request must leave a block that holds the reserve it sets, the gap or a block
-  // of the large list; every large block holds a reserve of up to 65 words, and only a larger one
-  // needs the size of the head, which counts only while it is known. The bump is checked above
+  // an ordinary request must leave a block that holds the reserve it sets, the gap, the large
+  // head or a long enough block of a size list. Only the head of the large list is split, so only
+  // its length counts, and only while it is known. The bump is checked above
   assign gap_holds = (gap_q >= reserve_q) && (gap_q >= size_reserve_q);
-  assign short_reserve = (reserve_q <= count_t'(MaxBlock + 1)) &&
-      (size_reserve_q <= count_t'(MaxBlock + 1));
-  assign large_holds = nonempty[LargeList] &&
-      (short_reserve || (known_q[LargeList] && (large_size_q >= LargestReserve)));
-  // what is left of a split head, a lead word counted, must stay on the large list and hold
-  // the reserve
-  assign large_keeps = ((count_q[LargeList] >= count_t'(2)) && short_reserve) ||
-      ((large_size_q > need_q) && (large_size_q > need_own_q) &&
-       (large_size_q > split_floor_q));
+  assign large_holds = nonempty[LargeList] && known_q[LargeList] &&
+      (large_size_q >= hold_floor_q) && (large_size_q >= hold_own_floor_q);
+  // what is left of a split head must still hold the reserve
+  assign large_keeps = (large_size_q > keep_floor_q) && (large_size_q > keep_own_floor_q);
   // a block of a size list holds the reserve but for the word of the other pass. A pop never
   // takes such a block, being no longer than the mark, and a split takes one only when no
   // shorter list serves it, so then a second one must be left. A raise does not count them
@@ -553,7 +551,7 @@ module pnj_alloc_class
         largest_q <= raised;
         reserve_q <= count_t'(raised_capped) + ReserveExtraWords;
         for (int unsigned k = 0; k < LargeList; k++) begin
-          holding_q[k] <= k + 1 + OtherPassWords >= 32'(raised_capped) + ReserveExtra;
+          holding_q[k] <= k + 1 >= 32'(raised_capped) + ReserveExtra + HoldSlack;
         end
       end
       used_q <= used_q + alloc_taken - released;
@@ -673,7 +671,10 @@ module pnj_alloc_class
       size_reserve_q <= '0;
       need_q <= '0;
       need_own_q <= '0;
-      split_floor_q <= '0;
+      keep_floor_q <= '0;
+      keep_own_floor_q <= '0;
+      hold_floor_q <= '0;
+      hold_own_floor_q <= '0;
       raise_q <= 1'b0;
       plan_wait_o <= 1'b0;
       plan_ok_o <= 1'b0;
@@ -694,7 +695,11 @@ module pnj_alloc_class
       size_reserve_q <= count_t'(request_capped) + ReserveExtraWords;
       need_q <= count_t'(plan_size_i) + reserve_q;
       need_own_q <= count_t'(plan_size_i) + count_t'(request_capped) + ReserveExtraWords;
-      split_floor_q <= count_t'(plan_size_i) + count_t'(MaxBlock + 1);
+      keep_floor_q <= count_t'(plan_size_i) + reserve_q + count_t'(HoldSlack);
+      keep_own_floor_q <= count_t'(plan_size_i) + count_t'(request_capped) + ReserveExtraWords +
+          count_t'(HoldSlack);
+      hold_floor_q <= reserve_q + count_t'(HoldSlack);
+      hold_own_floor_q <= count_t'(request_capped) + ReserveExtraWords + count_t'(HoldSlack);
       raise_q <= plan_size_i > largest_q;
       plan_wait_o <= plan_wait;
       plan_ok_o <= plan_ok;
