@@ -968,21 +968,25 @@ singles of depths 3 to 7 and 13 to 17). The other 12 reads are still held when
 the build starts, and the 16 write-only slots of the build (the 15 singles and
 the result word) carry them, because one of the two offered reads is always
 in a memory other than the write's. The worst route update therefore costs 122
-slots. Every IPv4 update costs at most 104, the same shape with no singles.
-``MAX_UPDATE_SLOTS`` in the target run reports the measured figure, and the
-case ``slots_worst_shape`` of the top-level testbench builds this shape.
+slots when its splits take blocks of the size lists. Every IPv4 update costs
+at most 104, the same shape with no singles. ``MAX_UPDATE_SLOTS`` in the target
+run reports the measured figure, and the case ``slots_worst_shape`` of the
+top-level testbench builds this shape.
+
+A split that leaves more than 64 words of the large head in place costs fewer
+slots than a split of a size-list block and needs no refill, and a release
+onto the large list costs no more ops than one onto a size list. A split that
+pops the large head costs 5 slots, 6 with a fragment word, and its two refill
+reads go out alone. When all three splits of the worst route update pop a
+large head with a fragment word, the update costs 90 + 16 + 3 x 6 + 19 - 11 =
+132 slots, over the 128 of the interface, and an IPv4 update of the same shape
+75 + 1 + 3 x 6 + 19 = 113.
 
 Host updates use at most 71 slots (see `Host table`_). An ECMP write of ``m``
 members uses ``ceil(m/2)`` member words, one group read, the commit, one
-allocation and one release, at most 46 slots.
-
-A split of the large head that pops it costs one read more than a split of a
-size-list block, and its two refill reads go out alone. Each of the three
-splits of the worst route update can therefore add two slots, which gives 128
-at most, and every IPv4 update stays within 110. A release onto the large list
-costs no more ops than one onto a size list. The 46 slots of an ECMP write
-count its allocation as a pop. A split of a size-list block adds 3 slots to
-that, and a split that pops the large head adds 5.
+allocation and one release. With 64 members that is 46 slots when the
+allocation is a pop, 49 when it splits a size-list block and 50 when it pops
+the large head of the one-bank member RAM.
 
 Allocator
 ---------
@@ -1047,7 +1051,8 @@ unlinks it, and writes the merged block's tags and pushes it on its list. A
 merged block of more than 64 words goes on the large list. A block that ends
 at the multi-word bump pointer has no upper neighbour, and the word above it
 is never read. It returns to the gap, merged with any free lower neighbour,
-whatever its size.
+whatever its size, except a neighbour that the parity rules below leave
+alone.
 
 Every other release leaves a neighbour of the large list alone, and when its
 two free neighbours together with the block would pass 64 words it merges the
@@ -1067,6 +1072,11 @@ Two rules keep a block from being handed out twice:
   deferred free`_).
 * No allocation is made in a memory while a release there is between its
   first read and its last write.
+
+A failed command returns its new blocks newest first, in every memory, so
+that each undo finds its lists as the allocation left them. An undo of a split
+of the large head in place writes the whole length back into the head's first
+and last words, whose links never moved.
 
 Reserve, failure and lost words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1094,12 +1104,14 @@ at least as large as what it takes there, this request included. Any other
 request must leave the reserve free. It takes the bump pointer only while the
 gap between the two bump pointers stays at least the reserve, and it is served
 from a list only while a free block other than the one it takes holds the
-reserve: the gap, a block of the large list, or a block of a size list as long
-as the reserve less the word of the other pass. Every large block holds a
-reserve of up to 65 words, and a reserve of 66 words needs a large head of 66
-words whose length has been read. What a split leaves of the large head holds
-the reserve only when it is at least as long. A request that raises the
-high-water mark counts only the gap and the large list. While privileged
+reserve. The gap holds it when it is at least the reserve. A listed block
+holds it when it has a word more than the reserve in a wide or compact RAM,
+because a block that starts on the odd bank loses a word to the lead of the
+array or to the rest of the other pass's single word, and when it is at least
+the reserve in the result and member RAMs. Of the large list only the head
+counts, because only the head is split, and only once its length has been
+read. What a split leaves of the large head counts by the same rule. A request
+that raises the high-water mark counts only the gap and the large head. While privileged
 requests have drawn the reserve down and no free block holds it, every other
 request in the memory is refused, so the blocks that the deletes free stay for
 the next delete. A privileged request ignores the reserve, but takes words of

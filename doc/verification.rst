@@ -543,8 +543,10 @@ The sizes and environments are:
   results in admission order, each at least two cycles after admission.
 * ``alloc``: ``pnj_alloc`` with two allocatable memories (the root pool and the
   wide RAM of S1) of 32 words each, blocks of at most 4 words, so that blocks
-  of 5 words or more go on the large list and the wide RAM keeps a reserve of
-  4, a relist log of 4 and a deferred-free queue of 4. Only the wide RAM, with
+  of 5 words or more go on the large list, and the wide RAM takes its reserve
+  from its high-water mark, two words over the largest block handed out (at
+  most 6), with the rule for listed blocks that hold it, a relist log of 4 and
+  a deferred-free queue of 4. Only the wide RAM, with
   its two banks, is used. Its free-block tags are a 32-word RAM in the
   harness, which the allocator reads and writes through its own slots,
   carrier slots and returns, and whose words start with any value. A shadow
