@@ -7,9 +7,10 @@ concrete case. DR-1 to DR-12 come from the first review, DR-13 to DR-18
 from a second review of the revised plan. DR-19 to DR-26 come from a review,
 on the specification and a description of the change alone, of the change
 that lets the ACL rule updater issue one slot a cycle (bit writes at the
-class-vector RAMs and a 32-read window), and DR-27 to DR-34 from a review of
-the allocator's reserve rule, given the specification and the change alone.
-Each fault was fixed in the plan as stated, except where the table says
+class-vector RAMs and a 32-read window). DR-27 to DR-34 come from a review of
+the allocator's reserve rule, and DR-35 to DR-42 from a review of its revision
+with the bounded large list, each given the specification and the change
+alone. Each fault was fixed in the plan as stated, except where the table says
 otherwise.
 
 .. list-table::
@@ -309,3 +310,71 @@ otherwise.
      - low
      - Corrected, and the text says that the RTL held 64.
      - none needed
+   * - DR-35
+     - A block of a size list one word shorter than the reserve counted as
+       holding it. A delete that needs an array, a lead word and a single word
+       of the other pass cannot use such a block, so an ordinary request could
+       take the last block a later delete needed.
+     - high
+     - A listed block holds the reserve only with a word more than the
+       reserve in a wide or compact RAM, and with at least the reserve in the
+       result and member RAMs.
+     - ``unit/alloc`` (random churn); no directed case
+   * - DR-36
+     - A large block of two words over the high-water mark that starts on the
+       odd bank counted as holding the reserve, but a delete's split of it
+       leaves its single word without a source.
+     - high
+     - Only the head of the large list counts, once its length has been read,
+       by the rule of DR-35, and what a split leaves of it counts by the same
+       rule.
+     - ``unit/alloc`` (random churn); no directed case
+   * - DR-37
+     - A split that pops the large head costs 5 slots, 6 with a fragment
+       word, and its refill reads go out alone. With all three splits of the
+       worst route update popping a large head the update takes 132 slots,
+       over the 128 of the interface, and an IPv4 update 113.
+     - high
+     - Not fixed. A rule that kept route updates from popping the large head
+       held the bound, but the allocator testbench then refused 64 words in
+       compact S1 with 442 of 2,048 words in use, beside large blocks too
+       short to split in place. The architecture and the interface give 132
+       and 113, and the README lists the case.
+     - none; ``tb/slots_worst_shape`` builds size-list shapes only
+   * - DR-38
+     - The interface still gave 122, 104 and 46 as the derived worst cases.
+     - medium
+     - The interface gives 132 and 113 for updates whose splits pop the large
+       head, and 50 for an ECMP write whose allocation splits a block.
+     - none needed
+   * - DR-39
+     - A release into the gap merged its lower neighbour whatever its size, so
+       a block counted in LOST_WORDS behind a broken list could return to the
+       gap and be handed out again.
+     - medium
+     - Every release, one into the gap included, leaves alone a neighbour of a
+       broken list's size, as the RTL already did. The text now says so.
+     - ``unit/alloc`` (bad link case, size lists only)
+   * - DR-40
+     - The order in which a failed command's splits of the large head are
+       undone was not given, and an undo in grant order corrupts the list.
+     - medium
+     - A failed command's blocks are returned newest first in every memory,
+       as the allocation log already did. The text now says so.
+     - ``unit/alloc`` (abort case, random churn)
+   * - DR-41
+     - The change did not record that seed 5 missed the 85% occupancy target,
+       and its free-word figure (280) disagreed with the occupancy (84.5%).
+     - medium
+     - The 280 words were those below the gap, 318 with the gap. The README
+       and ``dv/known_failures.txt`` list every seed that misses, and the
+       architecture gives the free space at each first failure of the rule.
+     - ``tb/alloc_fill`` (seeds 1 to 6)
+   * - DR-42
+     - The verification plan described the formal allocator harness with a
+       fixed reserve of 4 words.
+     - low
+     - The harness runs the allocator's own size class, so the reserve from
+       the high-water mark and the holding rule are in the proof. The plan
+       now says so.
+     - ``make formal`` (``alloc``)
