@@ -89,7 +89,9 @@ module pnj_alloc_release
     ReadLowFirst,
     ReadLowNext,
     ReadLowPrev,
-    ReadHighLast
+    ReadHighLast,
+    ReadHighNext,
+    ReadHighPrev
   } read_e;
 
   typedef struct packed {
@@ -233,6 +235,14 @@ module pnj_alloc_release
           burst[expect_count_d] = tag_read(high_q.start + high_q.size - 1'b1);
           expect_d[expect_count_d] = ReadHighLast;
           expect_count_d = expect_count_d + 1'b1;
+          if (high_q.size > ptr_t'(MaxBlock)) begin
+            burst[expect_count_d] = tag_read(high_q.start + 1'b1);
+            expect_d[expect_count_d] = ReadHighNext;
+            expect_count_d = expect_count_d + 1'b1;
+            burst[expect_count_d] = tag_read(high_q.start + ptr_t'(2));
+            expect_d[expect_count_d] = ReadHighPrev;
+            expect_count_d = expect_count_d + 1'b1;
+          end
         end
         burst_count = expect_count_d;
         burst_valid = expect_count_d != '0;
@@ -263,10 +273,9 @@ module pnj_alloc_release
                 low_d.size = ret_value;
               end
               low_d.start = addr_q - low_d.size;
-              // a large neighbour is taken only into the gap
               if ((low_d.kind == SideBlock) && ((low_d.size > addr_q) || taint_i[list_of(
                       low_d.size
-                  )] || ((low_d.size > ptr_t'(MaxBlock)) && (block_end != bottom_i)))) begin
+                  )])) begin
                 low_d.kind = SideNone;
               end
             end
@@ -280,17 +289,14 @@ module pnj_alloc_release
                 high_d.kind = SideBlock;
                 high_d.size = ptr_t'(ret_size);
                 high_d.next = ret_value;
+              end else if (ret_ok_i && (ret_size == LargeMark) && (ret_value > ptr_t'(MaxBlock))) begin
+                high_d.kind = SideBlock;
+                high_d.size = ret_value;
               end
               if ((high_d.kind == SideBlock) &&
                   ((high_d.size > bottom_i - block_end) || taint_i[list_of(
                       high_d.size
                   )])) begin
-                high_d.kind = SideNone;
-              end
-              // past 64 words only the lower neighbour merges, so that a push onto the large
-              // list follows one unlink
-              if ((low_q.kind != SideNone) && (high_d.kind != SideNone) &&
-                  (low_q.size + ptr_t'(size_q) + high_d.size > ptr_t'(MaxBlock))) begin
                 high_d.kind = SideNone;
               end
             end
@@ -313,11 +319,21 @@ module pnj_alloc_release
               low_d.prev = ret_value;
             end
             ReadHighLast: begin
-              if (!ret_ok_i || (ret_size != SizeWidth'(high_q.size))) begin
+              if (!ret_ok_i || (ret_size != size_field(
+                      high_q.size
+                  )) || ((high_q.size > ptr_t'(MaxBlock)) && (ret_value != high_q.size))) begin
                 high_d.kind = SideNone;
-              end else begin
+              end else if (high_q.size <= ptr_t'(MaxBlock)) begin
                 high_d.prev = ret_value;
               end
+            end
+            ReadHighNext: begin
+              if (!ret_ok_i || (ret_size != LargeMark)) high_d.kind = SideNone;
+              high_d.next = ret_value;
+            end
+            ReadHighPrev: begin
+              if (!ret_ok_i || (ret_size != LargeMark)) high_d.kind = SideNone;
+              high_d.prev = ret_value;
             end
             default: ;
           endcase
@@ -441,9 +457,5 @@ module pnj_alloc_release
   `PNJ_ASSERT(middle_has_prev_a,
               unlink_valid_o && (unlink_kind_o == UnlinkMiddle) |-> (side.prev != NullLink))
   `PNJ_ASSERT(released_below_bottom_a, (state_q == StProbe) |-> (block_end <= bottom_i))
-  `PNJ_ASSERT(high_not_large_a, (high_q.kind == SideBlock) |-> (high_q.size <= ptr_t'(MaxBlock)))
-  `PNJ_ASSERT(
-      large_push_one_unlink_a,
-      (state_q == StPlace) && (merged_size > ptr_t'(MaxBlock)) && (merged_end != bottom_i) |-> (low_q.kind == SideNone) || (high_q.kind == SideNone))
 
 endmodule
