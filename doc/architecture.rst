@@ -915,13 +915,11 @@ than 64 words left                 and its new last word), 3 with a
 split of the large head, 64 words  5 (two refill reads, the rest's two
 or fewer left                      tags and its push), 6 with a fragment
                                    word
+release that merges onto the       up to 13 (each large neighbour needs two
+large list                         more reads, and the push four tags
+                                   instead of two); 15 in the one-bank
+                                   member RAM
 ================================== =======================================
-
-A release that merges onto the large list takes one neighbour only, so it
-needs two neighbour reads, one far-end read, two unlink writes and five push
-writes (four tags and the previous link of the old head). That is 10 ops, one
-fewer than a release that merges two neighbours of the size lists, and it
-stays within the same bound.
 
 With ``c`` the new single words below the changed node (at most 15, an IPv6
 /127 below a depth-1 node) and a parent holding ``n_c`` compact and ``n_w``
@@ -974,19 +972,21 @@ run reports the measured figure, and the case ``slots_worst_shape`` of the
 top-level testbench builds this shape.
 
 A split that leaves more than 64 words of the large head in place costs fewer
-slots than a split of a size-list block and needs no refill, and a release
-onto the large list costs no more ops than one onto a size list. A split that
-pops the large head costs 5 slots, 6 with a fragment word, and its two refill
-reads go out alone. When all three splits of the worst route update pop a
-large head with a fragment word, the update costs 90 + 16 + 3 x 6 + 19 - 11 =
-132 slots, over the 128 of the interface, and an IPv4 update of the same shape
-75 + 1 + 3 x 6 + 19 = 113.
+slots than a split of a size-list block and needs no refill. A split that pops
+the large head costs 5 slots, 6 with a fragment word, and its two refill reads
+go out alone. A release that merges onto the large list costs up to 13. When
+all three splits of the worst route update pop a large head with a fragment
+word and both of its multi-word releases merge large neighbours onto the large
+list, the update costs 90 + 16 + 3 x 6 + 13 + 13 + 1 - 11 = 140 slots, over
+the 128 of the interface, and an IPv4 update of the same shape 75 + 1 + 3 x 6
++ 27 = 121.
 
 Host updates use at most 71 slots (see `Host table`_). An ECMP write of ``m``
 members uses ``ceil(m/2)`` member words, one group read, the commit, one
 allocation and one release. With 64 members that is 46 slots when the
-allocation is a pop, 49 when it splits a size-list block and 50 when it pops
-the large head of the one-bank member RAM.
+allocation is a pop and the release merges size-list blocks only, and up to 54
+when the allocation pops the large head of the one-bank member RAM and the
+release merges large neighbours onto the large list.
 
 Allocator
 ---------
@@ -1052,13 +1052,7 @@ merged block of more than 64 words goes on the large list. A block that ends
 at the multi-word bump pointer has no upper neighbour, and the word above it
 is never read. It returns to the gap, merged with any free lower neighbour,
 whatever its size, except a neighbour that the parity rules below leave
-alone.
-
-Every other release leaves a neighbour of the large list alone, and when its
-two free neighbours together with the block would pass 64 words it merges the
-lower one only. A release therefore never unlinks more than one block to push
-onto the large list. A release in the single region pushes the word on the
-single list.
+alone. A release in the single region pushes the word on the single list.
 
 Two rules keep a block from being handed out twice:
 

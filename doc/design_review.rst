@@ -271,13 +271,14 @@ otherwise.
        the member RAM), so the worst route update can pass 128 slots and an
        ECMP write can take 52.
      - medium
-     - A release that merges onto the large list takes one neighbour only,
-       and a large neighbour merges only into the gap. The large head is
-       split from its high end and keeps its place and links while more than
-       64 words remain (2 writes, 3 with a fragment word). A split that pops
-       the head still costs one read more than a size-list split, which
-       brings the worst route update to 128 at most. The 46 of an ECMP write
-       holds only when its allocation is a pop, as before the change.
+     - Partly fixed. The large head is split from its high end and keeps its
+       place and links while more than 64 words remain (2 writes, 3 with a
+       fragment word). Releases are not changed. A rule that merged one
+       neighbour only past 64 words, and a large neighbour only into the gap,
+       was tried and dropped, because the free space it left unmerged made
+       wide S1 refuse a raise at 8.8% to 16.0% occupancy in three seeds of
+       ``tb/alloc_fill``. The architecture and the interface give the worst
+       counts, and the README lists them.
      - ``unit/alloc`` (large list case); ``tb/slots_worst_shape`` and
        ``tb/ecmp_write_slots`` build size-list shapes only
    * - DR-31
@@ -338,14 +339,15 @@ otherwise.
      - Not fixed. A rule that kept route updates from popping the large head
        held the bound, but the allocator testbench then refused 64 words in
        compact S1 with 442 of 2,048 words in use, beside large blocks too
-       short to split in place. The architecture and the interface give 132
-       and 113, and the README lists the case.
+       short to split in place. With the releases of DR-30 the architecture
+       and the interface give 140 and 121, and the README lists the case.
      - none; ``tb/slots_worst_shape`` builds size-list shapes only
    * - DR-38
      - The interface still gave 122, 104 and 46 as the derived worst cases.
      - medium
-     - The interface gives 132 and 113 for updates whose splits pop the large
-       head, and 50 for an ECMP write whose allocation splits a block.
+     - The interface gives 140 and 121 for updates whose splits pop the large
+       head and whose releases merge onto the large list, and 54 for such an
+       ECMP write.
      - none needed
    * - DR-39
      - A release into the gap merged its lower neighbour whatever its size, so

@@ -738,13 +738,14 @@ Command               Maintenance slots, worst case (derived)
 ===================== ===================================================
 route add or delete   122 (an IPv6 /127 added below a depth-1 node whose
                       parent holds 64 children); 104 for any IPv4 update.
-                      132 and 113 when each split of the shape pops the
-                      head of the allocator's large list
+                      140 and 121 when each split of the shape pops the
+                      head of the allocator's large list and its releases
+                      merge onto that list
 host add or delete    71 (an add that moves four keys), in at most
                       ``86 + 5R`` cycles when each read returns ``R``
                       cycles after it is issued, ``R`` up to 12
-ECMP write            46 for 64 members, 50 when the allocation splits a
-                      free block
+ECMP write            46 for 64 members, 54 when the allocation pops the
+                      large list's head and the release merges onto it
 ACL write             17,631 (17,311 except for the first write after reset)
 ACL delete            17,294
 ===================== ===================================================

@@ -138,8 +138,8 @@ next-hop       member choice against the C hash, empty and unwritten groups,
                backpressure, ``mretire_o`` order
 allocator      pops and refills, bump pointers, splits and one-word
                remainders, release with every neighbour combination, merges
-               onto the large list with one neighbour, splits of the large
-               head in place, with a fragment word above and to a size list,
+               onto the large list, splits of the large head in place, with a
+               fragment word above and to a size list,
                release hold and allocation hold, the reserve from the
                high-water mark and a raise of it from a list, a delete after
                a refused raise, two deletes back to back after an ordinary
@@ -570,11 +570,9 @@ The sizes and environments are:
   [12,17] on the large list (first on the four-word list, then merged with
   [16,17]) and word 31 on the single list, with the gap at [26,29]. It ends
   in cycle 257 with the allocator idle. ``alloc/release`` then frees [2,3]
-  and [10,11], which have list blocks on both sides. Each merges with its
-  lower neighbour only, [2,3] because both neighbours and the block would
-  pass four words and [10,11] because [12,17] is on the large list. The run
-  ends in cycle 278, once the first of the two releases has unlinked its
-  lower neighbour. From there on every input is free for 14 cycles.
+  and [10,11], which merge with list blocks on both sides, and ends in cycle
+  278, once the first of the two releases has unlinked its lower neighbour.
+  From there on every input is free for 14 cycles.
 
 No two reorder entries hold one sequence number because ``sched/credit``
 keeps the slots out within the four entries with consecutive sequence
@@ -601,8 +599,8 @@ it.
 The cases that the free cycles reach were found by random simulation of the
 harness, 3,000 runs per task, each with the fixed start followed by random
 inputs for 14 cycles. The table gives the number of runs in which each case
-was seen. It was measured before releases merged one neighbour only past the
-largest block, and was not measured again.
+was seen. It was measured before the split of the large head moved to its high
+end, and was not measured again.
 
 ========================================== =============== =================
 Case in the free cycles                    ``alloc/lists`` ``alloc/release``
@@ -689,8 +687,7 @@ Cover points
 * copy at every rank, with insert and with delete, in node and result RAMs
 * result copy with every half-word source
 * allocation from list, bump and split, each size class
-* release merging below, above, both, and onto the large list with one
-  neighbour
+* release merging below, above, both, and onto the large list
 * one-word remainder absorbed by a release
 * release held by a build, allocation held by a release
 * reserve used by a delete

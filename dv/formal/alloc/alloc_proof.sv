@@ -243,8 +243,7 @@ module alloc_proof
   // [21,23] on the three-word list (a pair and the lead word below it, so its head is odd), word
   // 31 on the single list and [12,17] on the large list (first on the four-word list, then merged
   // with [16,17]), all between live blocks. With RELEASE it goes on to free [2,3] and [10,11],
-  // which have list blocks on both sides and merge with the lower one, and stops once the first
-  // release unlinks.
+  // which merge with list blocks on both sides, and stops once the first release unlinks.
 `ifdef RELEASE
   localparam bit Release = 1'b1;
 `else

@@ -387,11 +387,12 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   allocator refuses every other request in that memory until the reserve is held again, so the blocks
   that deletes free stay for the next delete. The limit was the same with the fixed reserve, after as
   many such deletes as fit in it.
-- The derived slot bounds leave little room once the large list (blocks merged past 64 words) is
-  split. A split that pops the large head costs one read more than a split of a size-list block, which
-  brings the worst route update to 128 at most, the limit itself. The 46 of an ECMP write holds only when
-  its allocation is a pop: a split adds 3 slots, or 5 when it pops the large head. No case builds these
-  shapes, and the measured maxima stay at 94 and 38.
+- The derived slot bounds do not hold once the large list (blocks merged past 64 words) is used. A
+  split that pops the large head costs 5 slots, or 6 with a fragment word, and a release that merges
+  onto the large list up to 13 (15 in the member RAM). With every split and release of the worst route
+  update on the large list it comes to 140 slots, over the limit of 128, and an ECMP write of 64 members
+  to 54. A split that leaves more than 64 words of the large head in place costs less than a split of a
+  size-list block. No case builds these shapes, and the measured maxima stay at 94 and 38.
 - The whole block misses 575 MHz by 28.5 ps by the layout estimate, on the S1 wide RAM read path and
   in the allocator. Both paths met in the run before the removals of this version (by 12.0 ps and
   7.1 ps) with the same logic, so the margin of the block is smaller than the change that a small edit
