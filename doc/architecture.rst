@@ -1155,6 +1155,29 @@ Sizes are in words. A block that starts on the odd bank holds one word less
 of a multi-word request, given as "even". The rule above would have held 33
 to 36 words of reserve.
 
+With the rule above, the same seeds gave the first NO_MEMORY in compact S2 as
+below (reserve ``h + 2``). Seed 4 misses the 85% target. Its gap had been
+drawn one word below the reserve by a delete, and the only free block that
+held the reserve, 60 words long, would have kept 32 words after the split,
+fewer than the 35 that a listed block needs. In seeds 3 and 6 deletes had
+drawn the gap below the reserve and no free block held it, so every ordinary
+request was refused. In seeds 1, 2 and 5 the request was longer than every
+free block below the gap, and the gap held less than the request and the
+reserve together.
+
+==== ========= ======= ===== === ============= ====== ========== =======
+Seed Occupancy Request Free  Gap Largest free  Blocks High-water Reserve
+                       words     block below   below  mark
+                                 the gap       gap
+==== ========= ======= ===== === ============= ====== ========== =======
+1    87.3%     21      260   34  16            59     31         33
+2    87.1%     25      265   35  22            54     31         33
+3    87.8%     24      249   9   27 (26 even)  53     33         35
+4    84.8%     28      311   33  60            58     32         34
+5    86.9%     20      268   41  19 (18 even)  58     34         36
+6    86.4%     4       279   9   30            55     31         33
+==== ========= ======= ===== === ============= ====== ========== =======
+
 A list link that reads back with bad parity ends its list. The blocks after
 it are added to ``LOST_WORDS``, the list is marked broken until reset, and no
 release merges with a free neighbour of a broken list's size. The request is
