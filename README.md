@@ -118,13 +118,13 @@ layout-estimate slack at the ASAP7 slow corner.
 | Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 58 (also over 200,000 cycles) | `make figures`, `make figures-full` (rate_share) |
 | Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 62 (also over 200,000 cycles) | `make figures`, `make figures-full` (latency, rate_burst) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 (40 under the burst) | `make figures-full` (rate_share, rate_burst) |
-| Maintenance slots of the worst route update shape (122 derived) | at most 128 | 94 | `make figures` (slots_worst_shape) |
+| Maintenance slots of the worst route update shape (122 derived with size-list blocks, 140 with the large list) | at most 128 | 94 | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
 | Cycles to load the random rules of tb/acl_random_scan | none set | 630,948 for 256 rules; 2,576,392 for 1,024 rules (539 s in Verilator, 538 s CPU) | `make test`, `make test-long` (tb/acl_random_scan) |
-| Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 84.5% to 87.3% (seed 5 missed at 84.5%) | `make figures` (alloc_fill) |
+| Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 84.8% to 87.8% (seed 4 missed at 84.8%) | `make figures` (alloc_fill) |
 | Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 95.3% to 96.1% | `make alloc-fill` |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=memstats_concentrated_random_step` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
@@ -369,11 +369,14 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
 ## Known issues
 
 - Under insert and delete churn in the reduced configuration the first NO_MEMORY, always in compact
-  S2, came at 87.3%, 87.1%, 86.1%, 85.6%, 84.5% and 86.6% occupancy with seeds 1 to 6 of
-  `tb/alloc_fill`. Seed 5 misses the 85% target, on the growth of an array to 27 words with 280 words
-  free, most of them in blocks of 1 to 25 words and 38 in the gap, where the reserve held 36. With the
+  S2, came at 87.3%, 87.1%, 87.8%, 84.8%, 86.9% and 86.4% occupancy with seeds 1 to 6 of
+  `tb/alloc_fill` in the simulator of `make figures`. Seed 4 misses the 85% target, on the growth of an
+  array to 28 words with 311 words free: 33 in the gap, where the reserve held 34 after a delete had
+  drawn it, and 278 below it in 58 blocks, most of 1 to 27 words. The one block that held the reserve
+  (60 words) would have kept 32 words after the split, fewer than the 35 a listed block needs. With the
   fixed reserve of 64 words that the allocator had before, the same seeds gave 84.9%, 85.7%, 89.9%,
-  84.7%, 84.4% and 86.3% (the architecture gives the free space at each of those failures).
+  84.7%, 84.4% and 86.3%, and with the first version of the rule from the high-water mark 87.3%,
+  87.1%, 86.1%, 85.6%, 84.5% and 86.6% (the architecture gives the free space at each failure).
 - The shipped figure is measured on the allocator alone, not through the command port, because a
   top-level fill of a shipped memory would take days of simulation. `make alloc-fill` runs the
   allocator's unit testbench in the shipped configuration on compact S2, the memory that fails first
