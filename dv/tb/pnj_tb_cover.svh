@@ -89,7 +89,13 @@
         "acl_rules": list = '{"status_IN_USE"};
         "acl_parity_rollback": list = '{"status_PARITY", "acl_parity_in_undo"};
         "latency", "rate_share", "rate_burst", "rate_share_full", "rate_burst_full": list = '{"recirculated_lookup"};
-        "reset_mid_traffic": list = '{"reset_in_traffic"};
+        "reset_mid_traffic", "reset_first_cycle", "apb_held_reset": list = '{"reset_in_traffic"};
+        "envelope_edges", "lookup_latency": list = '{"recirculated_lookup"};
+        "recirc_backpressure":
+          list = '{"recirculated_lookup", "rsp_backpressure", "req_stall", "lookups_outstanding_152"};
+        "port_handshake", "valid_withdraw": list = '{"rsp_backpressure", "cpl_backpressure", "req_stall"};
+        "lookup_parity_pass2": list = '{"recirculated_lookup"};
+        "hash_seed_timing": list = '{"rsp_backpressure", "lookups_outstanding_152"};
         "ecmp_rewrite_inflight": list = '{"ecmp_inflight_old", "ecmp_inflight_new", "ecmp_mix_visible"};
         "ecmp_route_before_group": list = '{"ecmp_unwritten_miss", "ecmp_hit_after_write"};
         "ecmp_member_exhaustion": list = '{"status_NO_MEMORY", "ecmp_write_after_no_memory"};
@@ -110,6 +116,16 @@
         "update_parity_walk": list = '{"update_parity_vrf", "update_parity_root", "update_parity_result"};
         "lookup_parity_acl": list = '{"lookup_parity_acl"};
         "acl_parity_late": list = '{"status_PARITY", "update_parity_acl"};
+        "cmd_prefix_train", "cmd_covering_train", "cmd_host_trie_train":
+          list = '{"ordered_in_flight", "commit_between_lookups", "status_NOT_FOUND"};
+        "cmd_no_memory_train": list = '{"ordered_in_flight", "status_NO_MEMORY"};
+        "cmd_acl_class_train": list = '{"ordered_in_flight", "status_IN_USE", "status_NOT_FOUND"};
+        "cmd_failed_unchanged": begin
+          for (int reason = 1; reason <= 8; reason++) list.push_back($sformatf("malformed_reason_%0d", reason));
+          list.push_back("status_NOT_FOUND");
+          list.push_back("status_IN_USE");
+          list.push_back("cpl_backpressure");
+        end
         "reset_random_point_tables":
           list = '{"reset_in_traffic", "reset_during_ecmp_write", "reset_during_acl_write", "reset_during_acl_delete"};
         default: ;
