@@ -142,7 +142,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of the ACL rule updater at 575 MHz | 0 or more | +65.8 ps | `make build/synth/pnj_update_acl.log` |
 | Setup slack of the ACL classifier and matcher (`pnj_acl`) at 575 MHz | 0 or more | +61.3 ps | `make build/synth/pnj_acl.log` |
 | Setup slack of the ECMP group updater at 575 MHz | 0 or more | +19.3 ps | `make build/synth/pnj_update_ecmp.log` |
-| Setup slack of the allocator (full size) at 575 MHz | 0 or more | +8.7 ps | `make build/synth/pnj_alloc.log` |
+| Setup slack of the allocator (full size) at 575 MHz | 0 or more | +15.0 ps | `make build/synth/pnj_alloc.log` |
 
 The memory-per-prefix line of every one of the nine IPv4 cases and of the IPv6 cases is printed by the
 same run, at 200 prefixes each. `make figures-full FULL_COUNT=4096` gives the nine IPv4 cases at 4,096
@@ -459,7 +459,7 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   split it gave no answer within its budget, so only the tests show these two unchanged from the single
   modules. Their netlists are now proven equal to their own RTL (see Gate level and equivalence), which
   shows synthesis right but says nothing of the split.
-- The allocator meets 575 MHz by only 8.7 ps when synthesized alone, on the path from the request
+- The allocator meets 575 MHz by only 15.0 ps when synthesized alone, on the path from the request
   size through the plan of every memory. The same logic before the split missed by 24.9 ps on that
   path.
 - CI must end within 120 minutes on two cores, and aims at 30 minutes and at most 200 CPU minutes on
