@@ -320,7 +320,7 @@ otherwise.
      - A listed block holds the reserve only with a word more than the
        reserve in a wide or compact RAM, and with at least the reserve in the
        result and member RAMs.
-     - ``unit/alloc`` (random churn); no directed case
+     - ``unit/alloc`` (listed block too short to hold the reserve)
    * - DR-36
      - A large block of two words over the high-water mark that starts on the
        odd bank counted as holding the reserve, but a delete's split of it

@@ -151,7 +151,8 @@ allocator      pops and refills, bump pointers, splits and one-word
                high-water mark and a raise of it from a list, a delete after
                a refused raise, two deletes back to back after an ordinary
                request was refused, a result array rebuilt at its own size at
-               an odd bump pointer, broken lists and LOST_WORDS, OCCUPANCY;
+               an odd bump pointer, a listed block too short to hold the
+               reserve, broken lists and LOST_WORDS, OCCUPANCY;
                random churn against a bitmap of owned words, with no word
                owned twice
 scheduler and  priority, admission from the port, owed idle slots, merge

@@ -1127,6 +1127,49 @@ module tb #(
     check_occupancy("raise case");
   endtask
 
+  // directed: a listed block of two words over the high-water mark does not hold the reserve in a
+  // node RAM, because a delete's array at an odd start and its single word need three. With a
+  // mark of 12 and the gap drawn to 3 by a delete, a 14-word block is all that is left, so an
+  // ordinary request for a listed 2-word block is refused
+  task automatic case_short_holder();
+    int first;
+    $display("case: listed block too short to hold the reserve");
+    first = blocks.size();
+    start_command();
+    expect_block("holder case, array a", 16, 12, 1'b1, 0);
+    expect_block("holder case, block g", 16, 2, 1'b1, 12);
+    expect_block("holder case, block p", 16, 6, 1'b1, 14);
+    expect_block("holder case, block q", 16, 8, 1'b1, 20);
+    expect_block("holder case, block r", 16, 2, 1'b1, 28);
+    expect_block("holder case, block s", 16, 2, 1'b1, 30);
+    expect_block("holder case, block t", 16, 2, 1'b1, 32);
+    build_all();
+    commit(3);
+    wait_idle();
+    fill_with(16, 2);
+    if (gap_of(16) != 14)
+      fail($sformatf("holder case: compact S6 gap %0d after the fill, expected 14", gap_of(16)));
+    start_command();
+    free_block(first);
+    expect_block("holder case, delete out of the gap", 16, 11, 1'b1, -1);
+    build_all();
+    commit(3);
+    wait_idle();
+    start_command();
+    free_block(first + 2);
+    free_block(first + 3);
+    free_block(first + 5);
+    commit(3);
+    wait_idle();
+    if (u_dut.gen_class[16].u_class.count_q[13] != 1 || u_dut.gen_class[16].u_class.count_q[1] != 1)
+      fail("holder case: the 14-word and 2-word blocks are not listed");
+    start_command();
+    expect_block("holder case, ordinary request", 16, 2, 1'b0, -1);
+    abort();
+    wait_idle();
+    check_occupancy("holder case");
+  endtask
+
   // every live block of a memory freed from the top down, so that each release returns to the gap
   task automatic empty_memory(input int unsigned m);
     int list[$];
@@ -1474,6 +1517,7 @@ module tb #(
       case_large();
       case_raise_then_delete();
       case_equal_rebuild();
+      case_short_holder();
       case_deletes_back_to_back();
       reset_in_traffic();
       latency_span  = 40;
