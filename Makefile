@@ -119,9 +119,9 @@ else echo "FAIL $(1) $(2) seed $(3) in $$time: exit $$rc, last line '$$last', se
 endef
 
 # make passes over a run whose build is still going and starts every other ready job first, so the
-# slowest runs of the team simulator fill the first builds and the rest waits for both. The ACL
-# updater's unit build alone takes several minutes to elaborate, and without these runs beside it
-# most cores would stand idle.
+# slowest runs of the team simulator fill the first builds and the rest waits for both. The two
+# top-level builds take several minutes each, and without these runs beside them most cores would
+# stand idle.
 test: $(foreach test,$(LONG_FIRST),$(filter %/$(call test_folder,$(test))/verilator/build.status,$(BUILD_STATUS))) \
   $(filter $(foreach test,$(LONG_FIRST),%/$(test)/$(SIM_NAME).status),$(TEST_STATUS)) .WAIT \
   $(filter $(foreach test,$(LONG_FIRST),%/$(test)/verilator.status),$(TEST_STATUS)) $(BUILD_STATUS) $(TEST_STATUS)
