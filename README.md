@@ -444,9 +444,19 @@ routed next-hop resolver was laid out from the RTL before its member RAM became 
   times`: lint took 0.9 CPU minutes, elab 0.1, the seven proofs 3.1 and the 64 mutation rows 12.0 (with
   two jobs, before the mutant fixes below). The Verilator builds of the top-level testbench took 9.7 to
   12.7 CPU minutes with coverage and 7.5 to 11.6 at full size, and most unit builds about half a minute.
-  The build of the ACL updater's unit testbench took 22.8 CPU minutes, the most of any job. Verilator
-  spends 8 of them converting that testbench into 64 MB of C++, and the rest goes into compiling it,
-  while the updater alone elaborates in about a second. A whole `.ci/run` with eight jobs on a fresh
+  The build of the ACL updater's unit testbench took 22.8 CPU minutes, the most of any job, because
+  Verilator copies the tasks and functions of a module into every call (the clock step 164 times, the
+  lookup model 328 times), which made 67 MB of C++ of that testbench. Its model and stimulus are now a
+  class, whose methods stay calls, and its C++ is 12.5 MB. Measured with two build jobs on the same
+  eight-core machine at a load average of about 20, the build took 17.3 CPU minutes before this change,
+  7.2 of them in Verilator itself, and 1.4 after it, 5 s of them in Verilator. The seed-1 run took 34 s
+  of CPU time both times. Both simulators print the same counts and figures as before for their seeds,
+  and mutation row 57, the one that names this test, is killed by the same first error. At that load the
+  next largest unit builds took 2.6 CPU minutes (`unit/update_trie`, whose 14 MB of C++ Verilator writes
+  in 10 s, so the same change would gain little) and 1.1 to 1.4 (`unit/alloc`, `unit/vrf_result`,
+  `unit/host_table`). The two top-level builds were not changed. Of the 52 MB of C++ of the coverage
+  build, 46 MB is the top module, into which the design, its coverage counters and the backdoor are
+  inlined, and the test classes (5 MB) already stay calls. A whole `.ci/run` with eight jobs on a fresh
   clone was stopped from outside after 64 minutes, before the top-level runs had started, so the totals
   of `make test` and of the run are still to be measured.
 - Four mutation rows counted as killed in earlier runs killed nothing. The team simulator refuses to
