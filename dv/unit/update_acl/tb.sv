@@ -259,7 +259,7 @@ module tb;
   end
 
   // the model and stimulus are a class because Verilator copies a module's tasks into every caller,
-  // which turned this testbench into some 64 MB of C++
+  // which turned this testbench into some 67 MB of C++
   class acl_bench;
     // state of the bench
     rule_t rules[NumRules];
