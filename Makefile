@@ -35,8 +35,8 @@ has_top = $(filter rtl/pnj_lpm.sv,$(call list_files,$(1)))
 list_tops = $(if $(call has_top,$(1)),pnj_lpm,$(call list_modules,$(call list_files,$(1))))
 macro_tops = $(if $(call has_top,rtl/lpm.f),pnj_lpm,pnj_ram_sp pnj_rf_1r1w)
 
-.PHONY: all check-tools lint test test-long elab formal model mutants figures figures-full host-fill coverage times \
-  synth-stage synth-units synth pnr gate equiv equiv-synth FORCE
+.PHONY: all check-tools lint test test-long elab formal model mutants figures figures-full host-fill alloc-fill \
+  coverage times synth-stage synth-units synth pnr gate equiv equiv-synth FORCE
 all: lint test elab
 
 check-tools:
@@ -119,9 +119,9 @@ else echo "FAIL $(1) $(2) seed $(3) in $$time: exit $$rc, last line '$$last', se
 endef
 
 # make passes over a run whose build is still going and starts every other ready job first, so the
-# slowest runs of the team simulator fill the first builds and the rest waits for both. The ACL
-# updater's unit build alone takes several minutes to elaborate, and without these runs beside it
-# most cores would stand idle.
+# slowest runs of the team simulator fill the first builds and the rest waits for both. The two
+# top-level builds take several minutes each, and without these runs beside them most cores would
+# stand idle.
 test: $(foreach test,$(LONG_FIRST),$(filter %/$(call test_folder,$(test))/verilator/build.status,$(BUILD_STATUS))) \
   $(filter $(foreach test,$(LONG_FIRST),%/$(test)/$(SIM_NAME).status),$(TEST_STATUS)) .WAIT \
   $(filter $(foreach test,$(LONG_FIRST),%/$(test)/verilator.status),$(TEST_STATUS)) $(BUILD_STATUS) $(TEST_STATUS)
@@ -189,13 +189,21 @@ $(BUILD)/test/%.run: $$(call run_build,$$*) FORCE
 	  echo "FAIL $(call run_case,$*) verilator seed $(call run_seed,$*): build failed, see $(<D)/build.log"; \
 	fi > $@
 
-# measured figures: the measurement cases of the top-level testbench, one seed, FIGURE lines collected
+# measured figures: the measurement cases of the top-level testbench, one seed (alloc_fill six),
+# FIGURE lines collected
 FIGURE_CASES := latency rate_share rate_burst memstats alloc_fill ecmp_groups slots_worst_shape
+FIGURE_ALLOC_SEEDS := 1 2 3 4 5 6
+figure_logs = $(if $(filter alloc_fill,$(1)),$(foreach seed,$(FIGURE_ALLOC_SEEDS),\
+  $(BUILD)/test/tb/$(1)/$(SIM_NAME)-$(seed).log),$(BUILD)/test/tb/$(1)/$(SIM_NAME)-1.log)
 figures: SEEDS = 1
-figures: $(foreach case,$(FIGURE_CASES),$(BUILD)/test/tb/$(case)/$(SIM_NAME).status)
+figures: $(foreach case,$(filter-out alloc_fill,$(FIGURE_CASES)),$(BUILD)/test/tb/$(case)/$(SIM_NAME).status) \
+  $(BUILD)/test/tb/alloc_fill/figures.status
 	@cat $^
-	@grep -h '^FIGURE' $(foreach case,$(FIGURE_CASES),$(BUILD)/test/tb/$(case)/$(SIM_NAME)-1.log) \
-	  | tee $(BUILD)/figures.txt
+	@grep -h '^FIGURE' $(foreach case,$(FIGURE_CASES),$(call figure_logs,$(case))) | tee $(BUILD)/figures.txt
+
+$(BUILD)/test/tb/alloc_fill/figures.status: $(foreach seed,$(FIGURE_ALLOC_SEEDS),\
+  $(BUILD)/test/tb/alloc_fill/$(SIM_NAME)-$(seed).run)
+	@cat $^ > $@
 
 # long runs outside CI: both rate runs over 200,000 cycles in the test configuration, memory per
 # prefix of the nine IPv4 cases and the IPv6 case, and capacity cases A and B, all loaded through the
@@ -260,6 +268,21 @@ host-fill: $(foreach case,$(HOST_FILL_CASES),$(BUILD)/test/$(case)/$(SIM_NAME).s
 	@grep -h '^FIGURE' $(foreach case,$(HOST_FILL_CASES),$(foreach seed,$(HOST_FILL_SEEDS),\
 	  $(BUILD)/test/$(case)/$(SIM_NAME)-$(seed).log)) | tee $(BUILD)/host_fill.txt
 	@! grep -q '^FAIL' $^
+
+# allocator fill at the shipped depth of compact S2, outside CI: the allocator testbench churns the
+# memory to its first refusal with the sizes that tb/alloc_fill printed for it
+ALLOC_FILL_SEEDS ?= 1 2 3 4
+ALLOC_FILL_MEMORY ?= 12
+alloc-fill: $(foreach seed,$(ALLOC_FILL_SEEDS),$(BUILD)/test/alloc-fill/$(SIM_NAME)-$(seed).run)
+	@cat $^ | tee $(BUILD)/test/alloc-fill/$(SIM_NAME).status
+	@grep -h '^FIGURE' $(foreach seed,$(ALLOC_FILL_SEEDS),$(BUILD)/test/alloc-fill/$(SIM_NAME)-$(seed).log) \
+	  | tee $(BUILD)/alloc_fill.txt
+	@! grep -q '^FAIL' $^
+
+$(BUILD)/test/alloc-fill/$(SIM_NAME)-%.run: FORCE
+	@mkdir -p $(@D)
+	@$(call run_one,alloc-fill,$(SIM_NAME),$*,$(call SIM_RUN,dv/unit/alloc/tb.f,,$*,$(call \
+	  random_start,unit/alloc)) $(call SIM_PARAM,Reduced,0) +fill=$(ALLOC_FILL_MEMORY)) > $@
 
 # line and branch coverage of rtl/ by the Verilator runs of the top-level cases, waivers matched by
 # file and line text, and the cover points of the test plan summed over the same runs

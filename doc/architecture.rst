@@ -909,6 +909,16 @@ release of a one-word block        1
 release of a multi-word block      up to 9 (two neighbour reads, two far-end
                                    reads paired with the two tag writes,
                                    four unlink writes, one push write)
+split of the large head, more      2 (the rest's length in its first word
+than 64 words left                 and its new last word), 3 with a
+                                   fragment word; no refill
+split of the large head, 64 words  5 (two refill reads, the rest's two
+or fewer left                      tags and its push), 6 with a fragment
+                                   word
+release that merges onto the       up to 13 (each large neighbour needs two
+large list                         more reads, and the push four tags
+                                   instead of two); 15 in the one-bank
+                                   member RAM
 ================================== =======================================
 
 With ``c`` the new single words below the changed node (at most 15, an IPv6
@@ -956,12 +966,27 @@ singles of depths 3 to 7 and 13 to 17). The other 12 reads are still held when
 the build starts, and the 16 write-only slots of the build (the 15 singles and
 the result word) carry them, because one of the two offered reads is always
 in a memory other than the write's. The worst route update therefore costs 122
-slots. Every IPv4 update costs at most 104, the same shape with no singles.
-``MAX_UPDATE_SLOTS`` in the target run reports the measured figure, and the
-case ``slots_worst_shape`` of the top-level testbench builds this shape.
+slots when its splits take blocks of the size lists. Every IPv4 update costs
+at most 104, the same shape with no singles. ``MAX_UPDATE_SLOTS`` in the target
+run reports the measured figure, and the case ``slots_worst_shape`` of the
+top-level testbench builds this shape.
 
-Host updates use at most 71 slots (see `Host table`_). An ECMP write of ``m`` members uses ``ceil(m/2)`` member words, one
-group read, the commit, one allocation and one release, at most 46 slots.
+A split that leaves more than 64 words of the large head in place costs fewer
+slots than a split of a size-list block and needs no refill. A split that pops
+the large head costs 5 slots, 6 with a fragment word, and its two refill reads
+go out alone. A release that merges onto the large list costs up to 13. When
+all three splits of the worst route update pop a large head with a fragment
+word and both of its multi-word releases merge large neighbours onto the large
+list, the update costs 90 + 16 + 3 x 6 + 13 + 13 + 1 - 11 = 140 slots, over
+the 128 of the interface, and an IPv4 update of the same shape 75 + 1 + 3 x 6
++ 27 = 121.
+
+Host updates use at most 71 slots (see `Host table`_). An ECMP write of ``m``
+members uses ``ceil(m/2)`` member words, one group read, the commit, one
+allocation and one release. With 64 members that is 46 slots when the
+allocation is a pop and the release merges size-list blocks only, and up to 54
+when the allocation pops the large head of the one-bank member RAM and the
+release merges large neighbours onto the large list.
 
 Allocator
 ---------
@@ -975,10 +1000,12 @@ Regions and lists
 
 Multi-word blocks are taken upward from the bottom of the memory by one bump
 pointer, and single words downward from the top by another. A memory is full
-when the two meet. Each size from 2 to 64 has a doubly linked list, and single
-words have a singly linked list. Each list keeps its head and the block after
-it in registers, so a pop completes at once and its read only refills the
-second register. A non-empty flag per list feeds a priority encoder.
+when the two meet. Each size from 2 to 64 has a doubly linked list, blocks of
+more than 64 words share one doubly linked large list, and single words have a
+singly linked list. Each list keeps its head and the block after it in
+registers, so a pop completes at once and its read only refills the second
+register. The large list also keeps the size of its head, so its refill reads
+two words. A non-empty flag per list feeds a priority encoder.
 
 A request takes its own list, then the bump pointer of its region, then the
 smallest larger list, splitting that block. For a single word the larger
@@ -986,15 +1013,21 @@ lists are those of the multi-word region. A privileged request (see
 `Reserve, failure and lost words`_) that would take the bump pointer into the
 reserve tries the larger lists first.
 
-A split gives the request the low end of the block. In a two-bank memory a
-block of two words or more must start on the even bank, and an odd head then
-costs a lead word. The request takes the high end of a listed block instead
+A split of a size-list block gives the request the low end of the block. In a
+two-bank memory a block of two words or more must start on the even bank, and
+an odd head then costs a lead word. The request takes the high end instead
 when that end starts on the even bank and either the head is odd, so no lead
 word is lost, or the request is odd in size, so the remainder keeps the even
-start. Blocks of the large list are split from the low end only. A remainder
-of two words or more goes on its list. A lead word or a one-word remainder
-stays in the multi-word region off every list, marked free with size 1, so
-that the next release beside it absorbs it.
+start. A remainder of two words or more goes on its list. A lead word or a
+one-word remainder stays in the multi-word region off every list, marked free
+with size 1, so that the next release beside it absorbs it.
+
+Only the head of the large list is split, always from its high end. When the
+high end would start on the odd bank, the request moves down one word and the
+word above it stays free as a fragment. While more than 64 words remain, the
+rest stays in place at the head with the same links, and only its length and
+its last word are written. A shorter rest leaves the large list and goes on
+its size list like any remainder, and the large list is refilled.
 
 Free block tags
 ~~~~~~~~~~~~~~~
@@ -1002,9 +1035,11 @@ Free block tags
 A free block of ``s`` words has its free mark set in its first and last words.
 The data bits of the first word hold ``size`` (6:0) and ``next`` (25:7), the
 address of the next block of its list, and the last word holds ``size`` and
-``prev``. A one-word block in the single region holds ``next`` only. The
-all-ones address means none. Every format, result and member words included,
-has room for these 26 bits.
+``prev``. A block of the large list has ``size`` 0 in its first three words
+and its last word. Bits 25:7 hold the block's length in the first and last
+words, ``next`` in the second and ``prev`` in the third. A one-word block in
+the single region holds ``next`` only. The all-ones address means none. Every
+format, result and member words included, has room for these 26 bits.
 
 Release
 ~~~~~~~
@@ -1012,43 +1047,145 @@ Release
 A release in the multi-word region reads the word below the block and the
 word above it. A neighbour whose word has the free mark set and good parity is
 free. The release reads the far end of each free neighbour for its other link,
-unlinks it, and writes the merged block's tags and pushes it on its list. It
-merges only while the merged block stays within 64 words. A release in the
-single region pushes the word on the single list.
+unlinks it, and writes the merged block's tags and pushes it on its list. A
+merged block of more than 64 words goes on the large list. A block that ends
+at the multi-word bump pointer has no upper neighbour, and the word above it
+is never read. It returns to the gap, merged with any free lower neighbour,
+whatever its size, except a neighbour that the parity rules below leave
+alone. A release in the single region pushes the word on the single list.
 
 Two rules keep a block from being handed out twice:
 
 * A block just taken still carries free marks until its build writes land.
   Releases in a memory are therefore held from a command's first allocation
-  in that memory until its commit slot has retired, or its blocks have been
-  relisted after a failure.
+  in that memory until its commit slot has been issued, or its blocks have
+  been relisted after a failure. Every build write of the command is issued
+  before its commit slot and reaches the RAM before any later slot does, so a
+  release started after that reads the build's words. The command's old
+  blocks are released only once the commit slot has retired (see `Commit and
+  deferred free`_).
 * No allocation is made in a memory while a release there is between its
   first read and its last write.
+
+A failed command returns its new blocks newest first, in every memory, so
+that each undo finds its lists as the allocation left them. An undo of a split
+of the large head in place writes the whole length back into the head's first
+and last words, whose links never moved.
 
 Reserve, failure and lost words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each memory holds back a reserve of one command's largest allocation in it:
-65 words in a wide or compact RAM (a 64-word array and one word of the other
-pass), 32 in the result and member RAMs and 1 in the root pool. A request is
-privileged when the command's deferred frees in that memory are at least as
-large as what it takes there, this request included. Any other request must
-leave the reserve free, and takes the bump pointer only while the gap between
-the two bump pointers stays at least the reserve, so the reserve is kept in
-one piece in the gap. A privileged request ignores the reserve, but takes
-words of it only when no list can serve the request.
+Each memory holds back a reserve of one command's largest allocation in it.
+Each memory keeps the size of the largest block it has handed out since reset
+in a register, its high-water mark. A delete builds no array larger than the
+one it replaces (see below), so the reserve is taken from the high-water mark,
+or from the size of the request being served when that is larger (``h``). In
+a two-bank memory the reserve also holds the lead word that an odd bump
+pointer costs.
+
+=================== ========================================= =======
+Memory              Reserve                                   Largest
+=================== ========================================= =======
+wide and compact    ``h + 2``: an array, one word of the      66
+                    other pass and a lead word
+result              ``h + 1``: an array and a lead word       33
+member              ``h``                                     32
+root pool           1                                         1
+=================== ========================================= =======
+
+A request is privileged when the command's deferred frees in that memory are
+at least as large as what it takes there, this request included. Any other
+request must leave the reserve free. It takes the bump pointer only while the
+gap between the two bump pointers stays at least the reserve, and it is served
+from a list only while a free block other than the one it takes holds the
+reserve. The gap holds it when it is at least the reserve. A listed block
+holds it when it has a word more than the reserve in a wide or compact RAM,
+because a block that starts on the odd bank loses a word to the lead of the
+array or to the rest of the other pass's single word, and when it is at least
+the reserve in the result and member RAMs. Of the large list only the head
+counts, because only the head is split, and only once its length has been
+read. What a split leaves of the large head counts by the same rule. A request
+that raises the high-water mark counts only the gap and the large head. While privileged
+requests have drawn the reserve down and no free block holds it, every other
+request in the memory is refused, so the blocks that the deletes free stay for
+the next delete. A privileged request ignores the reserve, but takes words of
+it only when no list can serve the request.
 
 Every allocation of a route delete that keeps wide nodes wide (see
 `Canonical shape`_) is privileged, because each array it builds replaces a
 larger or equal one in the same memory. A delete that fails NO_MEMORY in its
 canonical shape is run again in that form, and then finds its blocks in the
 lists or in the reserve. The blocks it frees are at least as large as those
-it took, and they return to the lists for the next delete.
+it took, and they return to the lists.
+
+The reserve covers the privileged requests of one command. Words of it that a
+privileged request takes come back to the gap only when released blocks reach
+the bump pointer. Until a free block holds the reserve again, other requests
+are refused and a later delete is served from the blocks that the deletes
+before it freed. A delete that needs a block longer than all of these and than
+the gap still fails NO_MEMORY. No rule for the reserve can exclude this
+without moving live arrays, because a delete that needs a few words may split
+the block that a larger delete freed before it. A fixed reserve had the same
+limit, reached after as many such deletes as fit in it.
+
+The reserve follows the high-water mark because a fixed reserve is a large
+share of a small memory. Before this rule the RTL held a fixed 64 words in
+every wide and compact RAM, one less than the 65 of the text, which is 3.1% of
+a 2,048-word compact RAM of the reduced configuration. With it, the first
+NO_MEMORY under the insert and delete churn of ``tb/alloc_fill`` came in
+compact S2 as below. Each time the request was the growth of one of the
+memory's largest arrays, no free block below the gap could take it at an even
+start, and the gap held little more than the reserve, or less where privileged
+requests had used it.
+
+==== ========= ======= ===== === ============= ====== ==========
+Seed Occupancy Request Free  Gap Largest free  Blocks High-water
+                       words     block below   below  mark
+                                 the gap       gap
+==== ========= ======= ===== === ============= ====== ==========
+1    84.9%     23      310   66  22            59     31
+2    85.7%     24      292   66  23 (22 even)  57     31
+3    89.9%     27      207   15  27 (26 even)  54     33
+4    84.7%     26      313   64  25 (24 even)  56     32
+5    84.4%     26      319   65  25 (24 even)  58     34
+6    86.3%     19      280   43  19 (18 even)  53     31
+==== ========= ======= ===== === ============= ====== ==========
+
+Sizes are in words. A block that starts on the odd bank holds one word less
+of a multi-word request, given as "even". The rule above would have held 33
+to 36 words of reserve.
+
+With the rule above, the same seeds gave the first NO_MEMORY in compact S2 as
+below (reserve ``h + 2``). Seed 4 misses the 85% target. Its gap had been
+drawn one word below the reserve by a delete, and the only free block that
+held the reserve, 60 words long, would have kept 32 words after the split,
+fewer than the 35 that a listed block needs. In seeds 3 and 6 deletes had
+drawn the gap below the reserve and no free block held it, so every ordinary
+request was refused. In seeds 1, 2 and 5 the request was longer than every
+free block below the gap, and the gap held less than the request and the
+reserve together.
+
+==== ========= ======= ===== === ============= ====== ========== =======
+Seed Occupancy Request Free  Gap Largest free  Blocks High-water Reserve
+                       words     block below   below  mark
+                                 the gap       gap
+==== ========= ======= ===== === ============= ====== ========== =======
+1    87.3%     21      260   34  16            59     31         33
+2    87.1%     25      265   35  22            54     31         33
+3    87.8%     24      249   9   27 (26 even)  53     33         35
+4    84.8%     28      311   33  60            58     32         34
+5    86.9%     20      268   41  19 (18 even)  58     34         36
+6    86.4%     4       279   9   30            55     31         33
+==== ========= ======= ===== === ============= ====== ========== =======
 
 A list link that reads back with bad parity ends its list. The blocks after
 it are added to ``LOST_WORDS``, the list is marked broken until reset, and no
 release merges with a free neighbour of a broken list's size. The request is
-served from the next source.
+served from the next source. On the large list the allocator keeps the total
+of its words. A bad length word of the head drops the whole list into
+``LOST_WORDS``, and a bad link drops every block behind the head. Once the
+large list is broken, no release merges with a neighbour of more than 64
+words.
 
 Memories
 --------
@@ -1065,28 +1202,28 @@ and counting words per memory:
 * Case B, the same totals spread over 4,096 VRFs, 64 IPv4 and 16 IPv6
   prefixes in each.
 
-Each memory is sized for the larger of the two, plus its reserve, with
-occupancy below 85%, rounded up to whole macros in each bank. The counts
+Each memory is sized for the larger of the two, plus its largest reserve,
+with occupancy below 85%, rounded up to whole macros in each bank. The counts
 below are for seed 1, and seeds 2 and 3 stay within the same depths.
 
 ================ ========== ========== ======= ========= ===========
 Memory           Case A     Case B     Reserve Depth     Occupancy
 ================ ========== ========== ======= ========= ===========
 root pool        2          8,192      1       9,728     84.2%
-wide S1          288        24,437     65      29,184    83.7%
-wide S2          18,432     364        65      22,016    83.7%
-wide S3          7,915      4          65      9,728     81.4%
-wide S4          113        0          65      512       22.1%
-wide S5 to S10   1 or 0     0          65      512       under 1%
-compact S1       3,249      279,872    65      331,776   84.4%
-compact S2       3,249      93,345     65      110,592   84.4%
-compact S3       279,923    54,178     65      331,776   84.4%
-compact S4       49,882     44,344     65      61,440    81.2%
-compact S5       11,213     11,038     65      16,384    68.4%
-compact S6       7,725      7,820      65      12,288    63.6%
-compact S7       7,075      7,139      65      12,288    58.1%
-compact S8 to 10 3,249      3,258      65      4,096     79.5%
-result           15,166     19         32      20,480    74.1%
+wide S1          288        24,437     66      29,184    83.7%
+wide S2          18,432     364        66      22,016    83.7%
+wide S3          7,915      4          66      9,728     81.4%
+wide S4          113        0          66      512       22.1%
+wide S5 to S10   1 or 0     0          66      512       under 1%
+compact S1       3,249      279,872    66      331,776   84.4%
+compact S2       3,249      93,345     66      110,592   84.4%
+compact S3       279,923    54,178     66      331,776   84.4%
+compact S4       49,882     44,344     66      61,440    81.2%
+compact S5       11,213     11,038     66      16,384    68.4%
+compact S6       7,725      7,820      66      12,288    63.6%
+compact S7       7,075      7,139      66      12,288    58.1%
+compact S8 to 10 3,249      3,258      66      4,096     79.5%
+result           15,166     19         33      20,480    74.1%
 member           8,192      8,192      32      10,240    80.0%
 ================ ========== ========== ======= ========= ===========
 

@@ -7,8 +7,11 @@ concrete case. DR-1 to DR-12 come from the first review, DR-13 to DR-18
 from a second review of the revised plan. DR-19 to DR-26 come from a review,
 on the specification and a description of the change alone, of the change
 that lets the ACL rule updater issue one slot a cycle (bit writes at the
-class-vector RAMs and a 32-read window). Each fault was fixed in the plan as
-stated, except where the table says otherwise.
+class-vector RAMs and a 32-read window). DR-27 to DR-34 come from a review of
+the allocator's reserve rule, and DR-35 to DR-42 from a review of its revision
+with the bounded large list, each given the specification and the change
+alone. Each fault was fixed in the plan as stated, except where the table says
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -224,3 +227,156 @@ stated, except where the table says otherwise.
      - None in this change, which does not cause it. It is listed in the
        known issues of the README.
      - none
+   * - DR-27
+     - With the reserve taken from the high-water mark, an ordinary request
+       served from a list raised the mark without any check of the gap. The
+       gap then held less than the new reserve, and a delete that no list
+       could serve failed NO_MEMORY.
+     - high
+     - An ordinary request is served from a list only while a free block
+       other than the one it takes holds the reserve it sets: the gap, a
+       large block, or a long enough block of a size list. A raise counts
+       only the gap and the large list. The gap alone was tried first and
+       refused the growth of an array in wide S1 of ``tb/alloc_fill`` at
+       5.7% occupancy, beside a free block of 452 words.
+     - ``unit/alloc`` (reserve cases, delete after a refused raise),
+       ``tb/alloc_fill``
+   * - DR-28
+     - A delete can rebuild a result array at its own size (one result fewer
+       in the same number of words). With the multi-word bump pointer on an
+       odd word it needs a lead word more than a reserve of ``h`` words.
+     - high
+     - The reserve holds a lead word in every two-bank memory: ``h + 2`` in
+       wide and compact RAMs, ``h + 1`` in the result RAM.
+     - ``unit/alloc`` (reserve case, result RAM with an odd bump pointer)
+   * - DR-29
+     - Words of the reserve taken by a delete do not return to the gap. Its
+       freed blocks go to the lists, later ordinary requests take them, and
+       the next delete that no list can serve fails NO_MEMORY.
+     - high
+     - Partly fixed. While no free block holds the reserve, every ordinary
+       request is refused, so the blocks that deletes free stay for the next
+       delete. A delete that needs a block longer than all of them and than
+       the gap still fails NO_MEMORY, as it could with a fixed reserve after
+       as many such deletes as fit in it. Without the refusal, seed 4 of
+       ``tb/alloc_fill`` had a delete fail NO_MEMORY at 88.3% occupancy. No
+       rule for the reserve can close the rest without moving live arrays,
+       because a small delete can split the block that a larger one freed.
+       The architecture states the limit and the README lists it.
+     - ``unit/alloc`` (deletes back to back), ``tb/alloc_fill`` (its deletes,
+       seeds 1 to 6), ``tb/exhaustion_delete_all``
+   * - DR-30
+     - The slot table left out the large list. A split whose remainder stays
+       on it costs 5 slots and a release that merges onto it up to 11 (17 in
+       the member RAM), so the worst route update can pass 128 slots and an
+       ECMP write can take 52.
+     - medium
+     - Partly fixed. The large head is split from its high end and keeps its
+       place and links while more than 64 words remain (2 writes, 3 with a
+       fragment word). Releases are not changed. A rule that merged one
+       neighbour only past 64 words, and a large neighbour only into the gap,
+       was tried and dropped, because the free space it left unmerged made
+       wide S1 refuse a raise at 8.8% to 16.0% occupancy in three seeds of
+       ``tb/alloc_fill``. The architecture and the interface give the worst
+       counts, and the README lists them.
+     - ``unit/alloc`` (large list case); ``tb/slots_worst_shape`` and
+       ``tb/ecmp_write_slots`` build size-list shapes only
+   * - DR-31
+     - The text allowed a release that ends at the multi-word bump pointer to
+       read the gap word above it as a neighbour, which holds random or stale
+       tags.
+     - low
+     - The word above the bump pointer is never read. Such a block returns to
+       the gap with any free lower neighbour, whatever its size.
+     - ``unit/alloc`` (assertion ``released_below_bottom_a``, random churn)
+   * - DR-32
+     - The parity rules covered only links, not the length word of a large
+       block or what a broken large list means for merges.
+     - low
+     - A bad length word drops the whole large list into LOST_WORDS, a bad
+       link every block behind its head, and no release merges with a block
+       of more than 64 words once the large list is broken.
+     - ``unit/alloc`` (bad link case, size lists only)
+   * - DR-33
+     - The verification plan still named a 64-word merge limit that the RTL
+       does not have.
+     - low
+     - The plan names merges onto the large list and splits of large blocks.
+       The large-list refill has no directed case.
+     - ``unit/alloc`` (large list case)
+   * - DR-34
+     - The figures of the change and its wording were inconsistent: the gap
+       at the first failures, and a fixed reserve of 64 words where the text
+       had said 65.
+     - low
+     - Corrected, and the text says that the RTL held 64.
+     - none needed
+   * - DR-35
+     - A block of a size list one word shorter than the reserve counted as
+       holding it. A delete that needs an array, a lead word and a single word
+       of the other pass cannot use such a block, so an ordinary request could
+       take the last block a later delete needed.
+     - high
+     - A listed block holds the reserve only with a word more than the
+       reserve in a wide or compact RAM, and with at least the reserve in the
+       result and member RAMs.
+     - ``unit/alloc`` (listed block too short to hold the reserve)
+   * - DR-36
+     - A large block of two words over the high-water mark that starts on the
+       odd bank counted as holding the reserve, but a delete's split of it
+       leaves its single word without a source.
+     - high
+     - Only the head of the large list counts, once its length has been read,
+       by the rule of DR-35, and what a split leaves of it counts by the same
+       rule.
+     - ``unit/alloc`` (random churn); no directed case
+   * - DR-37
+     - A split that pops the large head costs 5 slots, 6 with a fragment
+       word, and its refill reads go out alone. With all three splits of the
+       worst route update popping a large head the update takes 132 slots,
+       over the 128 of the interface, and an IPv4 update 113.
+     - high
+     - Not fixed. A rule that kept route updates from popping the large head
+       held the bound, but the allocator testbench then refused 64 words in
+       compact S1 with 442 of 2,048 words in use, beside large blocks too
+       short to split in place. With the releases of DR-30 the architecture
+       and the interface give 140 and 121, and the README lists the case.
+     - none; ``tb/slots_worst_shape`` builds size-list shapes only
+   * - DR-38
+     - The interface still gave 122, 104 and 46 as the derived worst cases.
+     - medium
+     - The interface gives 140 and 121 for updates whose splits pop the large
+       head and whose releases merge onto the large list, and 54 for such an
+       ECMP write.
+     - none needed
+   * - DR-39
+     - A release into the gap merged its lower neighbour whatever its size, so
+       a block counted in LOST_WORDS behind a broken list could return to the
+       gap and be handed out again.
+     - medium
+     - Every release, one into the gap included, leaves alone a neighbour of a
+       broken list's size, as the RTL already did. The text now says so.
+     - ``unit/alloc`` (bad link case, size lists only)
+   * - DR-40
+     - The order in which a failed command's splits of the large head are
+       undone was not given, and an undo in grant order corrupts the list.
+     - medium
+     - A failed command's blocks are returned newest first in every memory,
+       as the allocation log already did. The text now says so.
+     - ``unit/alloc`` (abort case, random churn)
+   * - DR-41
+     - The change did not record that seed 5 missed the 85% occupancy target,
+       and its free-word figure (280) disagreed with the occupancy (84.5%).
+     - medium
+     - The 280 words were those below the gap, 318 with the gap. The README
+       and ``dv/known_failures.txt`` list every seed that misses, and the
+       architecture gives the free space at each first failure of the rule.
+     - ``tb/alloc_fill`` (seeds 1 to 6)
+   * - DR-42
+     - The verification plan described the formal allocator harness with a
+       fixed reserve of 4 words.
+     - low
+     - The harness runs the allocator's own size class, so the reserve from
+       the high-water mark and the holding rule are in the proof. The plan
+       now says so.
+     - ``make formal`` (``alloc``)

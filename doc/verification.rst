@@ -144,10 +144,17 @@ next-hop       member choice against the C hash, empty and unwritten groups,
                group rewrite while lookups use it, parity, response
                backpressure, ``mretire_o`` order
 allocator      pops and refills, bump pointers, splits and one-word
-               remainders, release with every neighbour combination, the
-               64-word merge limit, release hold and allocation hold, reserve
-               rule, broken lists and LOST_WORDS, OCCUPANCY; random churn
-               against a bitmap of owned words, with no word owned twice
+               remainders, release with every neighbour combination, merges
+               onto the large list, splits of the large head in place, with a
+               fragment word above and to a size list,
+               release hold and allocation hold, the reserve from the
+               high-water mark and a raise of it from a list, a delete after
+               a refused raise, two deletes back to back after an ordinary
+               request was refused, a result array rebuilt at its own size at
+               an odd bump pointer, a listed block too short to hold the
+               reserve, broken lists and LOST_WORDS, OCCUPANCY;
+               random churn against a bitmap of owned words, with no word
+               owned twice
 scheduler and  priority, admission from the port, owed idle slots, merge
 recirculation  FIFO, forced maintenance, credits, order of sequence numbers,
                queueing bound
@@ -187,6 +194,14 @@ and at full size through ``make host-fill``, outside CI.
 The allocator testbench drives the slot port with a behavioural memory that
 answers reads a random number of cycles later, and checks that a pop never
 returns a block that is owned or lies inside a free block.
+
+With ``+fill=M`` the allocator testbench runs only a fill of memory ``M``
+instead. Each command grows a live block by one word, shrinks one by one word
+or adds a block of one or two words, in the proportions and with the sizes
+that ``tb/alloc_fill`` printed for compact S2, and frees the old block after
+its commit retires. The case ends at the first refused request and prints the
+occupancy of the memory. ``make alloc-fill`` runs it in the shipped
+configuration on compact S2 (110,592 words) with four seeds, outside CI.
 
 Top-level testbench
 -------------------
@@ -504,8 +519,11 @@ bits per IPv4 prefix, /24-     at most 96        ``make figures``
 concentrated random case
 bits per prefix, all nine      printed           ``make figures``
 IPv4 cases and IPv6 cases
-occupancy at first allocation  at least 85%      ``make figures``
-failure
+occupancy at first allocation  at least 85%      ``make figures``, seeds 1
+failure, reduced configuration                     to 6
+occupancy at first allocation  at least 85%      ``make alloc-fill``, seeds
+failure, compact S2 at its                         1 to 4
+shipped depth
 capacity cases A and B         every prefix      ``make figures-full``
                                loaded, every     (``capacity_single_vrf``,
                                lookup right,     ``capacity_spread_vrf``),
@@ -617,8 +635,10 @@ The sizes and environments are:
   results in admission order, each at least two cycles after admission.
 * ``alloc``: ``pnj_alloc`` with two allocatable memories (the root pool and the
   wide RAM of S1) of 32 words each, blocks of at most 4 words, so that blocks
-  of 5 words or more go on the large list and the wide RAM keeps a reserve of
-  4, a relist log of 4 and a deferred-free queue of 4. Only the wide RAM, with
+  of 5 words or more go on the large list, and the wide RAM takes its reserve
+  from its high-water mark, two words over the largest block handed out (at
+  most 6), with the rule for listed blocks that hold it, a relist log of 4 and
+  a deferred-free queue of 4. Only the wide RAM, with
   its two banks, is used. Its free-block tags are a 32-word RAM in the
   harness, which the allocator reads and writes through its own slots,
   carrier slots and returns, and whose words start with any value. A shadow
@@ -671,7 +691,8 @@ it.
 The cases that the free cycles reach were found by random simulation of the
 harness, 3,000 runs per task, each with the fixed start followed by random
 inputs for 14 cycles. The table gives the number of runs in which each case
-was seen.
+was seen. It was measured before the split of the large head moved to its high
+end, and was not measured again.
 
 ========================================== =============== =================
 Case in the free cycles                    ``alloc/lists`` ``alloc/release``
@@ -761,7 +782,7 @@ Cover points
 * copy at every rank, with insert and with delete, in node and result RAMs
 * result copy with every half-word source
 * allocation from list, bump and split, each size class
-* release merging below, above, both, and the 64-word limit
+* release merging below, above, both, and onto the large list
 * one-word remainder absorbed by a release
 * release held by a build, allocation held by a release
 * reserve used by a delete

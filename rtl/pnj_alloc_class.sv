@@ -6,6 +6,7 @@ module pnj_alloc_class
     parameter int unsigned Depth = 512,
     parameter bit Banked = 1'b1,
     parameter int unsigned Reserve = 64,
+    parameter int unsigned ReserveExtra = 2,
     localparam int unsigned NumLists = MaxBlock + 1,
     localparam int unsigned ListWidth = $clog2(NumLists),
     localparam int unsigned FreeTagWidth = SizeWidth + PtrWidth
@@ -85,7 +86,11 @@ module pnj_alloc_class
   localparam int unsigned LargeList = MaxBlock;
   localparam int unsigned ValueWidth = PtrWidth;
   localparam logic [CountWidth-1:0] DepthWords = CountWidth'(Depth);
-  localparam logic [CountWidth-1:0] ReserveWords = CountWidth'(Reserve);
+  localparam size_t ReserveCap = size_t'(Reserve);
+  localparam logic [CountWidth-1:0] ReserveExtraWords = CountWidth'(ReserveExtra);
+  // a free block holds the reserve with a word to spare in a node RAM, so that an array and the
+  // single word of the other pass both fit at either bank parity
+  localparam int unsigned HoldSlack = (ReserveExtra > 1) ? 1 : 0;
 
   localparam logic [1:0] UnlinkHead = 2'd0;
   localparam logic [1:0] UnlinkNext = 2'd1;
@@ -102,6 +107,19 @@ module pnj_alloc_class
   size_t                  size_q;
   logic                   priv_q;
   logic                   stale_q;
+  count_t                 size_reserve_q;
+  count_t                 need_q;
+  count_t                 need_own_q;
+  count_t                 keep_floor_q;
+  count_t                 keep_own_floor_q;
+  count_t                 hold_floor_q;
+  count_t                 hold_own_floor_q;
+  logic                   raise_q;
+
+  // high-water mark, the reserve it sets, and the size lists whose blocks hold that reserve
+  size_t                  largest_q;
+  count_t                 reserve_q;
+  logic   [LargeList-1:0] holding_q;
 
   // plan of the held request, registered with a mark that the state it read is unchanged
   logic                   plan_wait;
@@ -124,6 +142,7 @@ module pnj_alloc_class
   count_t                 large_size_q;
   count_t                 large_words_q;
   logic   [ NumLists-1:0] nonempty;
+  logic   [LargeList-1:0] several;
 
   // bump pointers and word counts
   count_t                 bottom_q;
@@ -168,56 +187,89 @@ module pnj_alloc_class
     if (k == LargeList) begin : gen_large
       assign refill_need[k] = nonempty[k] && !known_q[k];
     end else begin : gen_class
-      assign refill_need[k] = (count_q[k] >= count_t'(2)) && !known_q[k];
+      assign several[k] = count_q[k] >= count_t'(2);
+      assign refill_need[k] = several[k] && !known_q[k];
     end
   end
 
   // allocation plan
-  list_t                 own_list;
-  logic                  own_parity;
-  logic                  own_ready;
-  logic                  align;
-  logic   [NumLists-1:0] larger_mask;
-  logic   [NumLists-1:0] larger;
-  logic                  larger_found;
-  list_t                 larger_list;
-  logic                  larger_ready;
-  count_t                need;
-  count_t                reserve_need;
-  logic                  gate_ok;
-  logic                  bump_ok;
-  logic                  bump_open;
-  logic                  bump_lead;
-  logic                  choose_wait;
-  logic                  choice_own_q;
-  logic                  choice_bump_q;
-  logic                  choice_larger_q;
-  logic                  choice_wait_q;
-  list_t                 choice_list_q;
-  size_t                 choice_size_q;
-  logic                  choice_fresh_q;
-  list_t                 choice_own_list;
-  logic                  choice_align;
-  count_t                split_base;
-  logic                  take_own;
-  logic                  take_bump;
-  logic                  take_larger;
-  logic                  lead;
-  logic                  high;
+  list_t                  own_list;
+  logic                   own_parity;
+  logic                   own_ready;
+  logic                   align;
+  logic   [ NumLists-1:0] larger_mask;
+  logic   [ NumLists-1:0] larger;
+  logic                   larger_found;
+  list_t                  larger_list;
+  logic                   larger_ready;
+  logic                   gate_ok;
+  logic                   gap_holds;
+  logic                   large_holds;
+  logic                   large_keeps;
+  logic                   large_split;
+  logic                   holds_ok;
+  logic                   list_holds;
+  logic                   list_split_holds;
+  logic   [LargeList-1:0] holding;
+  logic                   any_holding;
+  logic                   two_holding;
+  logic                   split_shorter;
+  logic                   split_ok;
+  logic                   bump_ok;
+  logic                   bump_open;
+  logic                   bump_lead;
+  logic                   choose_wait;
+  logic                   choice_own_q;
+  logic                   choice_bump_q;
+  logic                   choice_larger_q;
+  logic                   choice_wait_q;
+  list_t                  choice_list_q;
+  size_t                  choice_size_q;
+  logic                   choice_fresh_q;
+  list_t                  choice_own_list;
+  logic                   choice_align;
+  count_t                 split_base;
+  logic                   take_own;
+  logic                   take_bump;
+  logic                   take_larger;
+  logic                   lead;
+  logic                   high;
+  logic                   large_pick;
+  logic                   trail;
+  logic                   large_end_odd;
 
   assign own_list = list_t'(size_q - 1'b1);
   assign align = Banked && (size_q >= size_t'(2));
   assign own_parity = !align || !head_q[own_list][0];
   assign own_ready = known_q[own_list] || (count_q[own_list] == count_t'(1));
-  assign reserve_need = priv_q ? '0 : ReserveWords;
-  assign need = count_t'(size_q) + reserve_need;
-  assign gate_ok = free_q >= need;
+  // the reserve is the larger of the high-water mark's and the request's own, so each bound is
+  // checked against both; the sums come registered with the request to keep the adders off
+  // the plan
+  assign gate_ok = priv_q ? (free_q >= count_t'(size_q)) :
+      (free_q >= need_q) && (free_q >= need_own_q);
   assign bump_lead = align && bottom_q[0];
-  assign bump_ok = (size_q == size_t'(1)) ? (gap_q >= count_t'(1) + reserve_need)
-                                               : (gap_q >= need + count_t'(bump_lead));
+  assign bump_open = (gap_q >= need_q + count_t'(bump_lead)) &&
+      (gap_q >= need_own_q + count_t'(bump_lead));
   // a privileged request takes the reserve in the gap only when no list can serve it
-  assign bump_open = (size_q == size_t'(1)) ? (gap_q >= count_t'(1) + ReserveWords)
-      : (gap_q >= count_t'(size_q) + ReserveWords + count_t'(bump_lead));
+  assign bump_ok = priv_q ? (gap_q >= count_t'(size_q) + count_t'(bump_lead)) : bump_open;
+  // an ordinary request must leave a block that holds the reserve it sets, the gap, the large
+  // head or a long enough block of a size list. Only the head of the large list is split, so only
+  // its length counts, and only while it is known. The bump is checked above
+  assign gap_holds = (gap_q >= reserve_q) && (gap_q >= size_reserve_q);
+  assign large_holds = nonempty[LargeList] && known_q[LargeList] &&
+      (large_size_q >= hold_floor_q) && (large_size_q >= hold_own_floor_q);
+  // what is left of a split head must still hold the reserve
+  assign large_keeps = (large_size_q > keep_floor_q) && (large_size_q > keep_own_floor_q);
+  // a block of a size list holds the reserve but for the word of the other pass. A pop never
+  // takes such a block, being no longer than the mark, and a split takes one only when no
+  // shorter list serves it, so then a second one must be left. A raise does not count them
+  assign holding = holding_q & nonempty[LargeList-1:0];
+  assign any_holding = holding != '0;
+  assign two_holding = ((holding & (holding - 1'b1)) != '0) || ((holding & several) != '0);
+  assign split_shorter = (larger[LargeList-1:0] & ~holding_q) != '0;
+  assign list_holds = !raise_q && any_holding;
+  assign list_split_holds = !raise_q && (split_shorter ? any_holding : two_holding);
+  assign holds_ok = priv_q || gap_holds || large_holds || list_holds;
 
   always_comb begin
     larger_mask = '0;
@@ -226,6 +278,9 @@ module pnj_alloc_class
     end
   end
   assign larger = nonempty & larger_mask;
+  assign large_split = !(|larger[LargeList-1:0]);
+  assign split_ok = large_split ? (priv_q || gap_holds || large_keeps || list_holds) :
+      (priv_q || gap_holds || large_holds || list_split_holds);
 
   always_comb begin
     larger_found = 1'b0;
@@ -247,12 +302,12 @@ module pnj_alloc_class
     choose_wait = 1'b0;
     if (gate_ok) begin
       if (nonempty[own_list] && own_parity) begin
-        take_own = own_ready;
+        take_own = own_ready && holds_ok;
         choose_wait = !own_ready;
       end else if (bump_open) begin
         take_bump = 1'b1;
       end else if (larger_found) begin
-        take_larger = larger_ready;
+        take_larger = larger_ready && split_ok;
         choose_wait = !larger_ready;
       end else if (bump_ok) begin
         take_bump = 1'b1;
@@ -287,11 +342,19 @@ module pnj_alloc_class
   // the request takes the high end instead when that needs no lead word, or when it leaves
   // the remainder starting on the even bank
   count_t split_rest;
-  assign split_rest = count_t'(choice_list_q) + 1'b1 - count_t'(choice_size_q);
-  assign high = choice_larger_q && choice_align && (choice_list_q != list_t'(LargeList)) &&
-      (head_q[choice_list_q][0] ? split_rest[0] : (!split_rest[0] && choice_size_q[0]));
+  count_t class_rest;
+  assign class_rest = count_t'(choice_list_q) + 1'b1 - count_t'(choice_size_q);
+  // the large head is split from its high end so that the rest keeps its place and links; an
+  // odd high end moves the request down a word and leaves that word free
+  assign large_pick = choice_larger_q && (choice_list_q == list_t'(LargeList));
+  assign large_end_odd = head_q[LargeList][0] ^ large_size_q[0];
+  assign trail = large_pick && choice_align && (large_end_odd ^ choice_size_q[0]);
+  assign split_rest = large_pick ? large_size_q - count_t'(choice_size_q) - count_t'(trail)
+                                 : class_rest;
+  assign high = large_pick || (choice_larger_q && choice_align &&
+      (head_q[choice_list_q][0] ? class_rest[0] : (!class_rest[0] && choice_size_q[0])));
   assign lead = choice_bump_q ? (choice_size_q != size_t'(1)) && choice_align && bottom_q[0]
-                              : choice_larger_q && choice_align && head_q[choice_list_q][0] && !high;
+      : trail || (choice_larger_q && choice_align && head_q[choice_list_q][0] && !high);
   assign split_base = count_t'(head_q[choice_list_q]) + (high ? split_rest : count_t'(lead));
 
   always_comb begin
@@ -358,6 +421,14 @@ module pnj_alloc_class
   assign replace_addr = addr_t'(replace_addr_i);
   assign replace_words = count_t'(replace_size_i);
   assign alloc_words = count_t'(plan_size_i);
+
+  // high-water mark after this allocation, and the reserves of the mark and of the request
+  size_t raised;
+  size_t raised_capped;
+  size_t request_capped;
+  assign raised = (plan_size_i > largest_q) ? plan_size_i : largest_q;
+  assign raised_capped = (raised > ReserveCap) ? ReserveCap : raised;
+  assign request_capped = (plan_size_i > ReserveCap) ? ReserveCap : plan_size_i;
   assign apply_lead = Banked && (plan_size_i >= size_t'(2)) && bottom_q[0];
 
   // word counts
@@ -417,6 +488,9 @@ module pnj_alloc_class
       taint_q <= '0;
       large_size_q <= '0;
       large_words_q <= '0;
+      largest_q <= '0;
+      reserve_q <= ReserveExtraWords;
+      holding_q <= '0;
       bottom_q <= '0;
       top_q <= DepthWords;
       gap_q <= DepthWords;
@@ -473,6 +547,13 @@ module pnj_alloc_class
       end
 
       // bump pointers and word counts
+      if (alloc_apply_i) begin
+        largest_q <= raised;
+        reserve_q <= count_t'(raised_capped) + ReserveExtraWords;
+        for (int unsigned k = 0; k < LargeList; k++) begin
+          holding_q[k] <= k + 1 >= 32'(raised_capped) + ReserveExtra + HoldSlack;
+        end
+      end
       used_q <= used_q + alloc_taken - released;
       free_q <= free_q - alloc_taken + released - lost_taken;
       gap_q  <= gap_q - bump_taken + bump_returned;
@@ -587,6 +668,14 @@ module pnj_alloc_class
       size_q <= '0;
       priv_q <= 1'b0;
       stale_q <= 1'b1;
+      size_reserve_q <= '0;
+      need_q <= '0;
+      need_own_q <= '0;
+      keep_floor_q <= '0;
+      keep_own_floor_q <= '0;
+      hold_floor_q <= '0;
+      hold_own_floor_q <= '0;
+      raise_q <= 1'b0;
       plan_wait_o <= 1'b0;
       plan_ok_o <= 1'b0;
       plan_addr_o <= '0;
@@ -601,7 +690,17 @@ module pnj_alloc_class
       plan_fresh_o <= choice_fresh_q && !changed && !plan_stale_i;
       size_q <= plan_size_i;
       priv_q <= plan_priv_i;
-      stale_q <= plan_stale_i;
+      // the sums registered with the request read the mark, which an allocation moves
+      stale_q <= plan_stale_i || alloc_apply_i;
+      size_reserve_q <= count_t'(request_capped) + ReserveExtraWords;
+      need_q <= count_t'(plan_size_i) + reserve_q;
+      need_own_q <= count_t'(plan_size_i) + count_t'(request_capped) + ReserveExtraWords;
+      keep_floor_q <= count_t'(plan_size_i) + reserve_q + count_t'(HoldSlack);
+      keep_own_floor_q <= count_t'(plan_size_i) + count_t'(request_capped) + ReserveExtraWords +
+          count_t'(HoldSlack);
+      hold_floor_q <= reserve_q + count_t'(HoldSlack);
+      hold_own_floor_q <= count_t'(request_capped) + ReserveExtraWords + count_t'(HoldSlack);
+      raise_q <= plan_size_i > largest_q;
       plan_wait_o <= plan_wait;
       plan_ok_o <= plan_ok;
       plan_addr_o <= plan_addr;
@@ -630,5 +729,8 @@ module pnj_alloc_class
   `PNJ_ASSERT(ret_expected_a, ret_valid_i |-> refill_busy_q)
   `PNJ_ASSERT(one_owner_a, !(alloc_apply_i && (bottom_valid_i || top_raise_i || release_valid_i)))
   `PNJ_ASSERT(replace_large_a, replace_valid_i |-> known_q[LargeList] && nonempty[LargeList])
+  `PNJ_ASSERT(large_rest_a, replace_valid_i |-> replace_words > count_t'(MaxBlock))
+  `PNJ_ASSERT(reserve_bound_a,
+              (largest_q <= size_t'(MaxBlock)) && (reserve_q <= count_t'(Reserve + ReserveExtra)))
 
 endmodule

@@ -1,8 +1,8 @@
-module tb;
+module tb #(
+    parameter bit Reduced = 1'b1
+);
   import pnj_pkg::*;
 
-  localparam bit Reduced = 1'b1;
-  localparam int unsigned MaxDepth = 4096;
   localparam int unsigned TagBits = SizeWidth + PtrWidth;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned RandomCommands = 700;
@@ -143,18 +143,27 @@ module tb;
   endfunction
 
   // behavioural memories: free mark, tag, parity and whether written since reset
-  logic            [TagBits:0] ram              [NumAlloc] [MaxDepth];
-  bit                          ram_bad          [NumAlloc] [MaxDepth];
-  bit                          ram_written      [NumAlloc] [MaxDepth];
-  int                          owner            [NumAlloc] [MaxDepth];
+  logic            [TagBits:0] ram              [NumAlloc] [];
+  bit                          ram_bad          [NumAlloc] [];
+  bit                          ram_written      [NumAlloc] [];
+  int                          owner            [NumAlloc] [];
 
   block_t                      blocks           [       $];
   pending_ret_t                returns          [  NumRet] [       $];
   pending_retire_t             retires          [       $];
   int unsigned                 last_due         [  NumRet];
 
+  // running totals and indexes of the block list, so that long runs stay linear
+  int unsigned                 held_words       [NumAlloc];
+  int unsigned                 used_words       [NumAlloc];
+  int                          open_blocks      [       $];
+  int                          deferred_blocks  [       $];
+  int                          awaiting         [ longint];
+
   int unsigned                 seed;
   int unsigned                 cycle;
+  int unsigned                 watchdog;
+  int unsigned                 fill_mem;
   int unsigned                 errors;
   int unsigned                 ready_percent;
   int unsigned                 latency_min;
@@ -193,7 +202,7 @@ module tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle == WatchdogCycles) begin
+    if (watchdog != 0 && cycle == watchdog) begin
 `ifndef VERILATOR
       $error("watchdog");
 `endif
@@ -333,12 +342,26 @@ module tb;
   end
 
   task automatic retire_commit(input mtag_t mtag);
-    foreach (blocks[i]) begin
-      if (blocks[i].state == BlockDeferred && blocks[i].mtag == mtag) begin
-        blocks[i].state = BlockGone;
+    for (int k = deferred_blocks.size() - 1; k >= 0; k--) begin
+      int i;
+      i = deferred_blocks[k];
+      if (blocks[i].mtag == mtag) begin
+        give_back(i);
+        deferred_blocks.delete(k);
       end
     end
   endtask
+
+  function automatic longint block_key(input int unsigned m, input int unsigned addr);
+    return (longint'(m) << 32) | longint'(addr);
+  endfunction
+
+  // a block the model no longer uses, which the allocator must release once
+  function automatic void give_back(input int index);
+    blocks[index].state = BlockGone;
+    used_words[blocks[index].mem] -= blocks[index].size;
+    awaiting[block_key(blocks[index].mem, blocks[index].addr)] = index;
+  endfunction
 
   int trace_mem = -1;
   initial void'($value$plusargs("trace=%d", trace_mem));
@@ -384,17 +407,19 @@ module tb;
   // every release or undo the allocator makes is of a block the model has given back, once
   task automatic match_release(input int unsigned m, input int unsigned addr,
                                input int unsigned size);
+    longint key;
     int found;
-    found = -1;
-    foreach (blocks[i]) begin
-      if (found < 0 && blocks[i].state == BlockGone && !blocks[i].released && blocks[i].mem == m &&
-          blocks[i].addr == addr && blocks[i].size == size)
-        found = i;
-    end
-    if (found < 0)
+    key = block_key(m, addr);
+    found = awaiting.exists(key) ? awaiting[key] : -1;
+    if (found >= 0 && blocks[found].size != size) found = -1;
+    if (found < 0) begin
       fail($sformatf(
            "release of %0d+%0d in memory %0d that the model does not expect", addr, size, m));
-    else blocks[found].released = 1'b1;
+    end else begin
+      blocks[found].released = 1'b1;
+      held_words[m] -= size;
+      awaiting.delete(key);
+    end
     releases_checked++;
   endtask
 
@@ -433,23 +458,11 @@ module tb;
   // model of the free space
   // words still held by the allocator: in use, or given back and not yet released
   function automatic int unsigned words_held(input int unsigned m);
-    int unsigned total;
-    total = 0;
-    foreach (blocks[i]) begin
-      if (blocks[i].mem == m && (blocks[i].state != BlockGone || !blocks[i].released)) begin
-        total += blocks[i].size;
-      end
-    end
-    return total;
+    return held_words[m];
   endfunction
 
   function automatic int unsigned words_in_use(input int unsigned m);
-    int unsigned total;
-    total = 0;
-    foreach (blocks[i]) begin
-      if (blocks[i].mem == m && blocks[i].state != BlockGone) total += blocks[i].size;
-    end
-    return total;
+    return used_words[m];
   endfunction
 
   task automatic check_grant(input int unsigned m, input int unsigned size,
@@ -476,7 +489,10 @@ module tb;
     b.state = BlockCurrent;
     b.mtag = '0;
     b.released = 1'b0;
+    open_blocks.push_back(blocks.size());
     blocks.push_back(b);
+    held_words[m] += size;
+    used_words[m] += size;
   endtask
 
   // updater side
@@ -529,6 +545,7 @@ module tb;
     @(negedge clk);
     free_valid = 1'b0;
     blocks[index].state = BlockFreeing;
+    open_blocks.push_back(index);
   endtask
 
   // build writes clear the free marks; they reach the memory before any later allocator slot
@@ -543,7 +560,7 @@ module tb;
   endtask
 
   task automatic build_all();
-    foreach (blocks[i]) if (blocks[i].state == BlockCurrent) build(i);
+    foreach (open_blocks[k]) if (blocks[open_blocks[k]].state == BlockCurrent) build(open_blocks[k]);
   endtask
 
   task automatic commit(input int unsigned delay);
@@ -553,13 +570,17 @@ module tb;
     @(negedge clk);
     cmd_commit  = 1'b1;
     commit_mtag = mtag;
-    foreach (blocks[i]) begin
+    foreach (open_blocks[k]) begin
+      int i;
+      i = open_blocks[k];
       if (blocks[i].state == BlockCurrent) blocks[i].state = BlockLive;
       if (blocks[i].state == BlockFreeing) begin
         blocks[i].state = BlockDeferred;
         blocks[i].mtag  = mtag;
+        deferred_blocks.push_back(i);
       end
     end
+    open_blocks.delete();
     retires.push_back('{due: cycle + delay, mtag: mtag});
     @(negedge clk);
     cmd_commit = 1'b0;
@@ -569,10 +590,13 @@ module tb;
   task automatic abort();
     @(negedge clk);
     cmd_abort = 1'b1;
-    foreach (blocks[i]) begin
-      if (blocks[i].state == BlockCurrent) blocks[i].state = BlockGone;
+    foreach (open_blocks[k]) begin
+      int i;
+      i = open_blocks[k];
+      if (blocks[i].state == BlockCurrent) give_back(i);
       if (blocks[i].state == BlockFreeing) blocks[i].state = BlockLive;
     end
+    open_blocks.delete();
     @(negedge clk);
     cmd_abort  = 1'b0;
     in_command = 1'b0;
@@ -595,10 +619,10 @@ module tb;
             $sformatf(
             "%s: occupancy of memory %0d is %0d, model %0d", where, m, occupancy[m], words_in_use(m)
             ));
-        foreach (blocks[i]) begin
-          if (blocks[i].mem == m && blocks[i].state == BlockGone && !blocks[i].released) begin
-            $display("  block %0d+%0d given back but never released", blocks[i].addr,
-                     blocks[i].size);
+        foreach (awaiting[key]) begin
+          if (blocks[awaiting[key]].mem == m) begin
+            $display("  block %0d+%0d given back but never released", blocks[awaiting[key]].addr,
+                     blocks[awaiting[key]].size);
           end
         end
       end
@@ -608,8 +632,13 @@ module tb;
   task automatic reset_model();
     blocks.delete();
     retires.delete();
+    open_blocks.delete();
+    deferred_blocks.delete();
+    awaiting.delete();
     for (int unsigned m = 0; m < NumAlloc; m++) begin
-      for (int unsigned w = 0; w < MaxDepth; w++) begin
+      held_words[m] = 0;
+      used_words[m] = 0;
+      for (int unsigned w = 0; w < depth_of(m); w++) begin
         owner[m][w] = -1;
         ram_written[m][w] = 1'b0;
       end
@@ -873,6 +902,379 @@ module tb;
     check_occupancy("reserve case");
   endtask
 
+  function automatic int unsigned gap_of(input int unsigned m);
+    return int'(u_dut.top[m]) - int'(u_dut.bottom[m]);
+  endfunction
+
+  // allocations of one size, 16 to a command and then one, until one is refused
+  task automatic fill_with(input int unsigned m, input int unsigned size);
+    bit ok;
+    int unsigned got;
+    for (int batch = 16; batch >= 1; batch -= 15) begin
+      ok = 1'b1;
+      while (ok) begin
+        start_command();
+        for (int i = 0; i < batch && ok; i++) allocate(m, size, ok, got);
+        if (!ok) abort();
+        else begin
+          build_all();
+          commit(3);
+        end
+        wait_idle();
+      end
+    end
+  endtask
+
+  task automatic expect_block(input string what, input int unsigned m, input int unsigned size,
+                              input bit ok_expected, input int addr_expected);
+    bit ok;
+    int unsigned got;
+    allocate(m, size, ok, got);
+    if (ok != ok_expected || (ok && addr_expected >= 0 && got != addr_expected))
+      fail($sformatf(
+           "%s: %0d words in memory %0d %s at %0d, expected %s at %0d",
+           what,
+           size,
+           m,
+           ok ? "granted" : "refused",
+           got,
+           ok_expected ? "granted" : "refused",
+           addr_expected
+           ));
+  endtask
+
+  // directed: the reserve follows the largest block handed out, holds a lead word, and a
+  // request that raises it from a list must find that reserve already in the gap
+  task automatic case_reserve_mark();
+    int list[$];
+    int first;
+    int unsigned gap;
+    $display("case: reserve from the high-water mark");
+
+    // result RAM: 5-word blocks leave the bump pointer odd; the reserve is 6
+    fill_with(21, 5);
+    gap = gap_of(21);
+    if (gap < 6 || gap >= 12 || !u_dut.bottom[21][0])
+      fail($sformatf("mark case: result RAM gap %0d, bottom %0d after the fill", gap,
+                     u_dut.bottom[21]));
+    live_blocks_of(21, list);
+    while (list.size() != 0 && blocks[list[0]].size != 5) void'(list.pop_front());
+    if (list.size() == 0) begin
+      fail("mark case: no 5-word block in the result RAM");
+    end else begin
+      start_command();
+      free_block(list[0]);
+      expect_block("mark case, delete at the odd bump pointer", 21, 5, 1'b1, -1);
+      build_all();
+      commit(3);
+      wait_idle();
+    end
+
+    // compact S8: one 20-word block, then 4-word blocks; the reserve is 22
+    first = blocks.size();
+    start_command();
+    expect_block("mark case, first block", 18, 20, 1'b1, 0);
+    expect_block("mark case, neighbour", 18, 4, 1'b1, 20);
+    build_all();
+    commit(3);
+    wait_idle();
+    fill_with(18, 4);
+    gap = gap_of(18);
+    if (gap < 22 || gap >= 26) fail($sformatf("mark case: compact S8 gap %0d after the fill", gap));
+
+    // the two merge into a listed 24-word block; 24 words would raise the mark with a short gap
+    if (blocks.size() < first + 2) begin
+      fail("mark case: the first blocks were not handed out");
+      return;
+    end
+    // every other 4-word block of the fill is freed too, so that the free words would cover
+    // the raise and only the reserve refuses it
+    live_blocks_of(18, list);
+    start_command();
+    free_block(first);
+    free_block(first + 1);
+    for (int k = 3; k < 24 && k < list.size(); k += 2) free_block(list[k]);
+    commit(3);
+    wait_idle();
+    start_command();
+    expect_block("mark case, raise from a list", 18, 24, 1'b0, -1);
+    abort();
+    wait_idle();
+    start_command();
+    expect_block("mark case, split within the mark", 18, 20, 1'b1, 0);
+    build_all();
+    commit(3);
+    wait_idle();
+    check_occupancy("mark case");
+  endtask
+
+  // directed: merges past 64 words go on the large list, whose head splits from its high end,
+  // in place while more than 64 words remain
+  task automatic case_large();
+    int first;
+    int split_first;
+    $display("case: large list");
+    first = blocks.size();
+    start_command();
+    expect_block("large case, block a", 19, 60, 1'b1, 0);
+    expect_block("large case, block b", 19, 60, 1'b1, 60);
+    expect_block("large case, block c", 19, 8, 1'b1, 120);
+    build_all();
+    commit(3);
+    wait_idle();
+    fill_with(19, 64);
+    fill_with(19, 8);
+
+    // a and b merge into one 120-word block on the large list
+    if (blocks.size() < first + 2) begin
+      fail("large case: the first blocks were not handed out");
+      return;
+    end
+    start_command();
+    free_block(first);
+    free_block(first + 1);
+    commit(3);
+    wait_idle();
+    if (u_dut.gen_class[19].u_class.count_q[MaxBlock] != 1)
+      fail("large case: the merged block is not on the large list");
+
+    // 120 - 10 leaves 110 in place; 110 - 7 starts on the odd bank, so the request moves down
+    // a word; 102 - 36 leaves exactly 66
+    split_first = blocks.size();
+    start_command();
+    expect_block("large case, split at the high end", 19, 10, 1'b1, 110);
+    expect_block("large case, split with a word above", 19, 7, 1'b1, 102);
+    expect_block("large case, split to 66 words", 19, 36, 1'b1, 66);
+    build_all();
+    commit(3);
+    wait_idle();
+    if (u_dut.gen_class[19].u_class.large_size_q != 66 ||
+        u_dut.gen_class[19].u_class.head_q[MaxBlock] != 0)
+      fail($sformatf(
+           "large case: large head %0d words at %0d, expected 66 at 0",
+           u_dut.gen_class[19].u_class.large_size_q,
+           u_dut.gen_class[19].u_class.head_q[MaxBlock]
+           ));
+
+    // 66 - 30 leaves 36 words, which leave the large list for their size list
+    start_command();
+    expect_block("large case, split to a size list", 19, 30, 1'b1, 36);
+    build_all();
+    commit(3);
+    wait_idle();
+    if (u_dut.gen_class[19].u_class.count_q[MaxBlock] != 0 ||
+        u_dut.gen_class[19].u_class.count_q[35] != 1)
+      fail("large case: the 36-word rest is not on its size list");
+
+    // the 7-word block takes the free word above it back when it is released
+    start_command();
+    free_block(split_first + 1);
+    commit(3);
+    wait_idle();
+    if (u_dut.gen_class[19].u_class.count_q[7] == 0)
+      fail("large case: the 7-word block did not merge with the word above it");
+    check_occupancy("large case");
+  endtask
+
+  // directed: an ordinary request that would raise the high-water mark from a list is refused
+  // while the gap holds only the old reserve, and a delete of the largest array then finds it.
+  // Had the raise been granted, the gap would hold 22 words against the 23 that a delete of the
+  // raised array needs
+  task automatic case_raise_then_delete();
+    int first;
+    int fill_first;
+    int unsigned gap;
+    $display("case: delete after a refused raise");
+    first = blocks.size();
+    start_command();
+    expect_block("raise case, block a", 20, 20, 1'b1, 0);
+    expect_block("raise case, block b", 20, 4, 1'b1, 20);
+    build_all();
+    commit(3);
+    wait_idle();
+    fill_first = blocks.size();
+    fill_with(20, 2);
+    gap = gap_of(20);
+    if (gap != 22) fail($sformatf("raise case: compact S10 gap %0d after the fill, expected 22", gap));
+
+    // four 2-word blocks apart from each other are freed too, so that the free words would cover
+    // the raise and only the reserve refuses it
+    start_command();
+    free_block(first);
+    free_block(first + 1);
+    for (int k = 0; k < 4; k++) free_block(fill_first + 1 + 2 * k);
+    commit(3);
+    wait_idle();
+    if (u_dut.gen_class[20].u_class.count_q[23] != 1)
+      fail("raise case: the 24-word block is not listed");
+    start_command();
+    expect_block("raise case, raise from a list", 20, 24, 1'b0, -1);
+    abort();
+    wait_idle();
+
+    // the array keeps 20 words, taken from the listed block, and a delete shrinks it
+    start_command();
+    expect_block("raise case, array at the mark", 20, 20, 1'b1, -1);
+    build_all();
+    commit(3);
+    wait_idle();
+    start_command();
+    free_block(blocks.size() - 1);
+    expect_block("raise case, delete of the largest array", 20, 19, 1'b1, -1);
+    build_all();
+    commit(3);
+    wait_idle();
+    check_occupancy("raise case");
+  endtask
+
+  // directed: a listed block of two words over the high-water mark does not hold the reserve in a
+  // node RAM, because a delete's array at an odd start and its single word need three. With a
+  // mark of 12 and the gap drawn to 3 by a delete, a 14-word block is all that is left, so an
+  // ordinary request for a listed 2-word block is refused
+  task automatic case_short_holder();
+    int first;
+    $display("case: listed block too short to hold the reserve");
+    first = blocks.size();
+    start_command();
+    expect_block("holder case, array a", 16, 12, 1'b1, 0);
+    expect_block("holder case, block g", 16, 2, 1'b1, 12);
+    expect_block("holder case, block p", 16, 6, 1'b1, 14);
+    expect_block("holder case, block q", 16, 8, 1'b1, 20);
+    expect_block("holder case, block r", 16, 2, 1'b1, 28);
+    expect_block("holder case, block s", 16, 2, 1'b1, 30);
+    expect_block("holder case, block t", 16, 2, 1'b1, 32);
+    build_all();
+    commit(3);
+    wait_idle();
+    fill_with(16, 2);
+    if (gap_of(16) != 14)
+      fail($sformatf("holder case: compact S6 gap %0d after the fill, expected 14", gap_of(16)));
+    start_command();
+    free_block(first);
+    expect_block("holder case, delete out of the gap", 16, 11, 1'b1, -1);
+    build_all();
+    commit(3);
+    wait_idle();
+    start_command();
+    free_block(first + 2);
+    free_block(first + 3);
+    free_block(first + 5);
+    commit(3);
+    wait_idle();
+    if (u_dut.gen_class[16].u_class.count_q[13] != 1 || u_dut.gen_class[16].u_class.count_q[1] != 1)
+      fail("holder case: the 14-word and 2-word blocks are not listed");
+    start_command();
+    expect_block("holder case, ordinary request", 16, 2, 1'b0, -1);
+    abort();
+    wait_idle();
+    check_occupancy("holder case");
+  endtask
+
+  // every live block of a memory freed from the top down, so that each release returns to the gap
+  task automatic empty_memory(input int unsigned m);
+    int list[$];
+    live_blocks_of(m, list);
+    list.sort() with (-blocks[item].addr);
+    while (list.size() != 0) begin
+      start_command();
+      for (int k = 0; k < 16 && list.size() != 0; k++) free_block(list.pop_front());
+      commit(3);
+      wait_idle();
+    end
+    if (gap_of(m) != depth_of(m))
+      fail($sformatf("memory %0d holds %0d words outside the gap once emptied", m,
+                     depth_of(m) - gap_of(m)));
+  endtask
+
+  // directed: a result array rebuilt at its own size needs a lead word when the bump pointer is
+  // odd. With a high-water mark of 5 the reserve is 6, so an ordinary 3-word request is refused
+  // at a gap of 8; a reserve of 5 would grant it and leave the delete 6 words against a gap of 5
+  task automatic case_equal_rebuild();
+    int array;
+    int unsigned gap;
+    $display("case: result array rebuilt at its own size");
+    empty_memory(21);
+    start_command();
+    array = blocks.size();
+    expect_block("rebuild case, array", 21, 5, 1'b1, 0);
+    expect_block("rebuild case, pad after a lead word", 21, 2, 1'b1, 6);
+    build_all();
+    commit(3);
+    wait_idle();
+    fill_with(21, 4);
+    gap = gap_of(21);
+    if (gap != 8 || u_dut.bottom[21][0])
+      fail($sformatf("rebuild case: result RAM gap %0d, bottom %0d after the fill", gap,
+                     u_dut.bottom[21]));
+    start_command();
+    expect_block("rebuild case, ordinary request", 21, 3, 1'b0, -1);
+    abort();
+    wait_idle();
+    start_command();
+    free_block(array);
+    expect_block("rebuild case, delete", 21, 5, 1'b1, -1);
+    build_all();
+    commit(3);
+    wait_idle();
+    empty_memory(21);
+    check_occupancy("rebuild case");
+  endtask
+
+  // directed: after a delete has drawn the reserve from the gap, an ordinary request may not take
+  // the block that the delete freed, so the next delete of an array of the same size finds it.
+  // Granting the ordinary request would leave the second delete 29 words against a gap of 3
+  task automatic case_deletes_back_to_back();
+    int first;
+    int fill_first;
+    int unsigned gap;
+    int unsigned bottom;
+    $display("case: deletes back to back");
+    first = blocks.size();
+    start_command();
+    expect_block("delete case, array x", 17, 30, 1'b1, 0);
+    expect_block("delete case, array w", 17, 30, 1'b1, 30);
+    build_all();
+    commit(3);
+    wait_idle();
+    fill_first = blocks.size();
+    fill_with(17, 2);
+    gap = gap_of(17);
+    if (gap != 32) fail($sformatf("delete case: compact S7 gap %0d after the fill, expected 32", gap));
+
+    // sixteen 2-word blocks apart from each other are freed, so that the free words would cover
+    // the ordinary request below and only the reserve refuses it
+    start_command();
+    for (int k = 0; k < 16; k++) free_block(fill_first + 2 * k);
+    commit(3);
+    wait_idle();
+
+    // the first delete shrinks x from 30 to 29 words out of the gap
+    bottom = u_dut.bottom[17];
+    start_command();
+    free_block(first);
+    expect_block("delete case, first delete", 17, 29, 1'b1, int'(bottom));
+    build_all();
+    commit(3);
+    wait_idle();
+    if (u_dut.gen_class[17].u_class.count_q[29] != 1)
+      fail("delete case: the freed 30-word block is not listed");
+
+    // an add that grows another array to 30 words is refused
+    start_command();
+    expect_block("delete case, ordinary request", 17, 30, 1'b0, -1);
+    abort();
+    wait_idle();
+
+    // the second delete shrinks w and takes the block that x left
+    start_command();
+    free_block(first + 1);
+    expect_block("delete case, second delete", 17, 29, 1'b1, 0);
+    build_all();
+    commit(3);
+    wait_idle();
+    check_occupancy("delete case");
+  endtask
+
   // random commands over a few memories so that requests meet
   task automatic random_commands(input int unsigned count);
     int unsigned mems[5] = '{0, 1, 11, 21, 22};
@@ -938,6 +1340,95 @@ module tb;
     end
   endtask
 
+  // fill: one memory churned to its first refusal. A command grows a block by one word, shrinks
+  // one by one word or adds one, in the proportions and with the sizes that the top-level churn
+  // of tb/alloc_fill showed in compact S2 (reduced configuration, seeds 1 to 6, up to the first
+  // NO_MEMORY). The freed block is released only after the commit retires.
+  localparam int unsigned FillSizes = 34;
+  localparam int unsigned FillWeight[FillSizes] = '{
+      373, 666, 676, 691, 707, 709, 691, 704, 731, 742, 756, 780, 811, 835, 867, 922, 955, 958, 941,
+      874, 795, 679, 558, 451, 319, 200, 125, 72, 37, 24, 14, 6, 3, 1};
+  localparam int unsigned FillGrew = 13898;
+  localparam int unsigned FillShrank = 4168;
+  localparam int unsigned FillAddedOne = 337;
+  localparam int unsigned FillAddedTwo = 270;
+
+  function automatic int unsigned fill_size();
+    int unsigned total;
+    int unsigned pick;
+    total = 0;
+    foreach (FillWeight[i]) total += FillWeight[i];
+    pick = $urandom_range(total - 1);
+    foreach (FillWeight[i]) begin
+      if (pick < FillWeight[i]) return i + 1;
+      pick -= FillWeight[i];
+    end
+    return 1;
+  endfunction
+
+  task automatic fill(input int unsigned m);
+    int live[int unsigned][$];
+    int unsigned commands;
+    int unsigned total;
+    int unsigned depth;
+    bit ok;
+    real percent;
+    $display("case: fill memory %0d of %0d words", m, depth_of(m));
+    depth = depth_of(m);
+    total = FillGrew + FillShrank + FillAddedOne + FillAddedTwo;
+    commands = 0;
+    ok = 1'b1;
+    ready_percent = 90;
+    while (ok && errors == 0) begin
+      int unsigned pick;
+      int unsigned take;
+      int unsigned from;
+      int victim;
+      int unsigned addr;
+      pick = $urandom_range(total - 1);
+      take = 0;
+      victim = -1;
+
+      // grow or shrink a live block of a drawn size; add one when none is found
+      for (int t = 0; t < 8 && take == 0 && pick < FillGrew + FillShrank; t++) begin
+        int unsigned size;
+        size = fill_size();
+        from = (pick < FillGrew) ? size - 1 : size;
+        if (size >= 2 && live.exists(from) && live[from].size() != 0) begin
+          int k;
+          take = (pick < FillGrew) ? size : size - 1;
+          k = $urandom_range(live[from].size() - 1);
+          victim = live[from][k];
+          live[from].delete(k);
+        end
+      end
+      if (take == 0) take = ($urandom_range(FillAddedOne + FillAddedTwo - 1) < FillAddedOne) ? 1 : 2;
+
+      start_command();
+      if (victim >= 0) free_block(victim);
+      allocate(m, take, ok, addr);
+      if (!ok) begin
+        abort();
+        if (victim >= 0) live[blocks[victim].size].push_back(victim);
+        $display("first refusal: %0d words after %0d commands, %0d free words, %0d freed by the command",
+                 take, commands, depth - words_in_use(m), (victim >= 0) ? blocks[victim].size : 0);
+        break;
+      end
+      live[take].push_back(blocks.size() - 1);
+      build_all();
+      commit(20 + $urandom_range(40));
+      commands++;
+      if (commands % 20000 == 0)
+        $display("%0d commands, %0d of %0d words in use", commands, words_in_use(m), depth);
+    end
+    wait_idle();
+    check_occupancy("fill");
+    percent = 100.0 * real'(occupancy[m]) / real'(depth);
+    $display("FIGURE alloc_unit_fill_percent %0.1f 85", percent);
+    $display("first refusal in memory %0d at %0d of %0d words", m, occupancy[m], depth);
+    if (percent < 85.0) fail($sformatf("first refusal at %0.1f%% occupancy of memory %0d", percent, m));
+  endtask
+
   // reset in mid-traffic: the allocator starts over on memories that keep their contents
   task automatic reset_in_traffic();
     bit ok;
@@ -976,6 +1467,7 @@ module tb;
     void'($urandom(seed));
     $display("seed %0d", seed);
     cycle = 0;
+    watchdog = WatchdogCycles;
     errors = 0;
     ready_percent = 70;
     latency_min = 2;
@@ -993,7 +1485,11 @@ module tb;
     checking = 1'b1;
     for (int unsigned s = 0; s < NumRet; s++) last_due[s] = 0;
     for (int unsigned m = 0; m < NumAlloc; m++) begin
-      for (int unsigned w = 0; w < MaxDepth; w++) begin
+      ram[m] = new[depth_of(m)];
+      ram_bad[m] = new[depth_of(m)];
+      ram_written[m] = new[depth_of(m)];
+      owner[m] = new[depth_of(m)];
+      for (int unsigned w = 0; w < depth_of(m); w++) begin
         ram[m][w] = TagBits'({$urandom, $urandom});
         ram_bad[m][w] = 1'($urandom);
       end
@@ -1007,22 +1503,33 @@ module tb;
     repeat (4) @(posedge clk);
     #2 rst_n = 1'b1;
 
-    case_hold();
-    case_fragment();
-    case_refill();
-    case_abort();
-    case_link_parity();
-    case_reserve();
-    reset_in_traffic();
-    latency_span  = 40;
-    ready_percent = 40;
-    random_commands(RandomCommands / 2);
-    reset_in_traffic();
-    latency_span  = 8;
-    ready_percent = 90;
-    random_commands(RandomCommands / 2);
-    wait_idle();
-    check_occupancy("end");
+    if ($value$plusargs("fill=%d", fill_mem)) begin
+      watchdog = 0;
+      fill(fill_mem);
+    end else begin
+      case_hold();
+      case_fragment();
+      case_refill();
+      case_abort();
+      case_link_parity();
+      case_reserve();
+      case_reserve_mark();
+      case_large();
+      case_raise_then_delete();
+      case_equal_rebuild();
+      case_short_holder();
+      case_deletes_back_to_back();
+      reset_in_traffic();
+      latency_span  = 40;
+      ready_percent = 40;
+      random_commands(RandomCommands / 2);
+      reset_in_traffic();
+      latency_span  = 8;
+      ready_percent = 90;
+      random_commands(RandomCommands / 2);
+      wait_idle();
+      check_occupancy("end");
+    end
 
     $display("%0d allocations (%0d refused), %0d reads, %0d writes, %0d lost words in %0d reports",
              allocations, failures, reads_seen, writes_seen, lost_all, lost_events);

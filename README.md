@@ -74,6 +74,7 @@ make test-long           # the long ACL cases at their full counts, both simulat
 make figures             # the measurement cases of the top-level testbench, FIGURE lines
 make figures-full        # the 200,000-cycle rate runs, the memory runs and capacity cases A and B (outside CI)
 make host-fill           # the host table filled at full size, four seeds (outside CI)
+make alloc-fill          # compact S2 churned to its first refusal at its shipped depth, four seeds (outside CI)
 make model               # Murphi models of the slot protocol (outside CI)
 make synth-stage         # one trie stage and the root, alone, at 575 MHz
 make synth-units         # the scheduler and the next-hop resolver, each alone, at 575 MHz
@@ -117,13 +118,14 @@ layout-estimate slack at the ASAP7 slow corner.
 | Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 58 (also over 200,000 cycles) | `make figures`, `make figures-full` (rate_share) |
 | Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 62 (also over 200,000 cycles) | `make figures`, `make figures-full` (latency, rate_burst) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 (40 under the burst) | `make figures-full` (rate_share, rate_burst) |
-| Maintenance slots of the worst route update shape (122 derived) | at most 128 | 94 | `make figures` (slots_worst_shape) |
+| Maintenance slots of the worst route update shape (122 derived with size-list blocks, 140 with the large list) | at most 128 | 94 | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
 | Cycles to load the random rules of tb/acl_random_scan | none set | 630,948 for 256 rules; 2,576,392 for 1,024 rules (539 s in Verilator, 538 s CPU) | `make test`, `make test-long` (tb/acl_random_scan) |
-| Occupancy of the failing memory at the first NO_MEMORY under insert and delete churn | at least 85% | 84.9% (missed; seed 2 of `make test`: 85.7%) | `make figures` (alloc_fill) |
+| Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 84.8% to 87.8% (seed 4 missed at 84.8%) | `make figures` (alloc_fill) |
+| Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 95.2% to 96.3% | `make alloc-fill` |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=memstats_concentrated_random_step` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
@@ -140,7 +142,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of the ACL rule updater at 575 MHz | 0 or more | +65.8 ps | `make build/synth/pnj_update_acl.log` |
 | Setup slack of the ACL classifier and matcher (`pnj_acl`) at 575 MHz | 0 or more | +61.3 ps | `make build/synth/pnj_acl.log` |
 | Setup slack of the ECMP group updater at 575 MHz | 0 or more | +19.3 ps | `make build/synth/pnj_update_ecmp.log` |
-| Setup slack of the allocator (full size) at 575 MHz | 0 or more | +7.9 ps | `make build/synth/pnj_alloc.log` |
+| Setup slack of the allocator (full size) at 575 MHz | 0 or more | +15.0 ps | `make build/synth/pnj_alloc.log` |
 
 The memory-per-prefix line of every one of the nine IPv4 cases and of the IPv6 cases is printed by the
 same run, at 200 prefixes each. `make figures-full FULL_COUNT=4096` gives the nine IPv4 cases at 4,096
@@ -365,9 +367,34 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 
 ## Known issues
 
-- Under insert and delete churn the first NO_MEMORY came at 84.9% occupancy with seed 1 of
-  `tb/alloc_fill`, under the 85% target, after two attempts at the allocator's placement. Seed 2 gives
-  85.7%, and seeds 3 to 6, run by hand, gave 89.9%, 84.7%, 84.4% and 86.3%.
+- Under insert and delete churn in the reduced configuration the first NO_MEMORY, always in compact
+  S2, came at 87.3%, 87.1%, 87.8%, 84.8%, 86.9% and 86.4% occupancy with seeds 1 to 6 of
+  `tb/alloc_fill` in the simulator of `make figures`. Seed 4 misses the 85% target, on the growth of an
+  array to 28 words with 311 words free: 33 in the gap, where the reserve held 34 after a delete had
+  drawn it, and 278 below it in 58 blocks, most of 1 to 27 words. The one block that held the reserve
+  (60 words) would have kept 32 words after the split, fewer than the 35 a listed block needs. With the
+  fixed reserve of 64 words that the allocator had before, the same seeds gave 84.9%, 85.7%, 89.9%,
+  84.7%, 84.4% and 86.3%, and with the first version of the rule from the high-water mark 87.3%,
+  87.1%, 86.1%, 85.6%, 84.5% and 86.6% (the architecture gives the free space at each failure).
+- The shipped figure is measured on the allocator alone, not through the command port, because a
+  top-level fill of a shipped memory would take days of simulation. `make alloc-fill` runs the
+  allocator's unit testbench in the shipped configuration on compact S2, the memory that fails first
+  in the reduced churn and one of the three that the capacity cases fill most (84.4%). Each command
+  grows a block by one word, shrinks one by one word or adds a block of one or two words, with the
+  proportions and sizes that `tb/alloc_fill` printed for compact S2 over seeds 1 to 6 (blocks of 1 to
+  34 words), and the freed block is released only once the commit has retired. Whether compact S2 is
+  also the memory that fails first in a shipped configuration under top-level churn was not measured.
+- A route delete can still fail NO_MEMORY when earlier deletes have drawn the allocator's reserve down
+  and no free block is as long as the array it needs, although the interface says it never does. The
+  allocator refuses every other request in that memory until the reserve is held again, so the blocks
+  that deletes free stay for the next delete. The limit was the same with the fixed reserve, after as
+  many such deletes as fit in it.
+- The derived slot bounds do not hold once the large list (blocks merged past 64 words) is used. A
+  split that pops the large head costs 5 slots, or 6 with a fragment word, and a release that merges
+  onto the large list up to 13 (15 in the member RAM). With every split and release of the worst route
+  update on the large list it comes to 140 slots, over the limit of 128, and an ECMP write of 64 members
+  to 54. A split that leaves more than 64 words of the large head in place costs less than a split of a
+  size-list block. No case builds these shapes, and the measured maxima stay at 94 and 38.
 - The whole block misses 575 MHz by 28.5 ps by the layout estimate, on the S1 wide RAM read path and
   in the allocator. Both paths met in the run before the removals of this version (by 12.0 ps and
   7.1 ps) with the same logic, so the margin of the block is smaller than the change that a small edit
@@ -428,7 +455,7 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   split it gave no answer within its budget, so only the tests show these two unchanged from the single
   modules. Their netlists are now proven equal to their own RTL (see Gate level and equivalence), which
   shows synthesis right but says nothing of the split.
-- The allocator meets 575 MHz by only 7.9 ps when synthesized alone, on the path from the request
+- The allocator meets 575 MHz by only 15.0 ps when synthesized alone, on the path from the request
   size through the plan of every memory. The same logic before the split missed by 24.9 ps on that
   path.
 - CI must end within 120 minutes on two cores, and aims at 30 minutes and at most 200 CPU minutes on
@@ -440,9 +467,19 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   times`: lint took 0.9 CPU minutes, elab 0.1, the seven proofs 3.1 and the 64 mutation rows 12.0 (with
   two jobs, before the mutant fixes below). The Verilator builds of the top-level testbench took 9.7 to
   12.7 CPU minutes with coverage and 7.5 to 11.6 at full size, and most unit builds about half a minute.
-  The build of the ACL updater's unit testbench took 22.8 CPU minutes, the most of any job. Verilator
-  spends 8 of them converting that testbench into 64 MB of C++, and the rest goes into compiling it,
-  while the updater alone elaborates in about a second. A whole `.ci/run` with eight jobs on a fresh
+  The build of the ACL updater's unit testbench took 22.8 CPU minutes, the most of any job, because
+  Verilator copies the tasks and functions of a module into every call (the clock step 164 times, the
+  lookup model 328 times), which made 67 MB of C++ of that testbench. Its model and stimulus are now a
+  class, whose methods stay calls, and its C++ is 12.5 MB. Measured with two build jobs on the same
+  eight-core machine at a load average of about 20, the build took 17.3 CPU minutes before this change,
+  7.2 of them in Verilator itself, and 1.4 after it, 5 s of them in Verilator. The seed-1 run took 34 s
+  of CPU time both times. Both simulators print the same counts and figures as before for their seeds,
+  and mutation row 57, the one that names this test, is killed by the same first error. At that load the
+  next largest unit builds took 2.6 CPU minutes (`unit/update_trie`, whose 14 MB of C++ Verilator writes
+  in 10 s, so the same change would gain little) and 1.1 to 1.4 (`unit/alloc`, `unit/vrf_result`,
+  `unit/host_table`). The two top-level builds were not changed. Of the 52 MB of C++ of the coverage
+  build, 46 MB is the top module, into which the design, its coverage counters and the backdoor are
+  inlined, and the test classes (5 MB) already stay calls. A whole `.ci/run` with eight jobs on a fresh
   clone was stopped from outside after 64 minutes, before the top-level runs had started, so the totals
   of `make test` and of the run are still to be measured.
 - Four mutation rows counted as killed in earlier runs killed nothing. The team simulator refuses to
@@ -475,16 +512,12 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   establish it. The allocator sharing of the trie and ECMP updaters and the response bound at the
   block's ports are not proved. Each of these is checked by a concurrent assertion in every
   top-level case as well (see the verification plan, section Formal properties).
-- The allocator and its specification disagree in two places, found while writing the ownership
-  proof and not yet resolved. The release hold of a command is cleared when its commit slot is issued,
-  not when it retires, which is safe only because a command starts while the allocator is not busy.
-  A release merges free neighbours past 64 words onto the large list, where the architecture says a
-  merge stops at 64 words.
 - The two allocator proofs took about 90 s of CPU each, but failed on the 600 s wall-clock limit of
   `make formal` once, at a load average of 60 to 70.
 - The allocator's netlist was proven in parts, each synthesized alone. The flat netlist of the whole
   allocator was not proven, because the checker ran out of memory on it, with a budget of 6 GB and,
-  in an earlier run, at 9 GB.
+  in an earlier run, at 9 GB. These proofs and the whole-block synthesis were made before the change
+  of the allocator's reserve rule in `pnj_alloc_class`, and were not repeated on it.
 - Only one short gate-level case has been run, on one seed. The gate-level run checks lookups and
   completions against the model but not the assertions and checkers of the RTL (see the verification
   plan, Gate-level test). No equivalence check of the whole block's netlist has been run. The
