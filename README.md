@@ -328,9 +328,9 @@ keeps its row from the RTL before the removal of constant registers and was not 
 | `pnj_update_acl_stream` | 28,695 | 0 | 8,690 | +172.3 | +71.6 | +717.0 | +22.1 | 0 | 9 | proven | `make pnr` |
 | `pnj_update_ecmp` | 12,829 | 0 | 26,736 | +251.2 | +71.5 | +871.0 | +27.6 | 0 | 2 | proven | `make pnr` |
 | `pnj_update_slots` | 22,746 | 0 | 4,473 | +147.1 | +54.4 | +624.2 | +15.7 | 0 | 3 | proven | `make pnr` |
-| `pnj_alloc_class` | 31,055 | 0 | 10,567 | +45.4 | +71.5 | +615.3 | +31.6 | 0 | 4 | proven | `make pnr` |
-| `pnj_alloc_serve` | 10,038 | 0 | 2,429 | +138.5 | +46.4 | +781.8 | +19.9 | 0 | 2 | proven | `make pnr` |
-| `pnj_alloc_relist` | 8,790 | 0 | 2,925 | +106.2 | +60.8 | +583.3 | +25.0 | 0 | 2 | proven | `make pnr` |
+| `pnj_alloc_class` | 32,239 | 0 | 10,966 | +66.2 | +74.9 | +637.0 | +31.7 | 0 | 4 | proven | `make pnr` |
+| `pnj_alloc_serve` | 8,956 | 0 | 2,260 | +179.6 | +41.2 | +782.0 | +17.9 | 0 | 2 | proven | `make pnr` |
+| `pnj_alloc_relist` | 8,515 | 0 | 2,893 | +182.1 | +40.0 | +649.2 | +20.9 | 0 | 2 | proven | `make pnr` |
 | `pnj_alloc_defer` | 8,304 | 0 | 3,019 | +916.7 | +62.3 | +1150.3 | +21.7 | 0 | 2 | proven | `make pnr` |
 | `pnj_alloc_release` | 3,959 | 0 | 1,075 | +90.7 | +28.2 | +602.4 | +17.4 | 0 | 2 | proven | `make pnr` |
 | `pnj_alloc_issue` | 6,201 | 0 | 1,327 | +253.0 | +13.8 | +679.3 | +9.3 | 0 | 2 | proven | `make pnr` |
