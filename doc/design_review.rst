@@ -10,8 +10,10 @@ that lets the ACL rule updater issue one slot a cycle (bit writes at the
 class-vector RAMs and a 32-read window). DR-27 to DR-34 come from a review of
 the allocator's reserve rule, and DR-35 to DR-42 from a review of its revision
 with the bounded large list, each given the specification and the change
-alone. Each fault was fixed in the plan as stated, except where the table says
-otherwise.
+alone. DR-43 comes from a review, on the same terms, of a proposed read
+register after the bank mux of S1 to S3, with copy writes moved past the
+newest copy read of their stage. That proposal was not adopted. Each fault
+was fixed in the plan as stated, except where the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -380,3 +382,17 @@ otherwise.
        the high-water mark and the holding rule are in the proof. The plan
        now says so.
      - ``make formal`` (``alloc``)
+   * - DR-43
+     - With the proposed read register in S1 to S3, four recirculated
+       lookups, then eleven that do not recirculate, and a fifth
+       recirculation 24 cycles later, all inside the no-stall envelope, give
+       the lookup accepted after the fifth a latency of 65 cycles, 66 with a
+       forced maintenance slot, over the 64-cycle target. The register adds
+       six cycles to a recirculated lookup (61 before queueing), and a lookup
+       accepted behind it leaves after it.
+     - high
+     - The proposal was not adopted. Its trial build measured 67 cycles in
+       ``tb/latency`` and ``tb/rate_burst``. A read register there needs at
+       least three cycles taken out of the path of a recirculated lookup
+       elsewhere. The README lists the S1 timing as a known issue.
+     - ``tb/latency``, ``tb/rate_burst``

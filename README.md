@@ -412,9 +412,17 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   on M6 alone. A fix needs at least one more cycle of read latency in the RAM wrapper (the row select
   and a mux level registered beside the macro rows, and a registered address fan-out), and the copy
   write moved at least two slots after its read by the trie updater, since the forward cannot cross a
-  register. That is more than a change to the RAM wrappers, and S3, with as many compact macros,
-  would need the same, adding a cycle or more per pass to a lookup latency of 62 of the 64 cycles
-  allowed. It was not made here.
+  register. A third attempt built exactly that for S1 to S3 (a read register after the row and bank
+  mux, and copy writes that skip the newest copy read of their stage). It raised the synthesis
+  estimate of S1 from +15.1 ps to +57.4 ps and the slack after placement from -4,791.6 ps to
+  -3,774.4 ps, with timing repair skipped. The worst path left is the row-enable chain of a bank, some
+  200 buffers long, and global routing still had 170,799 tracks of overflow after 13 extra iterations
+  when it was stopped. The register also adds six cycles to a recirculated lookup, so that a lookup
+  accepted behind one took 67 cycles in `tb/latency` and `tb/rate_burst`, over the 64-cycle target
+  (design review DR-43). The change was therefore not kept. The best figure of S1 stays at -3,774.4
+  ps after placement, not routed. A fix needs a registered row-enable and address fan-out as well,
+  which costs a further cycle per stage and pass, and cycles taken out of the path of a recirculated
+  lookup elsewhere (at least three for the read register alone), or fewer macros per bank.
 - `pnj_update_ecmp` missed hold after routing in its first layout, by 111.7 ps at WC and 61.4 ps at
   BC, because the flow's hold repair stops at a fifth of the unit's cells and the unit takes a register
   input at nearly every one of its ports. With hold repaired once more after the clock tree it passes.
