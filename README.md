@@ -444,15 +444,22 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   until reset, because only a column pass would rewrite the word and no command reaches one (design
   review DR-26).
 - The capacity cases A and B have not been loaded at their full count (262,144 IPv4 and 65,536 IPv6
-  prefixes). Their runs (`make figures-full FULL_SIMULATOR=verilator FULL_RUNS="capacity_single_vrf
-  capacity_spread_vrf"`) were started on the RTL at the start of this version and stopped before their
-  first report at 16,384 prefixes, on a machine shared with eight other jobs. A route add takes about
-  360 cycles in the shipped configuration (179,060 cycles for 500 prefixes of the /24-concentrated
-  random-step case), and the shipped Verilator model runs about 6,000 cycles a second on one free core,
-  so one capacity run needs about 118 million cycles, or some five and a half hours. The nine IPv4
-  cases and the IPv6 case at 32,768 prefixes each (about 33 minutes each on a free core) were stopped
-  the same way. Of the nine 262,144-prefix memory runs only the /24-concentrated random-step case has
-  been made, on the RTL before the splits and timing changes of the last two versions.
+  prefixes, 327,680 commands). Both runs (`make figures-full FULL_SIMULATOR=verilator
+  FULL_RUNS="capacity_single_vrf capacity_spread_vrf" FULL_THREADS=2 VERILATOR_OPT=-O2`, the fastest
+  of the builds tried) were started on the commit that added `FULL_THREADS`, before the allocator's
+  reserve change and the scheduler's hash change of this version, and had loaded 32,768 IPv4 prefixes
+  each, every add completing OK, after about two hours on a machine loaded far past its eight cores.
+  Case A took 10,383,135 cycles for them and case B 9,883,396, about 317 and 302 a prefix. At that
+  count the fullest memories of case A are wide S2 at 9.6% (84.0% derived for the full count), the
+  result RAM at 9.1% (74.2% derived) and compact S3 at 8.6% (28,574 words, 84.4% derived), and of case
+  B compact S1 at 8.6% (84.4% derived), wide S1 at 7.2% (84.0%) and the root pool at 5.3% (84.2%), each
+  percentage counting the memory's reserve. The shipped model ran 179,060
+  cycles in 24.9 s on one thread, 17.8 s on two and 13.6 s on four on a quiet machine, so one full
+  run needs about 104 million cycles, some three hours on two free cores. The nine IPv4 cases and the
+  IPv6 case at 32,768 prefixes (`make figures-full FULL_SIMULATOR=verilator FULL_COUNT=32768` with
+  the memstats runs) were started beside them at low priority and had not finished. Of the nine
+  262,144-prefix memory runs only the /24-concentrated random-step case has been made, on the RTL
+  before the splits and timing changes of the last three versions.
 - The ACL rule updater, the host updater, the route update planner, the allocator and the top level
   were split into sub-modules, so that no RTL file is over 600 lines of logic. The equivalence checker
   proved the host split and the top-level split equivalent to the single modules, the latter with every
