@@ -97,10 +97,22 @@ reference model.
 simulator, and `make test SEEDS="1 2"` runs both seeds in both. Every job prints its wall and CPU
 seconds, and `.ci/run` ends with `make times`, which sums them per target.
 
+`.ci/run` on a fresh clone of commit 71f4520 with an empty HOME and eight jobs took 28.6 minutes and
+141.2 CPU minutes, user and system time, on an eight-core machine that also ran two long simulations at
+low priority (load average 17 to 36). By target, from `make times`: lint 0.7 CPU minutes, test 127.3
+(238 jobs), elab 0.1, formal 3.7 (9 proofs passed), mutants 9.2 (62 rows, 60 killed and 2 waived) and
+coverage 0.1. The later commits change only documents and layout settings. At that CPU time a
+two-core machine needs a little over an hour, inside CI's limit of 120 minutes, but no run on two cores
+has been made. The largest jobs are the two Verilator builds of the top-level testbench (about 7 CPU
+minutes each). The build of the ACL updater's unit testbench took 17 to 23 CPU minutes before its
+model and stimulus became a class, because Verilator copies the tasks and functions of a module into
+every call, and takes 1.4 now.
+
 `make coverage` reads the coverage data that the Verilator runs of the top-level cases write in
 `make test`, and fails under 90% of the line or of the branch points of `rtl/`, on a cover point of the
 test plan that no case reaches, and on a waiver of `dv/coverage_waivers.tsv` whose line is gone. The
-table's format is given in the verification plan (Coverage).
+table's format is given in the verification plan (Coverage). In the run above it gave 99.0% of lines
+(983 of 993) and 98.0% of branches (1,606 of 1,638), with every one of the 72 cover points reached.
 
 ## Measured results
 
@@ -473,51 +485,6 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 - The allocator meets 575 MHz by only 15.0 ps when synthesized alone, on the path from the request
   size through the plan of every memory. The same logic before the split missed by 24.9 ps on that
   path.
-- CI must end within 120 minutes on two cores, and aims at 30 minutes and at most 200 CPU minutes on
-  eight. Neither aim has been shown, and `make coverage` has not been run on the data of the seed-1 Verilator runs alone, which are all that `make test` now writes. The run before the changes here took 44.7 minutes on eight cores
-  and 345 CPU minutes. Since then each case runs once in each simulator instead of twice, a mutant stops
-  at the first seed that kills it, and the mutants' build check elaborates only the mutated module in
-  Verilator (the whole testbench took 489 s of CPU time for each ACL updater row). Measured on an
-  eight-core machine shared with other runs (load average 20 to 90), from the status lines and `make
-  times`: lint took 0.9 CPU minutes, elab 0.1, the seven proofs 3.1 and the 64 mutation rows 12.0 (with
-  two jobs, before the mutant fixes below). The Verilator builds of the top-level testbench took 9.7 to
-  12.7 CPU minutes with coverage and 7.5 to 11.6 at full size, and most unit builds about half a minute.
-  The build of the ACL updater's unit testbench took 22.8 CPU minutes, the most of any job, because
-  Verilator copies the tasks and functions of a module into every call (the clock step 164 times, the
-  lookup model 328 times), which made 67 MB of C++ of that testbench. Its model and stimulus are now a
-  class, whose methods stay calls, and its C++ is 12.5 MB. Measured with two build jobs on the same
-  eight-core machine at a load average of about 20, the build took 17.3 CPU minutes before this change,
-  7.2 of them in Verilator itself, and 1.4 after it, 5 s of them in Verilator. The seed-1 run took 34 s
-  of CPU time both times. Both simulators print the same counts and figures as before for their seeds,
-  and mutation row 57, the one that names this test, is killed by the same first error. At that load the
-  next largest unit builds took 2.6 CPU minutes (`unit/update_trie`, whose 14 MB of C++ Verilator writes
-  in 10 s, so the same change would gain little) and 1.1 to 1.4 (`unit/alloc`, `unit/vrf_result`,
-  `unit/host_table`). The two top-level builds were not changed. Of the 52 MB of C++ of the coverage
-  build, 46 MB is the top module, into which the design, its coverage counters and the backdoor are
-  inlined, and the test classes (5 MB) already stay calls. A whole `.ci/run` with eight jobs on a fresh
-  clone was stopped from outside after 64 minutes, before the top-level runs had started, so the totals
-  of `make test` and of the run are still to be measured.
-- Four mutation rows counted as killed in earlier runs killed nothing. The team simulator refuses to
-  compile the mutants of three rows (a value assigned to an enum without a cast), which Verilator
-  accepts, so these rows do not build and were taken out of the table, which now has 61 rows. The
-  fourth (a compact leaf's result replaced at the wrong heap position) was killed only because the
-  mutant's tree lacked `sw/`. It survived `tb/route_edges`, `unit/update_trie`, `tb/route_churn`,
-  `tb/last_prefix_shrink` and `tb/mixed_churn`, and is killed by the new case `tb/route_replace_leaf`,
-  which replaces each result of two prefixes held in one node and looks both up. A whole `make mutants`
-  run on the final table has not been made.
-- An earlier run of `.ci/run`, on a fresh clone of the commit before the last test, mutation-table
-  and coverage-table fixes, took 57.2 minutes on a machine that was also running a whole-block
-  synthesis and a 262,144-prefix memory run. In it lint and elab were clean, the proofs passed (7 of
-  7), `make test` gave 358 runs passed and 4 failed, the mutants 56 killed, 2 waived and 6 not killed,
-  and coverage reached 99.1% of lines and 98.1% of branches but failed on an exclusion whose line had
-  gone.
-- The four failed runs were one seed each of `tb/add_delete_back_to_back` and `tb/host_reset_mid_move`
-  in both simulators, because a scenario they claim depended on chance: a commit landing between two
-  lookups, and a reset landing inside a host add. Both cases now keep going until the scenario is
-  reached and pass both seeds in both simulators. The six mutation rows had lines moved or gone after a
-  late timing change; they were realigned or redrawn and each was rerun and killed. The stale exclusion
-  was removed and the coverage check passes on that run's data. These were rerun alone, not in a full
-  CI run.
 - Line coverage in Verilator adds about 64% to the run time of a top-level case (measured on a short
   ACL case), which still costs less than a second build with its own runs of the cases.
 - The formal proofs are bounded where the order of a queue or register file is checked. The
