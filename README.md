@@ -387,7 +387,9 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   (60 words) would have kept 32 words after the split, fewer than the 35 a listed block needs. With the
   fixed reserve of 64 words that the allocator had before, the same seeds gave 84.9%, 85.7%, 89.9%,
   84.7%, 84.4% and 86.3%, and with the first version of the rule from the high-water mark 87.3%,
-  87.1%, 86.1%, 85.6%, 84.5% and 86.6% (the architecture gives the free space at each failure).
+  87.1%, 86.1%, 85.6%, 84.5% and 86.6% (the architecture gives the free space at each failure). After
+  two changes of the allocator's placement and two of its reserve rule, the miss of seed 4 is left as
+  it stands.
 - The shipped figure is measured on the allocator alone, not through the command port, because a
   top-level fill of a shipped memory would take days of simulation. `make alloc-fill` runs the
   allocator's unit testbench in the shipped configuration on compact S2, the memory that fails first
@@ -431,8 +433,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   200 buffers long, and global routing still had 170,799 tracks of overflow after 13 extra iterations
   when it was stopped. The register also adds six cycles to a recirculated lookup, so that a lookup
   accepted behind one took 67 cycles in `tb/latency` and `tb/rate_burst`, over the 64-cycle target
-  (design review DR-43). The change was therefore not kept. The best figure of S1 stays at -3,774.4
-  ps after placement, not routed. A fix needs a registered row-enable and address fan-out as well,
+  (design review DR-43). The change was therefore not kept, so S1 as it stands misses by 4.8 ns
+  after placement, and the best figure of any attempt is -3,774.4 ps, not routed. A fix needs a registered row-enable and address fan-out as well,
   which costs a further cycle per stage and pass, and cycles taken out of the path of a recirculated
   lookup elsewhere (at least three for the read register alone), or fewer macros per bank.
 - `pnj_update_ecmp` missed hold after routing in its first layout, by 111.7 ps at WC and 61.4 ps at
@@ -498,8 +500,9 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   `make formal` once, at a load average of 60 to 70.
 - The allocator's netlist was proven in parts, each synthesized alone. The flat netlist of the whole
   allocator was not proven, because the checker ran out of memory on it, with a budget of 6 GB and,
-  in an earlier run, at 9 GB. These proofs and the whole-block synthesis were made before the change
-  of the allocator's reserve rule in `pnj_alloc_class`, and were not repeated on it.
+  in an earlier run, at 9 GB. The whole-block synthesis and `make equiv-synth` were not repeated after
+  the change of the allocator's reserve rule, but the routed netlists of the allocator's parts were
+  laid out and proven again on it (see Layout).
 - Only one short gate-level case has been run, on one seed. The gate-level run checks lookups and
   completions against the model but not the assertions and checkers of the RTL (see the verification
   plan, Gate-level test). No equivalence check of the whole block's netlist has been run. The
