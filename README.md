@@ -443,7 +443,14 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 - Not every module was laid out (see Layout). Seven modules that join units (`pnj_lpm`, `pnj_update`,
   `pnj_alloc`, `pnj_update_trie`, `pnj_update_acl`, `pnj_acl`, `pnj_acl_classifier`) and the ACL
   matcher are over 40,000 cells with their units, and would have to be laid out with their units as
-  blocks, or split further in the RTL. The root stage was laid out at the reduced depth, 4 of its 152
+  blocks, or split further in the RTL. One attempt was made with `pnj_update_acl` and its two routed
+  units as blocks, which is not in `make pnr`. The macro placer refused the blocks' abstracts (pins off
+  the track grid), so they were placed by hand, and the power grid could not reach the blocks' supply
+  pins on M6, because the abstracts block M1 to M7 over the whole of each block. Without a block grid
+  the router left about 200 violations at the block edges, so the layout was not timed. The units
+  would have to be laid out again with their wiring kept below M7, or with supply pins on a free layer.
+  The synthesized netlist of that module with its two units as boxes was proven equal to its RTL, the
+  boxes compared at their pins. The root stage was laid out at the reduced depth, 4 of its 152
   macros, because at full depth its read mux takes it to 44,457 cells.
 - The ACL cases are still among the longest of `make test`. A rule write or delete issues a
   maintenance slot in every cycle that the scheduler gives it while a step streams, and waits about 27
