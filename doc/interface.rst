@@ -231,7 +231,10 @@ host buckets, every ACL word on its classification path, the group word of an
 ECMP result and, for a non-empty group, one member word. The ACL action word
 is read only when a rule matches. A lookup sets ``parity_error`` exactly when
 one of the words it reads has bad parity. Each such read also counts in
-``PARITY_COUNT`` of its memory and raises ``IRQ_STATUS.LOOKUP_PARITY``. Only a
+``PARITY_COUNT`` of its memory and raises ``IRQ_STATUS.LOOKUP_PARITY``, except
+in the host table, where a lookup counts at most once per way. The stash
+counts in memory 25, at the address of its lowest bad entry (just past the
+buckets of way 0), and only when the lookup's bucket in way 0 is good. Only a
 lookup counts, and the update engine reports its own parity errors through
 completions.
 

@@ -524,9 +524,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   later, always sees a leading part has not been shown. No case has seen it fail.
 - The specification does not say whether a completion may be presented before the last beat of its
   command, and no case checks it.
-- The interface counts every bad word that a lookup reads in `PARITY_COUNT`, while the architecture
-  counts a host-table lookup once per way memory when both its bucket and a stash entry are bad. The
-  two texts have not been reconciled, and no case reads both in one lookup.
+- No case makes one lookup meet a bad bucket of way 0 and a bad stash entry, which the interface counts
+  once, in memory 25.
 - The interface derives at most 5 cycles of queueing after acceptance inside the no-stall envelope,
   but the worst latency measured behind a recirculated lookup is 62 cycles against its 55, which is 7
   cycles of queueing. The 64-cycle target is met, but the derivation does not hold.
