@@ -468,15 +468,18 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   prefixes, 327,680 commands). Both runs (`make figures-full FULL_SIMULATOR=verilator
   FULL_RUNS="capacity_single_vrf capacity_spread_vrf" FULL_THREADS=2 VERILATOR_OPT=-O2`, the fastest
   of the builds tried) were started on the commit that added `FULL_THREADS`, before the allocator's
-  reserve change and the scheduler's hash change of this version, and had loaded 32,768 IPv4 prefixes
-  each, every add completing OK, after about two hours on a machine loaded far past its eight cores.
-  Case A took 10,383,135 cycles for them and case B 9,883,396, about 317 and 302 a prefix. At that
-  count the fullest memories of case A are wide S2 at 9.6% (84.0% derived for the full count), the
-  result RAM at 9.1% (74.2% derived) and compact S3 at 8.6% (28,574 words, 84.4% derived), and of case
-  B compact S1 at 8.6% (84.4% derived), wide S1 at 7.2% (84.0%) and the root pool at 5.3% (84.2%), each
-  percentage counting the memory's reserve. The shipped model ran 179,060
-  cycles in 24.9 s on one thread, 17.8 s on two and 13.6 s on four on a quiet machine, so one full
-  run needs about 104 million cycles, some three hours on two free cores. The nine IPv4 cases and the
+  reserve change and the scheduler's hash change of this version, and had loaded 131,072 IPv4 prefixes
+  each (half the IPv4 count), every add completing OK, after about three hours, most of them on a
+  machine loaded far past its eight cores. Case A took 40,301,017 cycles for them and case B
+  39,251,024, about 307 and 299 a prefix. The fullest memories of case A were then wide S2 at 37.6%
+  (84.0% derived for the full count), the result RAM at 37.0% (7,539 words, 74.2% derived) and compact
+  S3 at 34.3% (84.4% derived), and of case B compact S1 at 34.4% (84.4% derived), wide S1 at 28.1%
+  (84.0%) and the root pool at 21.1% (84.2%), each percentage counting the memory's reserve. The words
+  in use about doubled from 65,536 to 131,072 prefixes. At that rate the result RAM of case A reaches
+  the derivation's 15,166 words with its IPv4 prefixes alone, before the 65,536 IPv6 prefixes add
+  theirs, so the run may end over the derivation there. The shipped model ran 179,060 cycles in 24.9 s
+  on one thread, 17.8 s on two and 13.6 s on four on a quiet machine. The IPv4 half of a run alone
+  takes some 80 million cycles, and a whole run about four hours on two free cores. The nine IPv4 cases and the
   IPv6 case at 32,768 prefixes (`make figures-full FULL_SIMULATOR=verilator FULL_COUNT=32768` with
   the memstats runs) were started beside them at low priority and had not finished. Of the nine
   262,144-prefix memory runs only the /24-concentrated random-step case has been made, on the RTL
