@@ -161,17 +161,25 @@ same run, at 200 prefixes each. `make figures-full FULL_COUNT=4096` gives the ni
 prefixes in the default configuration (run before the route update and ECMP merges of this version,
 which do not change the trie shape of a table without allocation failures):
 
-| IPv4 case | Trie and result bits per prefix at 4,096 prefixes |
-|---|---|
-| constant, one-sided | 32.2 |
-| constant, constant step | 66.9 |
-| constant, random step | 80.9 |
-| /24-concentrated, one-sided | 44.7 |
-| /24-concentrated, constant step | 66.8 |
-| /24-concentrated, random step | 79.1 |
-| random, one-sided | 63.6 |
-| random, constant step | 59.2 |
-| random, random step | 63.7 |
+| IPv4 case | Trie and result bits per prefix at 4,096 prefixes | At 32,768 prefixes |
+|---|---|---|
+| constant, one-sided | 32.2 | 32.0 |
+| constant, constant step | 66.9 | 178.5 |
+| constant, random step | 80.9 | 135.6 |
+| /24-concentrated, one-sided | 44.7 | 44.7 |
+| /24-concentrated, constant step | 66.8 | 159.6 |
+| /24-concentrated, random step | 79.1 | 127.4 |
+| random, one-sided | 63.6 | 55.6, with 800 adds failed NO_MEMORY (see Known issues) |
+| random, constant step | 59.2 | 83.8 |
+| random, random step | 63.7 | 87.4 |
+| IPv6 case | | 149.3 |
+
+The column at 32,768 prefixes comes from the memstats runs of `make figures-full
+FULL_SIMULATOR=verilator FULL_COUNT=32768`, in the default configuration, on the commit that added
+`FULL_THREADS` (before the allocator's reserve change, which does not change the trie shape). Four runs
+were made by that target and six, after it was stopped, by the same binary with the same arguments,
+each on one thread with 17 to 21 minutes of CPU. The 96-bit target applies to the /24-concentrated
+random-step case at 256k prefixes, which was not reached.
 
 ## Synthesis
 
@@ -479,9 +487,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   the derivation's 15,166 words with its IPv4 prefixes alone, before the 65,536 IPv6 prefixes add
   theirs, so the run may end over the derivation there. The shipped model ran 179,060 cycles in 24.9 s
   on one thread, 17.8 s on two and 13.6 s on four on a quiet machine. The IPv4 half of a run alone
-  takes some 80 million cycles, and a whole run about four hours on two free cores. The nine IPv4 cases and the
-  IPv6 case at 32,768 prefixes (`make figures-full FULL_SIMULATOR=verilator FULL_COUNT=32768` with
-  the memstats runs) were started beside them at low priority and had not finished. Of the nine
+  takes some 80 million cycles, and a whole run about four hours on two free cores. The nine IPv4 cases
+  and the IPv6 case at 32,768 prefixes are in Measured results. Of the nine
   262,144-prefix memory runs only the /24-concentrated random-step case has been made, on the RTL
   before the splits and timing changes of the last three versions.
 - The ACL rule updater, the host updater, the route update planner, the allocator and the top level
@@ -532,3 +539,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 - The interface derives at most 5 cycles of queueing after acceptance inside the no-stall envelope,
   but the worst latency measured behind a recirculated lookup is 62 cycles against its 55, which is 7
   cycles of queueing. The 64-cycle target is met, but the derivation does not hold.
+- The random-length, one-sided case of the table generator does not fit the shipped configuration at
+  32,768 prefixes in one VRF: 800 of its adds completed NO_MEMORY (`make figures-full
+  FULL_SIMULATOR=verilator FULL_COUNT=32768`, memstats run of that case). The run does not say which
+  memory ran out, and the cause has not been looked at. The memories are sized by the two capacity
+  cases, which this case is not.
