@@ -1053,11 +1053,16 @@ static void model_free(model_t *m) {
   cur = saved;
 }
 
+static void model_init(model_t *m) {
+  memset(m, 0, sizeof(*m));
+  m->host_full_threshold = 16384;
+  m->parity_mem = -1;
+}
+
 static void ensure(void) {
   if (!cur) {
-    models[0] = (model_t *)calloc(1, sizeof(model_t));
-    models[0]->host_full_threshold = 16384;
-    models[0]->parity_mem = -1;
+    models[0] = (model_t *)malloc(sizeof(model_t));
+    model_init(models[0]);
     cur = models[0];
   }
 }
@@ -1066,9 +1071,8 @@ void pnj_model_select(int which) {
   ensure();
   which &= 1;
   if (!models[which]) {
-    models[which] = (model_t *)calloc(1, sizeof(model_t));
-    models[which]->host_full_threshold = 16384;
-    models[which]->parity_mem = -1;
+    models[which] = (model_t *)malloc(sizeof(model_t));
+    model_init(models[which]);
   }
   cur = models[which];
 }
@@ -1548,9 +1552,7 @@ int pnj_model_order_selftest(void) {
 
   ensure();
   saved = cur;
-  memset(&scratch, 0, sizeof(scratch));
-  scratch.host_full_threshold = 16384;
-  scratch.parity_mem = -1;
+  model_init(&scratch);
   cur = &scratch;
   message[0] = 0;
 
@@ -1864,9 +1866,7 @@ int pnj_model_acl_selftest(void) {
 
   ensure();
   saved = cur;
-  memset(&scratch, 0, sizeof(scratch));
-  scratch.host_full_threshold = 16384;
-  scratch.parity_mem = -1;
+  model_init(&scratch);
   cur = &scratch;
   message[0] = 0;
 
