@@ -353,7 +353,9 @@ Completion beat
 ~~~~~~~~~~~~~~~
 
 Every command, malformed ones included, produces exactly one completion beat,
-in command order, with TLAST set.
+in command order, with TLAST set. The completion is presented no earlier than
+the cycle after the command's last beat (the beat with TLAST) was accepted,
+also when the command is known to be malformed from an earlier beat.
 
 =========== ======= =======================================================
 Field       Bits    Description
