@@ -232,9 +232,11 @@ ECMP result and, for a non-empty group, one member word. The ACL action word
 is read only when a rule matches. A lookup sets ``parity_error`` exactly when
 one of the words it reads has bad parity. Each such read also counts in
 ``PARITY_COUNT`` of its memory and raises ``IRQ_STATUS.LOOKUP_PARITY``, except
-in the host table, where a lookup counts at most once per way. The stash
-counts in memory 25, at the address of its lowest bad entry (just past the
-buckets of way 0), and only when the lookup's bucket in way 0 is good. Only a
+in the host table and the ACL. In the host table a lookup counts at most once
+per way. The stash counts in memory 25, at the address of its lowest bad entry
+(just past the buckets of way 0), and only when the lookup's bucket in way 0
+is good. In the ACL a lookup counts once, in the lowest memory id among the
+ACL words it read with bad parity, and the action word is not read. Only a
 lookup counts, and the update engine reports its own parity errors through
 completions.
 
