@@ -736,6 +736,51 @@ module tb #(
     check_occupancy("fragment case");
   endtask
 
+  // directed: a block released between two free neighbours that follow each other deep in one
+  // list, so that the second unlink must use the links the first one left
+  task automatic case_list_neighbours();
+    bit ok;
+    int unsigned addr[10];
+    int unsigned got;
+    int unsigned order[5] = '{8, 6, 4, 2, 0};
+    int first;
+    $display("case: release between two neighbours that are next to each other on their list");
+    first = blocks.size();
+    start_command();
+    for (int i = 0; i < 10; i++) allocate(15, 4, ok, addr[i]);
+    build_all();
+    commit(3);
+    wait_idle();
+    for (int i = 1; i < 10; i++) begin
+      if (addr[i] != addr[0] + 4 * i) fail("list case: the blocks are not side by side");
+    end
+
+    // one free a command, so that the list reads the blocks at offsets 0, 8, 16, 24 and 32
+    foreach (order[k]) begin
+      start_command();
+      free_block(first + order[k]);
+      commit(3);
+      wait_idle();
+    end
+    start_command();
+    free_block(first + 5);
+    commit(3);
+    wait_idle();
+
+    // the list is left with three blocks, none of them inside the merged one
+    start_command();
+    for (int i = 0; i < 3; i++) begin
+      allocate(15, 4, ok, got);
+      if (!ok || (got >= addr[4] && got < addr[7]))
+        fail($sformatf("list case: 4 words at %0d, inside the merged block", got));
+    end
+    expect_block("list case, merged block", 15, 12, 1'b1, addr[4]);
+    build_all();
+    commit(3);
+    wait_idle();
+    check_occupancy("list case");
+  endtask
+
   // directed: a release ready while a refill read is outstanding waits for it
   task automatic case_refill();
     bit ok;
@@ -1509,6 +1554,7 @@ module tb #(
     end else begin
       case_hold();
       case_fragment();
+      case_list_neighbours();
       case_refill();
       case_abort();
       case_link_parity();
