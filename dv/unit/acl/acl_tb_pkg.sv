@@ -1405,6 +1405,28 @@ package acl_tb_pkg;
       end
     endfunction
 
+    // bad parity in the first level of one range field and in one deeper word of the same field,
+    // with the data left as it was, so that a lookup keeps its path through both
+    function void plan_stacked_flips(output flip_t flipped[$]);
+      int unsigned field;
+      flip_t flip;
+      flipped.delete();
+      field = pick(0, NumRanges - 1);
+      flip.mem = level_mem(field, 0);
+      flip.addr = 0;
+      flip.position = mem_width(flip.mem);
+      flipped.push_back(flip);
+      flip.mem = level_mem(field, pick(1, NumLevels - 1));
+      flip.addr = rand32() % mem_depth(flip.mem);
+      flip.position = mem_width(flip.mem);
+      flipped.push_back(flip);
+      foreach (flipped[i]) begin
+        if (model_bad[flipped[i].mem-FirstMem][flipped[i].addr]) continue;
+        flips.push_back(flipped[i]);
+        model_flip(flipped[i].mem, flipped[i].addr, flipped[i].position);
+      end
+    endfunction
+
     function void describe();
       int unsigned present = 0;
       int unsigned valid = 0;

@@ -293,6 +293,35 @@ module tb;
     end
   endtask
 
+  // Two bad words on the path of one field, its first level and a deeper word, with lookups aimed
+  // at the deeper one. The fault of the lower memory is the one reported.
+  int unsigned stacked_lookups = 0;
+
+  task automatic stacked_parity_rounds(int unsigned rounds);
+    flip_t  flipped[$];
+    probe_t probe;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      idle(Latency + 2);
+      bench.plan_stacked_flips(flipped);
+      backdoor();
+      for (int unsigned i = 0; i < 100; i++) begin
+        if (bench.chance(50) && bench.word_probe(flipped[1].mem, flipped[1].addr, probe)) begin
+          admit = bench.idle_admit();
+          wdata = '0;
+          bench.plan_lookup(probe, admit);
+          stacked_lookups++;
+          step();
+        end else begin
+          drive(60, 20, 3);
+        end
+      end
+      finish_queue(40);
+      load_vectors();
+      bench.queue_load(0);
+      finish_queue(40);
+    end
+  endtask
+
   // watchdog
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
@@ -332,6 +361,8 @@ module tb;
 
     bench.stage = "parity";
     parity_rounds(20);
+    bench.stage = "parity in two levels";
+    stacked_parity_rounds(8);
     bench.stage = "parity repaired";
     run(2000, 70, 10);
 
@@ -370,6 +401,7 @@ module tb;
     finish_queue(50);
 
     bench.report();
+    if (stacked_lookups == 0) bench.fail("no lookup met bad words in two levels of one field");
     if (bench.errors == 0) begin
       $display("TEST PASSED");
     end else begin
