@@ -371,6 +371,8 @@ module tb;
     index = {key.vrf, key.family};
     mem_read(MemVrf, index, data, bad);
     push_return(0, mtag, MemVrf, index, 1, 0, FmtNone, bad, data);
+    // a word with bad parity ends the walk slot, as it ends a lookup
+    if (bad) return;
     entry = vrf_entry_t'(data[VrfWordWidth-1:0]);
     // a result-stage word that the walk reads on its way out; the updater does not use it
     if (chance(50)) begin
@@ -387,6 +389,7 @@ module tb;
     if (!entry.root_valid) return;
     mem_read(MemRoot, entry.root_ptr, data, bad);
     push_return(1, mtag, MemRoot, entry.root_ptr, 1, 0, FmtWide, bad, data);
+    if (bad) return;
     root = root_node_t'(data[RootWordWidth-1:0]);
     position = field(bits, 0, 8);
     if (!root.child_map[position]) return;
@@ -399,7 +402,7 @@ module tb;
       bit pass2 = depth > NumStage;
       mem_read(mem, addr, data, bad);
       push_return(1 + stage, mtag, mem, addr, 1, pass2, compact ? FmtCompact : FmtWide, bad, data);
-      if (depth == last_depth(key.family)) return;
+      if (bad || (depth == last_depth(key.family))) return;
       position = field(bits, offset_of(depth), 6);
       if (!compact) begin
         wide_node_t wide = wide_node_t'(data[WideWordWidth-1:0]);
@@ -1592,6 +1595,12 @@ module tb;
     add(1, FamIpv4, 0, '0, 15'h0101);
     add(1, FamIpv4, 0, '0, 15'h0102);
     delete_route(1, FamIpv4, 0, '0);
+    delete_route(1, FamIpv4, 0, '0);
+    // a default kept when the first prefix of its vrf and family makes the root, and when the
+    // last one removes it
+    add(1, FamIpv4, 0, '0, 15'h0103);
+    add(1, FamIpv4, 16, v4, 15'h0104);
+    delete_route(1, FamIpv4, 16, v4);
     delete_route(1, FamIpv4, 0, '0);
     foreach (v4_lens[i]) begin
       add(1, FamIpv4, v4_lens[i], v4, 15'(v4_lens[i]));
