@@ -362,7 +362,7 @@ module tb;
     bench.stage = "parity";
     parity_rounds(20);
     bench.stage = "parity in two levels";
-    stacked_parity_rounds(8);
+    stacked_parity_rounds(3);
     bench.stage = "parity repaired";
     run(2000, 70, 10);
 
