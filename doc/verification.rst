@@ -144,9 +144,10 @@ next-hop       member choice against the C hash, empty and unwritten groups,
                group rewrite while lookups use it, parity, response
                backpressure, ``mretire_o`` order
 allocator      pops and refills, bump pointers, splits and one-word
-               remainders, release with every neighbour combination, merges
-               onto the large list, splits of the large head in place, with a
-               fragment word above and to a size list,
+               remainders, release with every neighbour combination and
+               between two neighbours that follow each other deep in one
+               list, merges onto the large list, splits of the large head in
+               place, with a fragment word above and to a size list,
                release hold and allocation hold, the reserve from the
                high-water mark and a raise of it from a list, a delete after
                a refused raise, two deletes back to back after an ordinary
@@ -179,7 +180,9 @@ ACL            lookups against a model of every table and against a first-
                memory that takes them, copy reads and copy and bit writes of
                the class vectors with the copy read two or more slots ahead
                of its write and lookups between, poisoned copies, parity on every read,
-               the sweep from random contents
+               bad words in the first and a deeper level of one field on one
+               lookup's path (the lower memory is reported), the sweep from
+               random contents
 ACL updater    the updater, slot issuer and ACL with a stand-in scheduler:
                random writes and deletes against a model of the boundaries,
                classes and columns, TABLE_FULL, and parity errors before the
@@ -878,13 +881,56 @@ acl_update_slots   64 rules (130 boundaries 254 rules (508 boundaries per
 Every run is a job of its own, and the slowest runs are started first, so
 that no long run is left alone at the end. Each testbench is built once for
 Verilator and the build is shared by all its cases, while the team simulator
-compiles each run on its own (see ``tools/``). A mutation row runs its test
-with seed 1, and with seed 2 only when seed 1 does not kill the mutant. Its
-test is the fastest case found to kill it.
+compiles each run on its own (see ``tools/``).
 
 Every job prints its wall and CPU seconds on its status line and leaves them
 in a ``.time`` file beside its log. ``make times`` sums them per target of the
 last run, and ``.ci/run`` prints that table at the end.
+
+Mutation table
+--------------
+
+Each row of ``dv/mutants/mutants.tsv`` is one design slip, written as a
+replacement of one line of a file in ``rtl/``. ``make mutants`` applies every
+row to a copy of the tree of its own, checks that the copy builds, and runs
+the row's test in the team simulator with seed 1, and with seed 2 only when
+seed 1 does not kill the mutant. A mutant is killed when its test fails a
+check or is ended by its cycle watchdog. A build error or a wall-clock
+time-out is never a kill. The target fails on every row that is not killed
+and has no waiver, and on more than two waivers.
+
+The table has a header line and seven columns separated by tabs:
+
+====== ===============================================================
+Column Content
+====== ===============================================================
+unit   the testbench folder of ``dv/unit`` that the row belongs to
+file   the mutated file
+line   the line number in that file
+old    the text of the line with its leading blanks removed
+new    the text that replaces it
+test   the test that kills the row (``unit/NAME`` or ``tb/CASE``), the
+       fastest one found
+waiver the reason a row cannot be killed, empty on every other row
+====== ===============================================================
+
+``dv/mutants/draw`` adds rows for lines of a unit drawn at random, each with
+one of a fixed set of operator changes, half of them in control logic. Rows
+are also written by hand, from a reading of the RTL for places where a slip
+would corrupt data, lose a response or hang: an off-by-one, an inverted or
+dropped condition, a swapped index, a missing hold, a wrong reset value or a
+wrong priority, on logic that a test reaches and that no coverage waiver
+names. A mutant that survives every test shows a check that the testbenches lack,
+which is then written from the specification. A survivor that is equivalent
+to the design is left out of the table. Both waivers are of equivalent
+mutants, with the reason in the row.
+
+``make mutants`` on commit b317259 ran the 80 rows of the table: 78 were
+killed and 2 waived, in 8.97 CPU minutes summed over the ``.time`` files of
+the rows. The 62 rows of commit 2f57196 took 6.30 CPU minutes in a run beside
+it, one job each, at a load average of 16 to 22 on eight cores, so the 18
+rows added since cost 2.7 CPU minutes, and the checks added to the unit
+testbenches for them cost no measurable time in the older rows.
 
 Gate-level test
 ---------------

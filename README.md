@@ -101,7 +101,10 @@ seconds, and `.ci/run` ends with `make times`, which sums them per target.
 141.2 CPU minutes, user and system time, on an eight-core machine that also ran two long simulations at
 low priority (load average 17 to 36). By target, from `make times`: lint 0.7 CPU minutes, test 127.3
 (238 jobs), elab 0.1, formal 3.7 (9 proofs passed), mutants 9.2 (62 rows, 60 killed and 2 waived) and
-coverage 0.1. The later commits change only documents and layout settings. At that CPU time a
+coverage 0.1. The later commits change documents and layout settings, and add 18 rows to the
+mutation table with the unit testbench checks that kill them. `make mutants` on commit b317259 ran
+its 80 rows, 78 killed and 2 waived, in 9.0 CPU minutes, against 6.3 for the 62 rows of commit
+2f57196 run beside it (one job each, load average 16 to 22). At the CPU time of the whole run a
 two-core machine needs a little over an hour, inside CI's limit of 120 minutes, but no run on two cores
 has been made. The largest jobs are the two Verilator builds of the top-level testbench (about 7 CPU
 minutes each). The build of the ACL updater's unit testbench took 17 to 23 CPU minutes before its
