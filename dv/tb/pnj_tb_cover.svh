@@ -90,7 +90,7 @@
         "acl_parity_rollback": list = '{"status_PARITY", "acl_parity_in_undo"};
         "latency", "rate_share", "rate_burst", "rate_share_full", "rate_burst_full": list = '{"recirculated_lookup"};
         "reset_mid_traffic", "reset_first_cycle", "apb_held_reset": list = '{"reset_in_traffic"};
-        "envelope_edges", "lookup_latency": list = '{"recirculated_lookup"};
+        "envelope_edges", "lookup_latency", "worst_queueing": list = '{"recirculated_lookup"};
         "recirc_backpressure":
           list = '{"recirculated_lookup", "rsp_backpressure", "req_stall", "lookups_outstanding_152"};
         "port_handshake", "valid_withdraw": list = '{"rsp_backpressure", "cpl_backpressure", "req_stall"};

@@ -379,6 +379,9 @@ package pnj_tb_pkg;
     longint envelope_requests;
     longint envelope_recirc;
 
+    // requests on given cycles, one flag a cycle, while the plan lasts
+    bit req_plan[$];
+
     // held through a reset by the sender
     bit valid_through_reset;
 
@@ -543,6 +546,7 @@ package pnj_tb_pkg;
       sent.delete();
       completions.delete();
       auto_lookups = 0;
+      req_plan.delete();
       req_active = 1'b0;
       cmd_active = 1'b0;
       cmd_valid = 1'b0;
@@ -995,7 +999,8 @@ package pnj_tb_pkg;
         req_active = 1'b0;
         withdrawn++;
       end
-      if (envelope_pacing) pace = !envelope_hold && envelope_level + 224 - envelope_low <= 3000;
+      if (req_plan.size() > 0) pace = req_plan.pop_front();
+      else if (envelope_pacing) pace = !envelope_hold && envelope_level + 224 - envelope_low <= 3000;
       else pace = tokens >= 1.0;
       if (!req_active && !in_reset && !withdraw_req) begin
         if (lookup_queue.size() == 0 && auto_lookups > 0 && pool.size() > 0 && cpl_checked >= reload_completions &&

@@ -142,6 +142,126 @@
     check_counters();
   endtask
 
+  // worst queueing inside the envelope
+
+  // Requests come as densely as 0.776 n + 3 allows, with a pause at cycles 68 to 70, and requests 0 to 65
+  // recirculate in groups of four at every 16th request, 18 of 134.
+  function void worst_plan(output bit plan[$], output bit recirc[$]);
+    int times[$];
+    plan.delete();
+    recirc.delete();
+    for (int t = 0; t < 170; t++) begin
+      bit take = t < 68 || t > 70;
+      for (int i = 0; take && i < times.size(); i++)
+        if (1000 * (times.size() - i + 1) > 776 * (t - times[i] + 1) + 3000) take = 1'b0;
+      plan.push_back(take);
+      if (take) begin
+        recirc.push_back(times.size() < 66 && times.size() % 16 < 4);
+        times.push_back(t);
+      end
+    end
+  endfunction
+
+  function bit inside_envelope(bit plan[$], bit recirc[$]);
+    int times[$];
+    int count;
+    foreach (plan[t]) if (plan[t]) times.push_back(t);
+    foreach (times[i])
+      for (int j = i; j < times.size(); j++)
+        if (1000 * (j - i + 1) > 776 * (times[j] - times[i] + 1) + 3000) return 1'b0;
+    foreach (recirc[i]) begin
+      count = 0;
+      for (int j = i; j < i + 16 && j < recirc.size(); j++) count += recirc[j];
+      if (count > 4) return 1'b0;
+      count = 0;
+      for (int j = i; j < i + 128 && j < recirc.size(); j++) count += recirc[j];
+      if (count > 18) return 1'b0;
+    end
+    count = 0;
+    foreach (recirc[i]) count += recirc[i];
+    return 100 * count <= 14 * recirc.size();
+  endfunction
+
+  // one run of the plan, with an ecmp write handed over ecmp_lead cycles ahead of it unless ecmp_lead < 0
+  task worst_run(string what, bit plan[$], bit recirc[$], int ecmp_lead, int expected_plain, int expected_index,
+                 int expected_recirc);
+    int members[$];
+    int worst_plain = 0;
+    int worst_recirc = 0;
+    int worst_index = -1;
+    pnj_command c;
+    settle();
+    env.latency_log.delete();
+    if (ecmp_lead >= 0) begin
+      for (int i = 0; i < 64; i++) members.push_back(env.range(0, 16383));
+      c = ecmp_write(id(), 9, members);
+      c.expect_completion(StOk);
+      env.send(c);
+      env.wait_cycles(ecmp_lead);
+    end
+    foreach (recirc[i]) begin
+      address_t a = recirc[i] ? env.recirc_pool[env.range(0, env.recirc_pool.size() - 1)]
+                              : env.pool[env.range(0, env.pool.size() - 1)];
+      lookup_item_t item = env.make_item(a.vrf, a.family, a.addr);
+      if (item.recirc != recirc[i]) env.fail($sformatf("%s: request %0d does not follow the plan", what, i));
+      env.lookup(item);
+    end
+    env.keep_latency = 1'b1;
+    env.req_plan = plan;
+    settle();
+    env.keep_latency = 1'b0;
+    if (env.latency_log.size() != recirc.size()) begin
+      env.fail($sformatf("%s: %0d responses, %0d expected", what, env.latency_log.size(), recirc.size()));
+      return;
+    end
+
+    // worst lookups against the derivation
+    foreach (recirc[i])
+      if (recirc[i] && env.latency_log[i] > worst_recirc) worst_recirc = env.latency_log[i];
+      else if (!recirc[i] && env.latency_log[i] > worst_plain) begin
+        worst_plain = env.latency_log[i];
+        worst_index = i;
+      end
+    env.note($sformatf("%s: latency %0d at most (request %0d), recirculated %0d at most", what, worst_plain, worst_index,
+                       worst_recirc));
+    figure({"latency_worst_", what}, $sformatf("%0d", worst_plain), "64");
+    figure({"queueing_worst_", what}, $sformatf("%0d", worst_plain - 55), "9");
+    if (worst_plain != expected_plain || worst_index != expected_index || worst_recirc != expected_recirc)
+      env.fail($sformatf("%s: latency %0d at request %0d and %0d recirculated, derived %0d at request %0d and %0d", what,
+                         worst_plain, worst_index, worst_recirc, expected_plain, expected_index, expected_recirc));
+    if (worst_plain > 64)
+      env.fail($sformatf("%s: latency of a lookup not recirculated reached %0d cycles inside the envelope", what,
+                         worst_plain));
+  endtask
+
+  task test_worst_queueing();
+    logic [127:0] bases[$];
+    bit plan[$];
+    bit recirc[$];
+    logic [31:0] stalls;
+    start();
+    load_case("concentrated_random_step", plusarg_int("count", 40), 1'b1);
+    recirc_clusters(4, bases);
+    env.write(RegCtrl, 32'h10);
+    settle();
+    worst_plan(plan, recirc);
+    if (!inside_envelope(plan, recirc)) env.fail("the plan is outside the no-stall envelope");
+    env.write(RegStallCycles, 0);
+    env.stall_cycles = 0;
+
+    worst_run("engine_idle", plan, recirc, -1, 63, 66, 63);
+
+    // The ecmp write goes 18 cycles ahead, so that its group read takes a forced slot at cycle 4 and its
+    // member writes wait for slots from cycle 72, right after the pause. A change of the updater's timing
+    // moves the stream and shows as a different worst lookup.
+    worst_run("maintenance_after_pause", plan, recirc, plusarg_int("ecmp_lead", 18), 65, 67, 64);
+
+    env.read(RegStallCycles, stalls);
+    if (stalls != 0 || env.stall_cycles != 0)
+      env.fail($sformatf("%0d request stall cycles (testbench count %0d)", stalls, env.stall_cycles));
+    check_counters();
+  endtask
+
   // requests at the edges of the no-stall envelope: bursts of up to 13 back to back after a pause, four
   // recirculated lookups at the head of each burst as far as the limits allow, route updates at 500,000 a
   // second and MAINT_SHARE changed among the values the envelope allows
@@ -1011,6 +1131,7 @@
     known = 1'b1;
     case (name)
       "lookup_latency": test_lookup_latency();
+      "worst_queueing": test_worst_queueing();
       "envelope_edges": test_envelope_edges();
       "recirc_backpressure": test_recirc_backpressure();
       "port_handshake": test_port_handshake();
