@@ -112,6 +112,11 @@ position. It re-enters at S1, where depths 11 to 20 sit in the same stage memori
 depths 1 to 10. It reaches the result stage once, at the end of pass 2. It
 keeps its reorder entry, so a full reorder buffer never blocks it.
 
+When S0 delivers an idle slot while the merge FIFO holds one, the FIFO does
+not grow, but an idle slot is still owed. That slot can reach an empty merge
+FIFO later and pass S1 unused, and the interface specification counts the
+cycle it took at the scheduler in its queueing derivation.
+
 Trie
 ----
 

@@ -687,11 +687,21 @@ Latency
 
 A lookup that is not recirculated and does not wait takes 34 cycles from the
 cycle its request is accepted to the first cycle its response is valid. An
-IPv6 lookup that recirculates takes 55. A lookup accepted one cycle after a
-recirculated one leaves one cycle after it, so the latency target of at most
-64 cycles for every lookup that is not recirculated holds while queueing after
-acceptance stays within 9 cycles. That bound holds inside the envelope below,
-with ``rsp_ready_i`` high.
+IPv6 lookup that recirculates takes 55. Responses leave in admission order, at
+most one a cycle, and a maintenance slot takes a cycle of that order like a
+lookup. A lookup accepted one cycle after a recirculated one therefore leaves
+one cycle after it, and a lookup admitted ``n`` slots after a recirculated one
+leaves at least ``n`` cycles after it.
+
+A lookup that is not recirculated thus takes 55 cycles plus its queueing
+after acceptance. That is the queueing of a recirculated lookup ahead of it,
+plus one cycle for every maintenance slot admitted between the two, less the
+cycles between their acceptances that hold no request, taken for the
+recirculated lookup that gives the largest sum. The latency target of at most
+64 cycles for every lookup that is not recirculated holds while this queueing
+stays within 9 cycles. Inside the envelope below, with ``rsp_ready_i`` high,
+it reaches 10 cycles (see Queueing), so the target is missed by one cycle
+there.
 
 Rate and no-stall envelope
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -710,29 +720,78 @@ An IPv6 lookup recirculates when its path continues below its depth-10 trie
 node, that is, when its longest match can be longer than 67 bits and lies in
 a subtree holding a route longer than 67 bits.
 
-Each recirculation takes the first trie stage for one cycle, and the slot from
-the root stage that would have used it waits in a merge FIFO until the
-scheduler returns an idle slot. A lookup therefore waits at most one cycle per
-recirculation ahead of it whose idle slot has not yet passed, plus one cycle
-per forced maintenance slot, less the gaps in arrivals. With the four
-recirculations of a burst and one forced maintenance slot that gives 5 cycles,
-which the measurement confirms or refutes. The queues need at least these
-depths for no stall inside the envelope. A deeper queue changes nothing
-inside it, and outside it turns request stalls into longer latency:
+A recirculating IPv6 walk of the update engine counts in the envelope as a
+recirculated lookup.
+
+Queueing
+~~~~~~~~
+
+Each recirculation takes the first trie stage (S1) for one cycle, and the slot
+from the root stage that would have used it waits in a merge FIFO until the
+scheduler returns an idle slot. The queueing of a lookup, from its acceptance
+to its entry into S1, is the sum of two terms:
+
+* one cycle for each idle slot owed to a recirculation and each forced
+  maintenance slot that the scheduler issues while the lookup, or a lookup
+  ahead of it, waits in the input FIFO, less one for each cycle of that wait
+  in which no request is accepted,
+* one cycle for each recirculation that takes S1 after the lookup is admitted
+  and before it enters S1, while it passes the VRF table and the root stage
+  and waits in the merge FIFO.
+
+A cycle without a request shortens the queueing only while lookups wait in the
+input FIFO. The idle slot that such a cycle gives while none waits can be
+taken by a recirculation at the merge, and a recirculation that takes S1 while
+the merge FIFO holds a slot owes an idle slot even when the root stage
+delivers an idle one. That owed slot can then reach an empty merge FIFO, and
+the cycle it cost at the scheduler is not given back.
+
+The second term is at most 4, because the recirculations that take S1 while a
+lookup passes from the scheduler to S1 come from fewer than 16 consecutive
+requests. The worst case inside the envelope has CTRL.MAINT_SHARE at 16 and
+comes at the end of the longest burst, 13 requests accepted back to back after
+a pause of three cycles, with recirculated lookups in groups of four at every
+16th request. For the second recirculated lookup of a group at the end of the
+burst, and the lookup accepted two cycles after it:
+
+* the group 32 requests ahead recirculates as the burst starts, during the
+  pause's idle slots, and its four owed idle slots are issued while the burst
+  waits (4 cycles),
+* a maintenance stream that starts after the pause takes a forced slot at
+  once (1 cycle),
+* the group 16 requests ahead recirculates while the recirculated lookup
+  passes from the scheduler to S1 (4 cycles),
+* the next forced slot, 16 cycles after the first, is admitted between the
+  two lookups (1 cycle).
+
+The recirculated lookup queues 9 cycles and takes 64, and the lookup behind
+it queues 10 and takes 65. Within one burst the two terms together count the
+recirculations of at most two groups and two forced slots, so 10 cycles is
+the bound there. A wait over more than one burst was not bounded in closed
+form. A search of request and maintenance patterns inside the envelope, in a
+cycle model of the scheduler, the merge FIFO and in-order retirement that
+gives the latency of every lookup of ``tb/latency`` exactly, found none over
+10 cycles. With no maintenance slot waiting the same requests give 8 cycles
+(63), and in the model with maintenance slots waiting throughout, 9 cycles
+(64). ``tb/worst_queueing`` builds the first case and the worst one.
+
+The queues need at least these depths for no stall inside the envelope. A
+deeper queue changes nothing inside it, and outside it turns request stalls
+into longer latency:
 
 ============================ ===== ===========================================
 Queue                        Depth Derivation
 ============================ ===== ===========================================
-input FIFO                   5     at most 5 cycles of waiting, one arrival
-                                   per cycle
+input FIFO                   8     one entry per cycle of waiting at the
+                                   scheduler, less the cycles without an
+                                   arrival; 8 in the worst case above
 merge FIFO                   4     one entry per recirculation whose idle slot
                                    has not yet reached the merge; the loop is
                                    shorter than 16 requests
 recirculation                0     served in the cycle after it leaves S10
 ============================ ===== ===========================================
 
-A recirculating IPv6 walk of the update engine counts in the envelope as a
-recirculated lookup.
+The shipped input FIFO holds 16 requests and the merge FIFO 8.
 
 Update rate
 ~~~~~~~~~~~

@@ -321,6 +321,12 @@ envelope_edges           bursts of up to 13 requests back to back after a
                          envelope allows, route updates at 500,000 a second
                          and ``MAINT_SHARE`` changed among 0, 16, 17, 40 and
                          255: no request stall and at most 64 cycles
+worst_queueing           the worst queueing case of the interface
+                         specification, requests on fixed cycles, once with
+                         the update engine idle and once with an ECMP write
+                         whose member writes start after the pause: each
+                         worst lookup must take the latency derived for it,
+                         and at most 64 cycles
 recirc_backpressure      most lookups recirculated, held responses, deep
                          route updates and ``MAINT_SHARE`` changed at random
                          from 16 to 255; then plain lookups with gaps under
