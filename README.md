@@ -536,9 +536,17 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   command, and no case checks it.
 - No case makes one lookup meet a bad bucket of way 0 and a bad stash entry, which the interface counts
   once, in memory 25.
-- The interface derives at most 5 cycles of queueing after acceptance inside the no-stall envelope,
-  but the worst latency measured behind a recirculated lookup is 62 cycles against its 55, which is 7
-  cycles of queueing. The 64-cycle target is met, but the derivation does not hold.
+- A lookup that is not recirculated can take 65 cycles inside the no-stall envelope, one over the
+  64-cycle target. The interface derives 10 cycles of queueing after acceptance for the lookup two
+  cycles behind a recirculated one at the end of the longest burst, when a maintenance stream starts
+  right after the pause before it, and `tb/worst_queueing` builds that case and measured 65 in both
+  simulators (`make test`, commit 0639cf2). With the update engine idle the same requests took 63, as
+  derived. Part of the cost comes from an idle slot owed by a recirculation that takes S1 while the
+  root stage delivers an idle slot and the merge FIFO is not empty, which can pass S1 unused. The
+  derivation is a bound only for a wait within one burst. The 62 cycles of `tb/latency` and
+  `tb/rate_burst` (seed 1, `make test` on commit 2f57196) were 7 cycles of queueing of the
+  recirculated lookup ahead: 3 in the input FIFO (8 owed idle slots and 3 forced maintenance slots
+  against 8 cycles without a request) and 4 in the merge FIFO. The design is left as it is.
 - The random-length, one-sided case of the table generator does not fit the shipped configuration at
   32,768 prefixes in one VRF: 800 of its adds completed NO_MEMORY (`make figures-full
   FULL_SIMULATOR=verilator FULL_COUNT=32768`, memstats run of that case). The run does not say which
