@@ -132,6 +132,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Request stall cycles, longest recirculating burst | 0 over 200,000 cycles | 0 over 200,000 cycles | `make figures-full` (rate_burst) |
 | Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 58 (also over 200,000 cycles) | `make figures`, `make figures-full` (rate_share) |
 | Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 62 (also over 200,000 cycles) | `make figures`, `make figures-full` (latency, rate_burst) |
+| Latency of a lookup not recirculated, derived worst case inside the envelope (a maintenance stream starting after the pause before the longest burst) | at most 64 cycles | 65 (missed, see Known issues) | `make test` (tb/worst_queueing) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 (40 under the burst) | `make figures-full` (rate_share, rate_burst) |
 | Maintenance slots of the worst route update shape (122 derived with size-list blocks, 140 with the large list) | at most 128 | 94 | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
@@ -549,7 +550,11 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   derivation is a bound only for a wait within one burst. The 62 cycles of `tb/latency` and
   `tb/rate_burst` (seed 1, `make test` on commit 2f57196) were 7 cycles of queueing of the
   recirculated lookup ahead: 3 in the input FIFO (8 owed idle slots and 3 forced maintenance slots
-  against 8 cycles without a request) and 4 in the merge FIFO. The design is left as it is.
+  against 8 cycles without a request) and 4 in the merge FIFO. A scheduler that owes an idle slot only
+  when the merge FIFO will still hold a slot when it arrives would not pay for the wasted ones, but it
+  needs the idle slots in flight between the scheduler and S1 counted against the merge FIFO, and it
+  has not been designed. One simpler rule, an idle slot owed only when the root stage delivers a slot,
+  was tried in the cycle model and gave 65 on another pattern.
 - The random-length, one-sided case of the table generator does not fit the shipped configuration at
   32,768 prefixes in one VRF: 800 of its adds completed NO_MEMORY (`make figures-full
   FULL_SIMULATOR=verilator FULL_COUNT=32768`, memstats run of that case). The run does not say which
