@@ -621,6 +621,9 @@ Proof             Property                         Method       Depth
                   cycles of its own
 ``alloc/release`` the same                         BMC after a  292
                                                    fixed start
+``alloc/answer``  the same, for one request of any BMC after a  290
+                  size made at the end of the      fixed start
+                  fixed start
 ================= ================================ ============ =============
 
 The sizes and environments are:
@@ -694,8 +697,21 @@ command to take a block and a second to free it and have its commit slot
 retire, and which comes in cycle 140 of the fixed start. The fixed start moves
 the free cycles to states where the lists hold blocks. The properties are
 checked in every cycle of the fixed start too, but on that one trace only. The
-answer bound is longer than the free cycles, so the proof does not establish
-it.
+answer bound is longer than the 14 free cycles of ``alloc/lists``, so that
+task does not establish it.
+
+``alloc/answer`` checks the answer bound. After the fixed start of
+``alloc/lists`` it opens one command and makes one request of any size from 1
+to 4, in the first cycles in which the harness allows them, and leaves only
+the slot issuer, the carrier slots, the memory's timing and its parity free.
+The fixed start ends in cycle 257, so the 33 cycles to the depth of 290
+reach an answer later than 24 cycles of its own only where the request is
+accepted soon after and waits on the slot issuer or the memory for a few
+cycles at most. A copy of the harness that
+asserts the request is never answered fails in cycle 277, so the request is
+answered within the depth. Past 290 cycles each further cycle took about half
+as long again as the one before, and a depth of 300 did not finish in ten
+minutes.
 
 The cases that the free cycles reach were found by random simulation of the
 harness, 3,000 runs per task, each with the fixed start followed by random
@@ -723,7 +739,7 @@ error, a list cut short by a bad link, an unlink from the middle of a list
 and an answer taking over 10 cycles of its own were not seen in the free
 cycles of either task.
 
-Three properties are not proved:
+Four properties are not proved:
 
 * The trie and ECMP updaters driving the allocator request in one cycle. The
   exclusion comes from the decoder running one command at a time, and a

@@ -130,6 +130,7 @@ module alloc_proof
   logic                               retire_valid_q;
   count_t                             retire_count_q;
   logic        [           7:0]       answer_age_q;
+  logic                               asked_q;
 
   step_t                              step;
   logic                               scripted;
@@ -347,6 +348,18 @@ module alloc_proof
       free_addr = script_addr_q[step.value];
       commit = step_fire && step.kind == StepCommit;
       abort = 1'b0;
+`ifdef ANSWER
+    end else begin
+      // one command with one request of any size, then only the slot issuer and memory free
+      start = rst_ni && idle && !asked_q;
+      commit = 1'b0;
+      abort = 1'b0;
+      ask = rst_ni && quiet && !asked_q && (ask_size_i != '0) && (ask_size_i <= size_t'(MaxBlock));
+      ask_size = ask_size_i;
+      free_pick = 1'b0;
+      free_addr = free_addr_i;
+    end
+`else
     end else begin
       start = rst_ni && start_i && idle;
       commit = rst_ni && commit_i && quiet && !failed_q && !unwritten && room;
@@ -358,6 +371,12 @@ module alloc_proof
                   first_q[free_addr_i] && (state_q[free_addr_i] == WordLive);
       free_addr = free_addr_i;
     end
+`endif
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) asked_q <= 1'b0;
+    else if (ask && !scripted) asked_q <= 1'b1;
   end
 
   assign accept = asking_q && alloc_ready;

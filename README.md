@@ -513,12 +513,15 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 - The formal proofs are bounded where the order of a queue or register file is checked. The
   allocator's exclusive ownership is proved only to a bound, in one memory of 32 words with blocks
   of at most 4 words, for 14 free cycles after each of two fixed command runs that leave a block on
-  every list. Its answer bound of 24 cycles is longer than those free cycles, so the proof does not
-  establish it. The allocator sharing of the trie and ECMP updaters and the response bound at the
+  every list. Its answer bound of 24 cycles is checked by a third task for one request of any size
+  made after the first fixed run, with only the slot issuer and the memory free, and only up to cycle
+  290, 33 cycles after that run ends, so an answer held back by more than a few cycles of waiting on
+  the slot issuer or the memory is not reached. The allocator sharing of the trie and ECMP updaters and the response bound at the
   block's ports are not proved. Each of these is checked by a concurrent assertion in every
   top-level case as well (see the verification plan, section Formal properties).
 - The two allocator proofs took about 90 s of CPU each, but failed on the 600 s wall-clock limit of
-  `make formal` once, at a load average of 60 to 70.
+  `make formal` once, at a load average of 60 to 70. The third, `alloc/answer`, took 679 s of wall
+  time at a load average of about 20 with 60 s of CPU, so it is the proof nearest that limit.
 - The allocator's netlist was proven in parts, each synthesized alone. The flat netlist of the whole
   allocator was not proven, because the checker ran out of memory on it, with a budget of 6 GB and,
   in an earlier run, at 9 GB. The whole-block synthesis and `make equiv-synth` were not repeated after
