@@ -8,7 +8,8 @@ module pnj_ram_macro_array #(
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] addr_i,
     input  logic [    Width-1:0] wdata_i,
-    output logic [    Width-1:0] rdata_o
+    output logic [    Width-1:0] rdata_o,
+    output logic                 rparity_o
 );
 
   // macro choice
@@ -38,6 +39,7 @@ module pnj_ram_macro_array #(
   logic [          Rows-1:0] row_enable;
   logic [    TiledWidth-1:0] tiled_wdata;
   logic [    TiledWidth-1:0] row_rdata   [MuxRows];
+  logic [       MuxRows-1:0] row_parity;
 
   if (Rows > 1) begin : gen_row_select
     assign macro_addr = addr_i[MacroAddrWidth-1:0];
@@ -87,6 +89,12 @@ module pnj_ram_macro_array #(
     end
   end
 
+  // The parity of each row is taken before the mux, so that the row select drives only a one-bit
+  // mux on the parity path and the parity trees run beside the data mux.
+  for (genvar r = 0; r < MuxRows; r++) begin : gen_row_parity
+    assign row_parity[r] = ^row_rdata[r][Width-1:0];
+  end
+
   // rows past the last macro read as zero, so the mux is defined for every select value
   if (Rows > 1) begin : gen_read_mux
     logic [RowWidth-1:0] read_row_q;
@@ -103,8 +111,10 @@ module pnj_ram_macro_array #(
     end
 
     assign rdata_o = row_rdata[read_row_q][Width-1:0];
+    assign rparity_o = row_parity[read_row_q];
   end else begin : gen_read_direct
     assign rdata_o = row_rdata[0][Width-1:0];
+    assign rparity_o = row_parity[0];
   end
 
 endmodule

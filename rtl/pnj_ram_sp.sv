@@ -24,7 +24,6 @@ module pnj_ram_sp #(
   // even parity in the top bit; poison writes it inverted so a copied bad word stays bad
   assign wword = {(^wdata_i) ^ wpoison_i, wdata_i};
   assign rdata_o = rword[Width-1:0];
-  assign rperr_o = ^rword;
 
 `ifdef PNJ_ASAP7_MACROS
   localparam bit UseMacro = (Depth * StoredWidth > 4096);
@@ -34,16 +33,21 @@ module pnj_ram_sp #(
 
   if (UseMacro) begin : gen_macro
 `ifdef PNJ_ASAP7_MACROS
+    logic unused_stored_parity;
+
+    assign unused_stored_parity = rword[Width];
+
     pnj_ram_macro_array #(
         .Depth(Depth),
         .Width(StoredWidth)
     ) u_array (
-        .clk_i  (clk_i),
-        .req_i  (req_i),
-        .we_i   (we_i),
-        .addr_i (addr_i),
-        .wdata_i(wword),
-        .rdata_o(rword)
+        .clk_i    (clk_i),
+        .req_i    (req_i),
+        .we_i     (we_i),
+        .addr_i   (addr_i),
+        .wdata_i  (wword),
+        .rdata_o  (rword),
+        .rparity_o(rperr_o)
     );
 `endif
   end else begin : gen_flops
@@ -61,6 +65,7 @@ module pnj_ram_sp #(
     end
 
     assign rword = rword_q;
+    assign rperr_o = ^rword;
   end
 
   `PNJ_ASSERT(addr_in_range_a, req_i |-> (32'(addr_i) < Depth))
