@@ -25,6 +25,7 @@ SLOW_LIBS := $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz 
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   fakeram7_2048x39.lib fakeram7_256x256.lib fakeregfile_128x64.lib)
 MACRO_MODELS := $(wildcard dv/models/*.sv)
+CONSTRAINTS := syn/pnj.sdc
 
 # file lists
 list_files = $(foreach word,$(shell sed -e 's://.*::' -e 's/^[[:space:]]*-f[[:space:]]\{1,\}/@/' \
@@ -424,7 +425,8 @@ $(BUILD)/mutants/%.status: FORCE
 	@$(TIMED) $(BUILD)/mutants/$*.time dv/mutants/run $* $(BUILD)/mutants/$* $(MUTANT_SIMULATOR) $(MUTANT_TIMEOUT) > $@
 
 # synthesis at the slow corner, into $(BUILD)/synth/MODULE unless a folder is given; modules that the
-# shipped list lacks are taken from rtl/NAME.sv
+# shipped list lacks are taken from rtl/NAME.sv. The slack must not be negative by the layout
+# estimate, or on the netlist before repair where a fourth argument is given.
 define synthesize
 folder=$(or $(3),$(BUILD)/synth/$(1)); \
 if ! grep -q -s "^module $(1)\b" $(call list_files,rtl/lpm.f) rtl/$(1).sv; then \
@@ -436,7 +438,8 @@ if ! $(call SYNTH,$(1),$$folder,rtl/lpm.f syn/macros.f \
   tail -n 30 $$folder.log; echo "synthesis of $(1): FAILED"; exit 1; \
 fi; \
 report=$$(grep '^worst setup slack' $$folder.log || true); \
-slack=$$(sed -n 's/^worst setup slack \(-*[0-9.]*\) ps .*/\1/p' <<< "$$report"); \
+slack=$$(sed -n $(if $(4),'s/.* \(-*[0-9.]*\) ps on the netlist.*/\1/p','s/^worst setup slack \(-*[0-9.]*\) ps .*/\1/p') \
+  <<< "$$report"); \
 [ -n "$$slack" ] || { echo "synthesis of $(1): no slack in $$folder.log"; exit 1; }; \
 echo "synthesis of $(strip $(1) $(2)) at 575 MHz: $$report"; \
 awk -v s="$$slack" 'BEGIN { exit !(s >= 0) }' || { echo "synthesis of $(1): negative slack"; exit 1; }
@@ -463,7 +466,7 @@ PNR_UNITS := pnj_rst_sync pnj_regs pnj_sched pnj_vrf_table pnj_trie_root pnj_rec
   pnj_result_stage pnj_host_table pnj_acl_search pnj_acl_first pnj_reorder pnj_nexthop pnj_update_decode \
   pnj_update_walk pnj_update_plan pnj_update_blocks pnj_update_build pnj_update_host pnj_update_acl_scan \
   pnj_update_acl_stream pnj_update_ecmp pnj_update_slots pnj_alloc_class pnj_alloc_serve pnj_alloc_relist \
-  pnj_alloc_defer pnj_alloc_release pnj_alloc_issue pnj_alloc_lost
+  pnj_alloc_defer pnj_alloc_release pnj_alloc_issue pnj_alloc_lost pnj_update_acl
 UNITS ?= $(PNR_UNITS)
 PNR_THREADS ?= 4
 PNR_PARAMS_pnj_regs := -GNumPerr=17
@@ -471,9 +474,21 @@ PNR_PARAMS_pnj_trie_root := -GReduced=1
 PNR_PARAMS_pnj_acl_search := -GValueWidth=16
 PNR_PARAMS_pnj_update_slots := -GNumReq=5 -GCarrier=0 -GRider=2
 PNR_PARAMS_pnj_alloc_class := -GDepth=331776 -GBanked=1 -GReserve=64
+# A joining module is laid out with the routed units of PNR_BLOCKS_MODULE as blocks. It is
+# synthesized with them as black boxes, and each unit that a parent takes writes its abstract and
+# timing models after its own layout.
+PNR_BLOCKS_pnj_update_acl := pnj_update_acl_scan pnj_update_acl_stream
+BLOCK_UNITS := $(sort $(foreach unit,$(PNR_UNITS),$(PNR_BLOCKS_$(unit))))
 pnr_module = $(if $(filter pnj_trie_stage_s%,$(1)),pnj_trie_stage,$(1))
-pnr_params = $(if $(filter pnj_trie_stage_s%,$(1)),-GStage=$(patsubst pnj_trie_stage_s%,%,$(1))) $(PNR_PARAMS_$(1))
+pnr_params = $(if $(filter pnj_trie_stage_s%,$(1)),-GStage=$(patsubst pnj_trie_stage_s%,%,$(1))) $(PNR_PARAMS_$(1)) \
+  $(addprefix -b,$(PNR_BLOCKS_$(1)))
 pnr_results = $(abspath $(BUILD))/pnr/$(1)/results/asap7/$(1)/base
+pnr_views = $(abspath $(BUILD))/pnr/$(1)/blocks
+block_parent = $(firstword $(foreach unit,$(PNR_UNITS),$(if $(filter $(1),$(PNR_BLOCKS_$(unit))),$(unit))))
+block_ports = $(BUILD)/pnr/$(call block_parent,$(1))/ports/$(1)
+pnr_role = $(if $(filter $(1),$(BLOCK_UNITS)),BLOCK_ABSTRACT=1 SDC_FILE=$(abspath $(call block_ports,$(1)).sdc) \
+  BLOCK_PINS=$(abspath $(call block_ports,$(1))_pins.tcl)) $(if $(PNR_BLOCKS_$(1)),BLOCK_VIEWS=$(call pnr_views,$(1)))
+pnr_targets = finish $(if $(filter $(1),$(BLOCK_UNITS)),generate_abstract)
 PNR_SOURCES := $(call list_files,rtl/lpm.f) $(wildcard rtl/*.svh) syn/macros.f rtl/pnj_ram_macro_array.sv \
   rtl/pnj_rf_macro_array.sv syn/pnj.sdc tools/synth.tcl
 PNR_SETTINGS := syn/config.mk syn/pnj.sdc $(wildcard syn/*.tcl)
@@ -488,24 +503,48 @@ $(BUILD)/pnr/%/synth.status: JOBS = $(PNR_THREADS)
 $(BUILD)/pnr/%/synth.status: $(PNR_SOURCES)
 	@mkdir -p $(@D)
 	@rm -f $@; start=$$SECONDS; \
-	( $(call synthesize,$(call pnr_module,$*),$(call pnr_params,$*),$(BUILD)/pnr/$*/synth) ) && \
+	( $(call synthesize,$(call pnr_module,$*),$(call pnr_params,$*),$(BUILD)/pnr/$*/synth,$(filter $*,$(BLOCK_UNITS))) ) && \
 	echo "synthesis_s $$((SECONDS - start))" > $@ || echo "layout of $*: synthesis failed"
 
-# A layout whose inputs have not changed since it started goes on from its last finished step.
+# A layout whose inputs have not changed since it started goes on from its last finished step. A
+# parent starts once its blocks are laid out, with their views named as its netlist names them.
+$(foreach unit,$(PNR_UNITS),$(if $(PNR_BLOCKS_$(unit)),$(eval $(BUILD)/pnr/$(unit)/layout.status: \
+  $(foreach block,$(PNR_BLOCKS_$(unit)),$(BUILD)/pnr/$(block)/layout.status))))
+
+# A block is synthesized and laid out with the budgets and pin sides that its parent's netlist gives
+# it (syn/block_ports.py), so the parent is synthesized first. Its synthesis passes on the slack of
+# the netlist, because the estimate counts a buffered wire at every port, where a port that meets
+# the next block faces it across one channel, and the layout's own slack is the measure.
+define block_ports_rule
+$(BUILD)/pnr/$(1)/ports.status: $(BUILD)/pnr/$(1)/synth.status syn/block_ports.py $(CONSTRAINTS)
+	@rm -f $$@; [ -s $$< ] || { echo "ports of the blocks of $(1): no netlist"; exit 1; }
+	@python3 syn/block_ports.py $(BUILD)/pnr/$(1)/synth/$(call pnr_module,$(1)).v $(CONSTRAINTS) \
+	  $(BUILD)/pnr/$(1)/ports $(PNR_BLOCKS_$(1)) > $$@.part && mv $$@.part $$@
+$(foreach block,$(PNR_BLOCKS_$(1)),$(BUILD)/pnr/$(block)/synth.status): $(BUILD)/pnr/$(1)/ports.status
+$(foreach block,$(PNR_BLOCKS_$(1)),$(BUILD)/pnr/$(block)/synth.status): CONSTRAINTS = $(BUILD)/pnr/$(1)/ports/$$*.sdc
+endef
+$(foreach unit,$(PNR_UNITS),$(if $(PNR_BLOCKS_$(unit)),$(eval $(call block_ports_rule,$(unit)))))
 $(BUILD)/pnr/%/layout.status: $(BUILD)/pnr/%/synth.status $(PNR_SETTINGS)
 	@flow=$(BUILD)/pnr/$*; rm -f $@; \
 	if [ ! -s $< ]; then echo "layout of $*: no netlist"; exit 0; fi; \
+	for block in $(PNR_BLOCKS_$*); do \
+	  [ -s $(BUILD)/pnr/$$block/layout.status ] || { echo "layout of $*: block $$block not laid out"; exit 0; }; \
+	done; \
+	if [ -n "$(PNR_BLOCKS_$*)" ] && ! python3 syn/block_views.py $(BUILD)/pnr/$*/synth/$(call pnr_module,$*).v \
+	    $(call pnr_views,$*) $(foreach unit,$(PNR_BLOCKS_$*),$(call pnr_results,$(unit))); then \
+	  echo "layout of $*: no views of its blocks"; exit 0; \
+	fi; \
 	if [ -f $$flow/flow.stamp ] && [ -f $(call pnr_results,$*)/1_2_yosys.v ] && \
 	    [ -z "$$(find $^ -newer $$flow/flow.stamp)" ]; then \
 	  echo "layout of $*: going on from $$(ls -t $(call pnr_results,$*) | head -n 1)"; \
 	else \
 	  rm -rf $$flow/results $$flow/logs $$flow/reports $$flow/objects; touch $$flow/flow.stamp; \
-	  $(call PNR,$*,$(call pnr_module,$*),$(BUILD)/pnr/$*/synth/$(call pnr_module,$*).v,synth) \
+	  $(call PNR,$*,$(call pnr_module,$*),$(BUILD)/pnr/$*/synth/$(call pnr_module,$*).v,$(call pnr_role,$*) synth) \
 	    > $$flow/flow.log 2>&1; \
 	fi; \
 	start=$$SECONDS; rc=0; \
-	$(call PNR,$*,$(call pnr_module,$*),$(BUILD)/pnr/$*/synth/$(call pnr_module,$*).v,-o \
-	  $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc finish) \
+	$(call PNR,$*,$(call pnr_module,$*),$(BUILD)/pnr/$*/synth/$(call pnr_module,$*).v,$(call pnr_role,$*) -o \
+	  $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc $(call pnr_targets,$*)) \
 	  >> $$flow/flow.log 2>&1 || rc=$$?; \
 	if [ $$rc -eq 0 ]; then \
 	  { cat $<; echo "layout_s $$((SECONDS - start))"; } > $@; echo "layout of $*: done in $$((SECONDS - start)) s"; \
@@ -568,7 +607,7 @@ $(foreach class,$(ALLOC_CLASSES),$(eval EQUIV_PARAMS_pnj_alloc_class__$(class) :
 EQUIV_UNITS ?= pnj_update_acl $(ALLOC_SPLIT)
 equiv_module = $(if $(filter pnj_trie_stage_s%,$(1)),pnj_trie_stage,$(firstword $(subst __, ,$(1))))
 equiv_params = $(if $(filter pnj_trie_stage_s%,$(1)),-GStage=$(patsubst pnj_trie_stage_s%,%,$(1))) \
-  $(PNR_PARAMS_$(1))
+  $(PNR_PARAMS_$(1)) $(addprefix -b,$(PNR_BLOCKS_$(1)))
 routed_netlist = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
 routed_stages = $(firstword $(wildcard $(PNR_DIR)/$(1)/synth/stages) -)
 

@@ -22,8 +22,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # corners
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BLOCK_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BLOCK_BC_LIBS)
 
 # pins on every track of two layers each way
 export IO_PLACER_H = M4 M6
@@ -31,6 +31,34 @@ export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # the floorplan step drops the placer's variables, so its hook reads the layers from here
 export PIN_LAYERS = $(IO_PLACER_H) $(IO_PLACER_V)
+
+# A unit that a parent takes as a block routes on M2 to M5 alone, so that the parent's straps and
+# wires can cross it on M6 and M7. Its pins go on M4 and M5, where the parent reaches them, those
+# toward the parent's cells on the edge that faces them (BLOCK_PINS), and its M5 straps are brought
+# out as supply pins for the parent's M6 straps.
+ifeq ($(BLOCK_ABSTRACT),1)
+  export MAX_ROUTING_LAYER = M5
+  export IO_PLACER_H = M4
+  export IO_PLACER_V = M5
+  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+  export CORE_UTILIZATION ?= 30
+  export PLACE_DENSITY ?= 0.50
+  ifneq ($(BLOCK_PINS),)
+    export PRE_IO_PLACEMENT_TCL = $(BLOCK_PINS)
+  endif
+endif
+
+# A parent finds the abstracts and timing models of its blocks in BLOCK_VIEWS, named as its netlist
+# names them.
+ifneq ($(BLOCK_VIEWS),)
+  export ADDITIONAL_LEFS += $(wildcard $(BLOCK_VIEWS)/*.lef)
+  export ADDITIONAL_GDS += $(wildcard $(BLOCK_VIEWS)/*.gds)
+  BLOCK_WC_LIBS = $(wildcard $(BLOCK_VIEWS)/*_WC.lib)
+  BLOCK_BC_LIBS = $(wildcard $(BLOCK_VIEWS)/*_BC.lib)
+  export PDN_TCL = $(PROJECT_ROOT)/syn/blocks_pdn.tcl
+  export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/block_row.tcl
+  export BLOCK_CHANNEL ?= 24
+endif
 
 # hooks
 export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/reset_timing.tcl

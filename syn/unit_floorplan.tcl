@@ -4,6 +4,47 @@ if {$unit_cells > 40000} {
   error "$::env(DESIGN_NICKNAME) has $unit_cells cells, more than the 40,000 of one layout"
 }
 
+# A parent gets a core with its blocks in one row (syn/block_row.tcl) and a band for its own cells
+# above and below them, made higher where the edges would not hold a pin on every track. Each block
+# takes up to 0.432 um more, where it is moved onto the grid of its pins.
+if {[info exists ::env(BLOCK_VIEWS)] && $::env(BLOCK_VIEWS) ne ""} {
+  set block [ord::get_db_block]
+  set tech [[ord::get_db] getTech]
+  set dbu [$block getDbUnitsPerMicron]
+  set channel $::env(BLOCK_CHANNEL)
+  set row_width $channel
+  set row_height 0.0
+  set cell_area 0.0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    set width [expr {double([$master getWidth]) / $dbu}]
+    set height [expr {double([$master getHeight]) / $dbu}]
+    if {[$master getType] eq "BLOCK"} {
+      set row_width [expr {$row_width + $width + $channel + 0.432}]
+      set row_height [expr {max($row_height, $height)}]
+    } else {
+      set cell_area [expr {$cell_area + $width * $height}]
+    }
+  }
+  set band [expr {max($channel / 2, $cell_area * 100.0 / $::env(CORE_UTILIZATION) / $row_width / 2)}]
+  set pins [llength [$block getBTerms]]
+  set width [expr {ceil($row_width / 0.432) * 0.432}]
+  set height [expr {ceil(($row_height + 2 * $band) / 2.16) * 2.16}]
+  set per_micron 0.0
+  foreach layer $::env(PIN_LAYERS) {
+    set per_micron [expr {$per_micron + 1.0 / ([[$tech findLayer $layer] getPitch] / double($dbu))}]
+  }
+  if {($width + $height) * $per_micron < 1.2 * $pins} {
+    set height [expr {ceil((1.2 * $pins / $per_micron - $width) / 2.16) * 2.16}]
+  }
+  set margin 2.16
+  set ::env(CORE_AREA) [list $margin $margin [expr {$margin + $width}] [expr {$margin + $height}]]
+  set ::env(DIE_AREA) [list 0 0 [expr {2 * $margin + $width}] [expr {2 * $margin + $height}]]
+  unset ::env(CORE_UTILIZATION)
+  puts [format "unit_floorplan: blocks in a row of %.1f by %.1f um, core %.1f by %.1f um for %d pins" \
+    $row_width $row_height $width $height $pins]
+}
+
 # Units on the update side take the returns of every memory, which gives them more pins than the edge
 # of a core sized by their cells can hold. Such a unit gets a square core just large enough for a
 # pin on every track of the pin layers, with a fifth to spare.

@@ -1,0 +1,151 @@
+#!/usr/bin/env python3
+"""usage: block_ports.py NETLIST SDC OUT_DIR UNIT..
+
+Reads the instances of the blocks UNIT.. in a parent's NETLIST, in the row order of
+syn/block_row.tcl (by instance name), and writes two
+files for each block into OUT_DIR. UNIT.sdc holds SDC with the lines of the unit's constraints
+followed by the budget of every port that meets another block directly, so that the two blocks
+split the cycle between them, and of every port that meets only registers of the parent. UNIT_pins.tcl puts every pin that meets the parent's logic or
+another block on the edge that faces it, left for blocks before it in the row and right otherwise.
+Pins that reach only the parent's ports are left free. Exits 1 on a block that the netlist lacks
+or a port whose direction its name does not give (_i, _ni, _o).
+"""
+
+import pathlib
+import re
+import sys
+
+# Each side of a net between two blocks takes this share of the period as its delay outside, which
+# leaves the rest of the cycle for the wire. A port that meets only registers of the parent, at most
+# through one inverter or buffer, takes the second share, which leaves room for the logic that runs
+# through the block to a port of the first kind.
+SIBLING_SHARE = 0.525
+REGISTER_SHARE = 0.10
+OUTPUT_PINS = {"Y", "Q", "QN"}
+
+INSTANCE = re.compile(r"^  ([A-Za-z_][A-Za-z0-9_$]*) ([^\s(]+)\s+\((.*?)\n  \);", re.M | re.S)
+CONNECTION = re.compile(r"\.([A-Za-z_][A-Za-z0-9_]*)\((.*?)\)(?:,|\s*$)", re.S)
+NET = re.compile(r"\\?[A-Za-z_][A-Za-z0-9_$.\[\]]*")
+
+
+def base(net):
+    return net.split("[")[0].lstrip("\\")
+
+
+def direction(port):
+    if port.endswith(("_i", "_ni")):
+        return "input"
+    if port.endswith("_o"):
+        return "output"
+    raise ValueError(f"port {port} has no direction in its name")
+
+
+def main():
+    if len(sys.argv) < 5:
+        sys.exit(__doc__.strip().splitlines()[0])
+    netlist, sdc, out = map(pathlib.Path, sys.argv[1:4])
+    units = sys.argv[4:]
+    text = netlist.read_text()
+    header = text.split(");", 1)[0]
+    top_ports = set(re.findall(r"[A-Za-z_][A-Za-z0-9_]*", header.split("(", 1)[1]))
+
+    # nets of every instance pin, and where each block sits in the row
+    blocks = []
+    users = {}
+    cells = {}
+    connections = {}
+    drivers = {}
+    for number, found in enumerate(INSTANCE.finditer(text)):
+        cell, name, body = found.groups()
+        cells[number] = cell
+        unit = next((unit for unit in units if re.fullmatch(rf"{unit}(__[0-9a-f]+)?", cell)), None)
+        pins = {}
+        for pin, expression in CONNECTION.findall(body):
+            nets = [net for net in NET.findall(expression) if not re.match(r"^\d", net)]
+            pins[pin] = nets
+            for net in nets:
+                users.setdefault(net, set()).add((number, pin))
+                if not unit and pin in OUTPUT_PINS:
+                    drivers[net] = (number, pin)
+        connections[number] = pins
+        if unit:
+            blocks.append((number, unit, name, pins))
+    blocks.sort(key=lambda block: block[2])
+    missing = set(units) - {unit for _, unit, _, _ in blocks}
+    if missing:
+        sys.exit(f"block_ports: {netlist} has no instance of {' '.join(sorted(missing))}")
+
+    position = {number: index for index, (number, _, _, _) in enumerate(blocks)}
+
+    def passes(number):
+        return re.match(r"(INV|BUF)", cells[number]) is not None
+
+    def from_register(net, depth=1):
+        if net not in drivers:
+            return False
+        number, _ = drivers[net]
+        if "DFF" in cells[number]:
+            return True
+        return depth > 0 and passes(number) and all(from_register(source, depth - 1)
+                                                    for source in connections[number].get("A", []))
+
+    def to_registers(net, block, depth=1):
+        readers = {user for user in users.get(net, ()) if user[0] != block and user[1] not in OUTPUT_PINS}
+        if not readers or base(net) in top_ports:
+            return False
+        for number, pin in readers:
+            if number in position:
+                return False
+            if "DFF" in cells[number] and pin == "D":
+                continue
+            if not (depth > 0 and passes(number)
+                    and all(to_registers(sink, number, depth - 1) for sink in connections[number]["Y"])):
+                return False
+        return True
+    out.mkdir(parents=True, exist_ok=True)
+    for index, (number, unit, name, pins) in enumerate(blocks):
+        sides = {"left": [], "right": []}
+        sibling = {"input": [], "output": []}
+        registered = {"input": [], "output": []}
+        try:
+            for pin, nets in sorted(pins.items()):
+                if pin in ("clk_i", "rst_ni"):
+                    continue
+                others = {user for net in nets for user in users.get(net, ()) if user[0] != number}
+                neighbours = {position[user[0]] for user in others if user[0] in position
+                              and direction(user[1]) != direction(pin)}
+                if neighbours:
+                    sibling[direction(pin)].append(pin)
+                elif nets and direction(pin) == "input" and all(map(from_register, nets)):
+                    registered["input"].append(pin)
+                elif nets and direction(pin) == "output" and all(to_registers(net, number) for net in nets):
+                    registered["output"].append(pin)
+                if not others and all(base(net) in top_ports for net in nets):
+                    continue
+                before = neighbours and max(neighbours) < index
+                side = "left" if before or index == len(blocks) - 1 and index > 0 else "right"
+                sides[side].append(pin)
+        except ValueError as error:
+            sys.exit(f"block_ports: {name}: {error}")
+
+        lines = [sdc.read_text().rstrip(), "", f"# budgets of {name} in its parent"]
+        for ports, share in ((sibling, SIBLING_SHARE), (registered, REGISTER_SHARE)):
+            for kind, delay in (("input", "set_input_delay"), ("output", "set_output_delay")):
+                if ports[kind]:
+                    lines.append(f"{delay} -clock clk -max [expr {{{share} * $clock_period}}] "
+                                 f"[get_ports {{{' '.join(ports[kind])}}}]")
+        (out / f"{unit}.sdc").write_text("\n".join(lines) + "\n")
+        pins_tcl = []
+        for side, names in sides.items():
+            if names:
+                pins_tcl.append(f"set_io_pin_constraint -region {side}:* -pin_names "
+                                f"{{{' '.join(names)}}}")
+        (out / f"{unit}_pins.tcl").write_text("\n".join(pins_tcl) + "\n")
+        print(f"block_ports: {unit} ({name}): {len(sibling['input'])} inputs and {len(sibling['output'])} "
+              f"outputs from and to other blocks, {len(registered['input'])} and "
+              f"{len(registered['output'])} from and to registers, {len(sides['left'])} ports left, "
+              f"{len(sides['right'])} right")
+
+
+if __name__ == "__main__":
+    main()
