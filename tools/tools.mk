@@ -12,8 +12,9 @@ SIM_COMPILE = poppy sim --lint-only -f $(1) $(2) --top tb
 # elaboration check: $(call ELAB,top,file lists,macro models)
 ELAB = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix -f ,$(2)) $(addprefix --ours ,$(3))
 
-# synthesis: $(call SYNTH,top,output folder,file lists and sources,parameters as -Gname=value)
-SYNTH = SYNTH_THREADS=$(JOBS) SYNTH_LIBS="$(SLOW_LIBS)" SYNTH_SDC=syn/pnj.sdc \
+# synthesis under the constraints of CONSTRAINTS: $(call SYNTH,top,output folder,file lists and sources,
+# parameters as -Gname=value)
+SYNTH = SYNTH_THREADS=$(JOBS) SYNTH_LIBS="$(SLOW_LIBS)" SYNTH_SDC=$(CONSTRAINTS) \
   gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
 
 # layout in the stock OpenROAD flow, with the router in place of openroad and the synthesized
