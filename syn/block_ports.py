@@ -15,12 +15,14 @@ import pathlib
 import re
 import sys
 
-# Each side of a net between two blocks takes this share of the period as its delay outside, which
-# leaves the rest of the cycle for the wire. A port that meets only registers of the parent, at most
-# through one inverter or buffer, takes the second share, which leaves room for the logic that runs
-# through the block to a port of the first kind.
-SIBLING_SHARE = 0.525
-REGISTER_SHARE = 0.10
+# Of a net between two blocks the driver gets 53% of the period inside and the reader 47%, and the
+# wire across the channel between them is left to their slack. The driver takes the larger part
+# because the stream of the ACL rule updater reads the head of its return FIFO through a rank and a
+# field mux before the scan compares it. A port that meets only registers of the parent, at most
+# through one inverter or buffer, has 10% outside, which leaves room for the logic that runs through
+# the block to a port that meets another block.
+SIBLING_SHARE = {"input": 0.53, "output": 0.47}
+REGISTER_SHARE = {"input": 0.10, "output": 0.10}
 OUTPUT_PINS = {"Y", "Q", "QN"}
 
 INSTANCE = re.compile(r"^  ([A-Za-z_][A-Za-z0-9_$]*) ([^\s(]+)\s+\((.*?)\n  \);", re.M | re.S)
@@ -132,7 +134,7 @@ def main():
         for ports, share in ((sibling, SIBLING_SHARE), (registered, REGISTER_SHARE)):
             for kind, delay in (("input", "set_input_delay"), ("output", "set_output_delay")):
                 if ports[kind]:
-                    lines.append(f"{delay} -clock clk -max [expr {{{share} * $clock_period}}] "
+                    lines.append(f"{delay} -clock clk -max [expr {{{share[kind]} * $clock_period}}] "
                                  f"[get_ports {{{' '.join(ports[kind])}}}]")
         (out / f"{unit}.sdc").write_text("\n".join(lines) + "\n")
         pins_tcl = []

@@ -3,20 +3,6 @@ set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set report [open $::env(REPORTS_DIR)/6_unit.rpt w]
 
-# A block is measured against the I/O delays of every unit. The budgets that its parent gives its
-# ports steer its synthesis and layout, and the paths that cross it are timed in the parent.
-if {[info exists ::env(BLOCK_ABSTRACT)] && $::env(BLOCK_ABSTRACT) eq "1"} {
-  foreach corner $::env(CORNERS) {
-    set paths [find_timing_paths -path_delay max -scenes $corner -group_path_count 1 -sort_by_slack]
-    set slack [expr {[llength $paths] ? [sta::format_time [[lindex $paths 0] slack] 1] : "none"}]
-    puts $report [format "budget_setup_slack %s %s" $corner $slack]
-  }
-  set period [get_property [get_clocks clk] period]
-  set_input_delay -clock clk -max [expr {0.20 * $period}] \
-    [lsearch -all -inline -not -exact [all_inputs] [get_ports clk_i]]
-  set_output_delay -clock clk -max [expr {0.20 * $period}] [all_outputs]
-}
-
 # slack per corner
 foreach corner $::env(CORNERS) {
   foreach {side delay} {setup max hold min} {
