@@ -15,14 +15,11 @@ import pathlib
 import re
 import sys
 
-# Of a net between two blocks the driver gets 60% of the period inside and the reader 47%. They
-# overlap by the reader's own clock tree, some 7% of the period, which delays its capture and which
-# a block alone does not see, and the wire across the channel between them is left to their slack.
-# The driver takes the larger part because the stream of the ACL rule updater reads the head of its
-# return FIFO through a rank and a field mux before the scan compares it. A port that meets only
-# registers of the parent, at most through one inverter or buffer, has 10% outside, which leaves
-# room for the logic that runs through the block to a port that meets another block.
-SIBLING_SHARE = {"input": 0.53, "output": 0.40}
+# Each side of a net between two blocks has 52.5% of the period outside, which leaves 5% for the
+# wire across the channel between them. A port that meets only registers of the parent, at most
+# through one inverter or buffer, has 10% outside, which leaves room for the logic that runs through
+# the block to a port that meets another block.
+SIBLING_SHARE = {"input": 0.525, "output": 0.525}
 REGISTER_SHARE = {"input": 0.10, "output": 0.10}
 OUTPUT_PINS = {"Y", "Q", "QN"}
 

@@ -3,7 +3,9 @@
 
 Tables the layout figures of each unit from the flow's reports in BUILD_DIR/UNIT. A unit passes
 with every net routed, no router DRC violation and no negative setup or hold slack at either
-corner. Exits 1 when a report is missing, a line cannot be read or a unit does not pass.
+corner. A block of a parent is timed from register to register, and its setup slack under the
+budgets of its ports is listed below the table. Exits 1 when a report is missing, a line cannot be
+read or a unit does not pass.
 """
 
 import json
@@ -71,6 +73,7 @@ def main():
               "hold BC", "DRC", "unrouted", "minutes", "result")
     rows = []
     problems = []
+    budgets = []
     for unit in sys.argv[2:]:
         folder = build / unit
         flow = f"asap7/{unit}/base"
@@ -82,6 +85,9 @@ def main():
             problems.append(f"{unit}: {error}")
             rows.append((unit,) + ("-",) * 11 + ("no figures",))
             continue
+        if any(f"budget_setup_slack_{corner}" in figures for corner in CORNERS):
+            budgets.append(f"{unit}: setup slack under its budgets " + ", ".join(
+                f"{figures[f'budget_setup_slack_{corner}']:+.1f} ps at {corner}" for corner in CORNERS))
         slacks = [figures[f"{side}_slack_{corner}"] for corner in CORNERS for side in ("setup", "hold")]
         misses = []
         if figures["unrouted_nets"] > 0:
@@ -104,6 +110,8 @@ def main():
         print("  ".join(str(cell).rjust(width) if column else str(cell).ljust(width)
                         for column, (cell, width) in enumerate(zip(row, widths))))
     print("slacks in ps at 1,739 ps; minutes of synthesis and layout")
+    for budget in budgets:
+        print(f"pnr: {budget}")
     for problem in problems:
         print(f"pnr: {problem}")
     print(f"pnr: {len(rows) - len(problems)} of {len(rows)} units pass")

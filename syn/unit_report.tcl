@@ -3,10 +3,24 @@ set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set report [open $::env(REPORTS_DIR)/6_unit.rpt w]
 
+# A block is judged on its paths from register to register. The paths through its ports are timed in
+# its parent against its timing model, and their slack under the block's budgets is only listed.
+set block_unit [expr {[info exists ::env(BLOCK_ABSTRACT)] && $::env(BLOCK_ABSTRACT) eq "1"}]
+set scope {}
+if {$block_unit} {
+  foreach corner $::env(CORNERS) {
+    set paths [find_timing_paths -path_delay max -scenes $corner -group_path_count 1 -sort_by_slack]
+    set slack [expr {[llength $paths] ? [sta::format_time [[lindex $paths 0] slack] 1] : "none"}]
+    puts $report [format "budget_setup_slack %s %s" $corner $slack]
+  }
+  set scope [list -from [all_registers] -to [all_registers]]
+}
+
 # slack per corner
 foreach corner $::env(CORNERS) {
   foreach {side delay} {setup max hold min} {
-    set paths [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 -sort_by_slack]
+    set paths [find_timing_paths {*}$scope -path_delay $delay -scenes $corner -group_path_count 1 \
+      -sort_by_slack]
     set slack [expr {[llength $paths] ? [sta::format_time [[lindex $paths 0] slack] 1] : "none"}]
     puts $report [format "%s_slack %s %s" $side $corner $slack]
   }
