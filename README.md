@@ -79,7 +79,8 @@ make model               # Murphi models of the slot protocol (outside CI)
 make synth-stage         # one trie stage and the root, alone, at 575 MHz
 make synth-units         # the scheduler and the next-hop resolver, each alone, at 575 MHz
 make synth               # the whole block at full size, with its macros per RAM (outside CI)
-make pnr                 # every layout unit placed and routed alone, or those of UNITS="..." (outside CI)
+make pnr                 # every layout unit placed and routed, joining modules with their units as blocks,
+                         # or those of UNITS="..." (outside CI)
 make gate                # one top-level case on the netlist of the test configuration (outside CI)
 make equiv-synth         # the ACL updater and the allocator, netlists proven equal to the RTL (outside CI)
 make equiv UNITS="..."   # routed netlists of layout units proven equal to their RTL (outside CI)
@@ -253,6 +254,71 @@ two layouts, to a different register file each time, and to no register file pla
 `syn/macro_columns.tcl` does not avoid that position by itself, so a unit whose core changes must be
 checked for it.
 
+### Joining modules
+
+A module that joins units, and with them is over the 40,000 cells of one layout, is laid out with its
+routed units as hard blocks. The Makefile names the blocks of such a parent in `PNR_BLOCKS_MODULE`
+(`PNR_BLOCKS_pnj_update_acl` names the scan and the stream of the ACL rule updater), and the parent is
+a unit of `make pnr` like any other, laid out after its blocks. The steps are these:
+
+1. The parent is synthesized with its blocks as black boxes. `syn/block_ports.py` reads that netlist
+   and writes the constraints of each block, `syn/pnj.sdc` with a budget for two kinds of port. Each
+   side of a net that runs straight from one block to another has 52.5% of the period outside its
+   block, which leaves 5% for the wire across the channel between them. A port that meets only
+   registers of the parent has 10% of the period outside the block. Other ports keep the 20% of every
+   unit. The same script puts each pin that meets the parent's cells or another block on the edge of
+   the block that faces them.
+2. Each block is synthesized and laid out with those constraints. It routes on M2 to M5 only, has its
+   pins on the M4 and M5 tracks, and brings its M5 straps out as supply pins (the platform's block
+   grid). The flow then writes its abstract, which obstructs M1 to M5 over the whole block and leaves
+   M6 and above free, and a timing model at each corner.
+3. The parent takes these views under the names its netlist gives the blocks (`syn/block_views.py`).
+   A black box that is given parameters is named by a hash of their values, while its block is laid out
+   with the parameters of its unit, so the two must agree (the stream's `Requester` is `ReqAcl` in
+   both). The parent's core holds the blocks in one row, by instance name, with a channel of 24 um
+   between them and at both ends and a band above and below for its own cells
+   (`syn/unit_floorplan.tcl`, `syn/block_row.tcl`). Each block is placed unmirrored at a multiple of
+   0.432 um in x and 2.16 um in y, so that its pins lie on the parent's tracks. The parent's grid
+   (`syn/blocks_pdn.tcl`) runs its M6 straps across the blocks and drops them onto their M5 supply pins.
+
+A block passes by the rule of every unit, except that its setup and hold slack are taken on its paths
+from register to register. The paths through its ports are timed in the parent against its timing
+model, with the real wires and neighbours, and the setup slack of the block under its budgets is only
+printed below the table of `make pnr`. The synthesis of a block goes on to layout with a negative
+slack, because the layout estimate counts a buffered wire at every port, where a port that meets the
+next block faces it across one channel. The parent keeps the I/O delays, reset handling and hold
+repair of every unit, and its routed netlist is proven equal to its RTL with the blocks compared at
+their pins, each block's own routed netlist being proven as a unit.
+
+The first attempt at `pnj_update_acl` took its units as they were laid out alone, and failed because
+their abstracts obstructed M1 to M7 and had their pins off the parent's tracks. A trial of the present
+method without the budgets, the pin sides and the channel, on settings that were not committed,
+routed cleanly (no DRC violation, every net routed, the grid joined to both blocks) and missed setup
+at WC by 411.7 ps. The worst paths ran from the head of the stream's return FIFO into the scan's
+compare, and out of one block, through the parent's logic and into a block again over wires of 100 to
+200 um. The budgets, the pin sides and the channel closed them. A later trial that gave the driver of
+a net between blocks 60% of the period and its reader 47% (commit ec41f93) had both blocks meet
+their budgets, and the parent missed setup at WC by 171.4 ps, from its state register through the
+stream and its own logic into the scan's free input. Such a path crosses two blocks and the parent's
+logic, and the budgets of its ports add up to more than one period, so they do not bound it and its
+slack in the parent depends on the layouts of both blocks. The split of 52.5% each is kept because
+the parent met setup with it, which the budgets alone do not ensure (see Known issues).
+
+The other joining modules take the same steps once they name their blocks. `pnj_update_trie` would
+name its walk, plan, blocks and build. It was started on settings that were not committed, and its
+walk, laid out as a block, stopped at pin placement, which found no free slots for the pins that face
+the parent's cells. The walk has 25,511 pins, and those are more than the M4 tracks of one edge of its
+372 um core hold, so a block of that kind needs its inner pins spread over two edges, or a core sized
+for them. `pnj_acl`, `pnj_acl_classifier` and `pnj_alloc` take their laid-out units in the same way,
+but each holds instances of one module with other parameters (three more range searches, 22 more
+size classes), and each such instance must be laid out as a block of its own. The ACL matcher would
+take its first-match encoders as blocks, and whether its own logic (the class vectors and their AND)
+then fits in one layout has not been checked. `pnj_update` and `pnj_lpm` take laid-out parents as
+blocks in their turn, and each level needs a pair of layers of its own. The blocks of this method use
+M2 to M5 and their parents M6 and M7, so a parent that is itself a block must bring its supply out on
+M7 and leave M8 and M9 to its own parent. S1 has not been routed, so `pnj_lpm` cannot be assembled
+yet.
+
 ### Units
 
 Each unit is one module with the parameters that it has in the block, except where the table says
@@ -280,8 +346,8 @@ that fits in one layout.
 | `pnj_update_blocks` | | allocation and release of the blocks of a route update | 0 |
 | `pnj_update_build` | | node build of the trie updater | 0 |
 | `pnj_update_host` | | host updater with its search and slot logic | 0 |
-| `pnj_update_acl_scan` | | boundary scan of the ACL rule updater, with its class logic | 0 |
-| `pnj_update_acl_stream` | | slot stream of the ACL rule updater | 0 |
+| `pnj_update_acl_scan` | | boundary scan of the ACL rule updater, with its class logic, a block of `pnj_update_acl` | 0 |
+| `pnj_update_acl_stream` | | slot stream of the ACL rule updater, a block of `pnj_update_acl` | 0 |
 | `pnj_update_ecmp` | | ECMP group updater | 0 |
 | `pnj_update_slots` | `NumReq = 5`, `Carrier = 0`, `Rider = 2` | maintenance slot issuer, write-data bus, return routing | 0 |
 | `pnj_alloc_class` | `Depth = 331776`, `Reserve = 64` | free lists of one memory (compact S1 and S3, the deepest) | 0 |
@@ -291,11 +357,13 @@ that fits in one layout.
 | `pnj_alloc_release` | | release engine of freed blocks | 0 |
 | `pnj_alloc_issue` | | slot bursts of the allocator and its refill reads | 0 |
 | `pnj_alloc_lost` | | reports of lost words, lowest memory first | 0 |
+| `pnj_update_acl` | | ACL rule updater, its rule write and delete sequencing, with the scan and stream as blocks | 0, and 2 blocks |
 
 ### Not laid out
 
 These modules hold logic of their own above the units and were not laid out, because each, with the
 units below it, is over the 40,000 cells of one layout. Their logic is covered by synthesis alone.
+`pnj_update_acl`, which was in this list, is laid out with its units as blocks (see Joining modules).
 
 | Module | Cells when synthesized alone | What lies above its units |
 |---|---|---|
@@ -303,7 +371,6 @@ units below it, is over the 40,000 cells of one layout. Their logic is covered b
 | `pnj_update` | over 518,145, the allocator's count | command routing to the updaters, slot count of a command that reaches none |
 | `pnj_alloc` | 518,145 | request hold and plan choice over the free lists of 23 memories |
 | `pnj_update_trie` | 82,246 | sequencing of walk, plan, blocks and build, commit |
-| `pnj_update_acl` | 58,174 | rule write and delete sequencing around its scan and stream |
 | `pnj_acl` | 296,178 | classifier and matcher joined in admission order |
 | `pnj_acl_classifier` | not synthesized alone | protocol and DSCP tables with their write data, beside the four range searches |
 | `pnj_acl_matcher` | 114,138 | class vectors of six fields, their AND with the rule-valid vector, action read |
@@ -322,7 +389,15 @@ well past its eight cores. The routed netlist of a unit is
 next section.
 
 Every unit but S1 was laid out from the RTL of this version, one at a time with `PNR_THREADS=2`. S1
-keeps its row from the RTL before the removal of constant registers and was not laid out again.
+keeps its row from the RTL before the removal of constant registers and was not laid out again. The
+ACL rule updater and its two blocks were laid out on commit 8628c16 by `make pnr
+UNITS="pnj_update_acl_scan pnj_update_acl_stream pnj_update_acl"`. The slacks of the two blocks are
+taken from register to register (see Joining modules). Under their budgets the scan had +32.5 ps and
+the stream -95.0 ps of setup slack at WC, and +336.3 ps and +355.4 ps at BC, so the stream's head
+paths did not reach their budget, and the parent, which times them through both blocks, met setup by
+32.2 ps. The cells of the parent do not count its blocks. Its M6 straps meet the scan with 902 vias of
+VDD and 861 of VSS and the stream with 760 of each, and the power grid check finds every shape of
+both nets connected (`tools/logs`).
 
 | Unit | Cells | Macros | Die area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Minutes | Equivalence | Target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -344,8 +419,8 @@ keeps its row from the RTL before the removal of constant registers and was not 
 | `pnj_update_blocks` | 9,286 | 0 | 2,057 | +320.1 | +52.5 | +780.1 | +19.8 | 0 | 2 | proven | `make pnr` |
 | `pnj_update_build` | 26,358 | 0 | 12,909 | +25.3 | +44.2 | +540.6 | +25.7 | 0 | 4 | proven | `make pnr` |
 | `pnj_update_host` | 29,508 | 0 | 24,591 | +435.3 | +64.5 | +945.4 | +17.1 | 0 | 8 | proven | `make pnr` |
-| `pnj_update_acl_scan` | 31,579 | 0 | 10,306 | +110.6 | +73.1 | +584.0 | +26.5 | 0 | 9 | proven | `make pnr` |
-| `pnj_update_acl_stream` | 28,695 | 0 | 8,690 | +172.3 | +71.6 | +717.0 | +22.1 | 0 | 9 | proven | `make pnr` |
+| `pnj_update_acl_scan` | 32,710 | 0 | 13,865 | +240.2 | +73.8 | +1020.3 | +33.4 | 0 | 7 | proven | `make pnr` |
+| `pnj_update_acl_stream` | 30,566 | 0 | 11,812 | +24.2 | +90.3 | +917.9 | +41.7 | 0 | 6 | proven | `make pnr` |
 | `pnj_update_ecmp` | 12,829 | 0 | 26,736 | +251.2 | +71.5 | +871.0 | +27.6 | 0 | 2 | proven | `make pnr` |
 | `pnj_update_slots` | 22,746 | 0 | 4,473 | +147.1 | +54.4 | +624.2 | +15.7 | 0 | 3 | proven | `make pnr` |
 | `pnj_alloc_class` | 32,239 | 0 | 10,966 | +66.2 | +74.9 | +637.0 | +31.7 | 0 | 4 | proven | `make pnr` |
@@ -355,6 +430,7 @@ keeps its row from the RTL before the removal of constant registers and was not 
 | `pnj_alloc_release` | 3,959 | 0 | 1,075 | +90.7 | +28.2 | +602.4 | +17.4 | 0 | 2 | proven | `make pnr` |
 | `pnj_alloc_issue` | 6,201 | 0 | 1,327 | +253.0 | +13.8 | +679.3 | +9.3 | 0 | 2 | proven | `make pnr` |
 | `pnj_alloc_lost` | 876 | 0 | 162 | +492.8 | +29.9 | +778.4 | +25.3 | 0 | 2 | proven | `make pnr` |
+| `pnj_update_acl` | 13,515 | 0, and 2 blocks | 44,607 | +32.2 | +97.0 | +773.3 | +27.3 | 0 | 3 | proven | `make pnr` |
 | `pnj_trie_stage_s1` | 30,942 before layout | 438 | 2,263,200 | -4,791.6 after placement | not timed | not timed | not timed | not routed | 97, stopped | not run | `make pnr` |
 
 ## Gate level and equivalence
@@ -383,7 +459,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 | allocator logic outside its sub-modules | 8,435 | proven | 44 s | `make equiv-synth` |
 | allocator sub-modules, six, each alone | 370 to 7,729 | proven | 8 to 32 s | `make equiv-synth` |
 | allocator size class, 13 sets of parameters, each alone | 14,510 to 26,213 | proven | 58 to 532 s | `make equiv-synth` |
-| routed netlists of the 29 laid-out units, each alone | 10 to 90,303 | proven against this version's RTL | 2 to 94 s | `make equiv UNITS="..."` |
+| routed netlists of the 29 laid-out units, each alone, the ACL scan and stream as laid out for their parent on commit 8628c16 | 10 to 90,303 | proven against this version's RTL | 2 to 94 s | `make equiv UNITS="..."` |
+| routed netlist of `pnj_update_acl`, commit 8628c16, its scan and stream compared at their pins | 13,515 and 2 blocks | proven | 11 s | `make equiv UNITS=pnj_update_acl` |
 
 ## Known issues
 
@@ -448,18 +525,19 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 - `pnj_update_ecmp` missed hold after routing in its first layout, by 111.7 ps at WC and 61.4 ps at
   BC, because the flow's hold repair stops at a fifth of the unit's cells and the unit takes a register
   input at nearly every one of its ports. With hold repaired once more after the clock tree it passes.
-- Not every module was laid out (see Layout). Seven modules that join units (`pnj_lpm`, `pnj_update`,
-  `pnj_alloc`, `pnj_update_trie`, `pnj_update_acl`, `pnj_acl`, `pnj_acl_classifier`) and the ACL
-  matcher are over 40,000 cells with their units, and would have to be laid out with their units as
-  blocks, or split further in the RTL. One attempt was made with `pnj_update_acl` and its two routed
-  units as blocks, which is not in `make pnr`. The macro placer refused the blocks' abstracts (pins off
-  the track grid), so they were placed by hand, and the power grid could not reach the blocks' supply
-  pins on M6, because the abstracts block M1 to M7 over the whole of each block. Without a block grid
-  the router left about 200 violations at the block edges, so the layout was not timed. The units
-  would have to be laid out again with their wiring kept below M7, or with supply pins on a free layer.
-  The synthesized netlist of that module with its two units as boxes was proven equal to its RTL, the
-  boxes compared at their pins. The root stage was laid out at the reduced depth, 4 of its 152
-  macros, because at full depth its read mux takes it to 44,457 cells.
+- The budgets that `syn/block_ports.py` gives the ports of a block bound a path that runs from one
+  block straight into another, but not one that runs through a block and then through the parent's
+  logic into another block, whose port budgets add up to more than one period. The ACL rule updater
+  meets setup at WC by 32.2 ps on such a path with the blocks of commit 8628c16, and missed by
+  171.4 ps with those of commit ec41f93, whose budgets differed only on the nets between the blocks.
+  The stream misses its own budget by 95.0 ps at WC, on the head of its return FIFO, which the parent
+  absorbs. A layout of the blocks from other RTL or settings may need the budgets set again, and a
+  budget derived from the parent's timing of each such path would replace the fixed shares.
+- Not every module was laid out (see Layout). Six modules that join units (`pnj_lpm`, `pnj_update`,
+  `pnj_alloc`, `pnj_update_trie`, `pnj_acl`, `pnj_acl_classifier`) and the ACL matcher are over
+  40,000 cells with their units, and are still to be laid out with their units as blocks, or split
+  further in the RTL. The root stage was laid out at the reduced depth, 4 of its 152 macros, because
+  at full depth its read mux takes it to 44,457 cells.
 - The ACL cases are still among the longest of `make test`. A rule write or delete issues a
   maintenance slot in every cycle that the scheduler gives it while a step streams, and waits about 27
   cycles, the round trip of a read, where a step needs the returns of the one before. With lookups
