@@ -2,13 +2,13 @@
 """usage: block_ports.py NETLIST SDC OUT_DIR UNIT..
 
 Reads the instances of the blocks UNIT.. in a parent's NETLIST, in the row order of
-syn/block_row.tcl (by instance name), and writes two
-files for each block into OUT_DIR. UNIT.sdc holds SDC with the lines of the unit's constraints
-followed by the budget of every port that meets another block directly, so that the two blocks
-split the cycle between them, and of every port that meets only registers of the parent. UNIT_pins.tcl puts every pin that meets the parent's logic or
-another block on the edge that faces it, left for blocks before it in the row and right otherwise.
-Pins that reach only the parent's ports are left free. Exits 1 on a block that the netlist lacks
-or a port whose direction its name does not give (_i, _ni, _o).
+syn/block_row.tcl (by instance name), and writes two files for each block into OUT_DIR. UNIT.sdc
+holds the lines of SDC followed by the budgets of the ports that meet another block directly and of
+those that meet only registers of the parent. UNIT_pins.tcl puts every pin that meets the parent's
+logic or another block on one edge, the left where all the blocks it meets stand before it in the
+row or where it is the last of the row, and the right otherwise. Pins that reach only the parent's
+ports are left free. Exits 1 on a block that the netlist lacks or a port whose direction its name
+does not give (_i, _ni, _o).
 """
 
 import pathlib
@@ -26,6 +26,7 @@ OUTPUT_PINS = {"Y", "Q", "QN"}
 INSTANCE = re.compile(r"^  ([A-Za-z_][A-Za-z0-9_$]*) ([^\s(]+)\s+\((.*?)\n  \);", re.M | re.S)
 CONNECTION = re.compile(r"\.([A-Za-z_][A-Za-z0-9_]*)\((.*?)\)(?:,|\s*$)", re.S)
 NET = re.compile(r"\\?[A-Za-z_][A-Za-z0-9_$.\[\]]*")
+CONSTANT = re.compile(r"\d*'[bdho][0-9a-fA-FxzXZ_]+")
 
 
 def base(net):
@@ -61,7 +62,8 @@ def main():
         unit = next((unit for unit in units if re.fullmatch(rf"{unit}(__[0-9a-f]+)?", cell)), None)
         pins = {}
         for pin, expression in CONNECTION.findall(body):
-            nets = [net for net in NET.findall(expression) if not re.match(r"^\d", net)]
+            expression = CONSTANT.sub("", expression)
+            nets = NET.findall(expression)
             pins[pin] = nets
             for net in nets:
                 users.setdefault(net, set()).add((number, pin))
