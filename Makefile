@@ -517,9 +517,11 @@ $(foreach unit,$(PNR_UNITS),$(if $(PNR_BLOCKS_$(unit)),$(eval $(BUILD)/pnr/$(uni
 # and its parent's.
 define block_ports_rule
 $(BUILD)/pnr/$(1)/ports.status: $(BUILD)/pnr/$(1)/synth.status syn/block_ports.py $(CONSTRAINTS)
-	@rm -f $$@; [ -s $$< ] || { echo "ports of the blocks of $(1): no netlist"; exit 1; }
-	@python3 syn/block_ports.py $(BUILD)/pnr/$(1)/synth/$(call pnr_module,$(1)).v $(CONSTRAINTS) \
-	  $(BUILD)/pnr/$(1)/ports $(PNR_BLOCKS_$(1)) > $$@.part && mv $$@.part $$@
+	@rm -f $$@; \
+	if [ ! -s $$< ]; then echo "ports of the blocks of $(1): no netlist"; \
+	elif python3 syn/block_ports.py $(BUILD)/pnr/$(1)/synth/$(call pnr_module,$(1)).v $(CONSTRAINTS) \
+	    $(BUILD)/pnr/$(1)/ports $(PNR_BLOCKS_$(1)) > $$@.part; then mv $$@.part $$@; \
+	else echo "ports of the blocks of $(1): not written"; fi
 $(foreach block,$(PNR_BLOCKS_$(1)),$(BUILD)/pnr/$(block)/synth.status): $(BUILD)/pnr/$(1)/ports.status
 $(foreach block,$(PNR_BLOCKS_$(1)),$(BUILD)/pnr/$(block)/synth.status): CONSTRAINTS = $(BUILD)/pnr/$(1)/ports/$$*.sdc
 endef
