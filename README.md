@@ -391,11 +391,13 @@ next section.
 Every unit but S1 was laid out from the RTL of this version, one at a time with `PNR_THREADS=2`. S1
 keeps its row from the RTL before the removal of constant registers and was not laid out again. The
 ACL rule updater and its two blocks were laid out on commit 8628c16 by `make pnr
-UNITS="pnj_update_acl_scan pnj_update_acl_stream pnj_update_acl"`. The slacks of the two blocks are
+UNITS="pnj_update_acl_scan pnj_update_acl_stream pnj_update_acl"`, and again on commit 6a54ac2 with
+the same figures to the last digit. The slacks of the two blocks are
 taken from register to register (see Joining modules). Under their budgets the scan had +32.5 ps and
 the stream -95.0 ps of setup slack at WC, and +336.3 ps and +355.4 ps at BC, so the stream's head
 paths did not reach their budget, and the parent, which times them through both blocks, met setup by
-32.2 ps. The cells of the parent do not count its blocks. Its M6 straps meet the scan with 902 vias of
+32.2 ps. Its worst path runs from the scan's compare register through the stream and its own logic
+into the scan's class release. The cells of the parent do not count its blocks. Its M6 straps meet the scan with 902 vias of
 VDD and 861 of VSS and the stream with 760 of each, and the power grid check finds every shape of
 both nets connected (`tools/logs`).
 
@@ -459,8 +461,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 | allocator logic outside its sub-modules | 8,435 | proven | 44 s | `make equiv-synth` |
 | allocator sub-modules, six, each alone | 370 to 7,729 | proven | 8 to 32 s | `make equiv-synth` |
 | allocator size class, 13 sets of parameters, each alone | 14,510 to 26,213 | proven | 58 to 532 s | `make equiv-synth` |
-| routed netlists of the 29 laid-out units, each alone, the ACL scan and stream as laid out for their parent on commit 8628c16 | 10 to 90,303 | proven against this version's RTL | 2 to 94 s | `make equiv UNITS="..."` |
-| routed netlist of `pnj_update_acl`, commit 8628c16, its scan and stream compared at their pins | 13,515 and 2 blocks | proven | 11 s | `make equiv UNITS=pnj_update_acl` |
+| routed netlists of the 29 laid-out units, each alone, the ACL scan and stream as laid out for their parent on commits 8628c16 and 6a54ac2 | 10 to 90,303 | proven against this version's RTL | 2 to 94 s | `make equiv UNITS="..."` |
+| routed netlist of `pnj_update_acl`, commits 8628c16 and 6a54ac2, its scan and stream compared at their pins | 13,515 and 2 blocks | proven | 11 s and 5 s | `make equiv UNITS=pnj_update_acl` |
 
 ## Known issues
 
