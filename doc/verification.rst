@@ -209,7 +209,11 @@ Top-level testbench
 The top-level testbench has a driver and a monitor on each stream and on
 APB, the model over DPI, the scoreboard and the backdoor walker. Requests
 come at a programmable rate, up to one per cycle, and both output streams
-see random backpressure unless a measurement needs it off. The churn cases
+see random backpressure unless a measurement needs it off. The command
+driver can leave ``cmd_tvalid_i`` low between beats, at random or for a set
+number of cycles after a given beat. The completion monitor fails a case when
+a completion is first presented in or before the cycle in which the last beat
+of its command was taken, in every top-level case. The churn cases
 and the other cases of random route, host, ACL and ECMP traffic reset the
 block once in the middle of it, at a cycle drawn from the seed and for 1 to
 20 cycles, with lookups, commands and an APB read in flight. The scoreboard
@@ -268,6 +272,11 @@ Interface behaviour:
 Test                     Case
 ======================== ====================================================
 malformed_commands       every reason, each beat count, reason priority
+malformed_beat_gaps      malformed commands whose fault is in the header or
+                         in a beat ahead of the last, with ``cmd_tvalid_i``
+                         held low for 1 to 40 cycles after the faulty beat,
+                         alone and back to back with random gaps and held
+                         completions
 completion_order         mixed commands, one completion each, in order
 add_delete_back_to_back  add and delete of one prefix with lookups between
 route_delete_twice       every IPv6 length on one path in VRF 4095 and deep
@@ -818,6 +827,9 @@ ordered_in_flight            a lookup held to the leading-part rule with an
 delete_removes_node          a route delete that leaves no route at or below
                              a node offset on its path
 status_S, malformed_reason_R every completion status and malformed reason
+malformed_early_fault_gap    a malformed command with its fault ahead of its
+                             last beat and ``cmd_tvalid_i`` low after its
+                             first beat
 lookup_parity_C              lookup parity errors counted in a memory class
 reset_in_traffic,            reset with lookups outstanding, or during a
 reset_during_K               command of kind K

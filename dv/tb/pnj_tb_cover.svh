@@ -4,6 +4,7 @@
   typedef struct {
     pnj_command command;
     longint first_cycle;
+    longint last_cycle;
     longint presented_cycle;
     int status;
   } history_t;
@@ -119,6 +120,7 @@
         "cmd_prefix_train", "cmd_covering_train", "cmd_host_trie_train":
           list = '{"ordered_in_flight", "commit_between_lookups", "status_NOT_FOUND"};
         "cmd_no_memory_train": list = '{"ordered_in_flight", "status_NO_MEMORY"};
+        "malformed_beat_gaps": list = '{"malformed_early_fault_gap"};
         "cmd_acl_class_train": list = '{"ordered_in_flight", "status_IN_USE", "status_NOT_FOUND"};
         "cmd_failed_unchanged": begin
           for (int reason = 1; reason <= 8; reason++) list.push_back($sformatf("malformed_reason_%0d", reason));

@@ -182,6 +182,11 @@ package pnj_tb_pkg;
     int expect_detail = -1;
     bit resend = 1'b1;
 
+    // the driver holds TVALID low for hold_cycles after beat hold_beat is taken
+    int hold_beat = -1;
+    int hold_cycles;
+    bit early_fault;
+
     function void add(logic [63:0] beat);
       beats.push_back(beat);
       last.push_back(1'b0);
@@ -305,6 +310,7 @@ package pnj_tb_pkg;
     int index;
     longint first_cycle;
     pnj_command command;
+    bit gapped;
   } sent_t;
 
   typedef struct {
@@ -398,6 +404,10 @@ package pnj_tb_pkg;
     bit cmd_valid;
     int cmd_beat;
     int cmd_gap_percent;
+    int cmd_hold_left;
+    bit cmd_gapped;
+    int last_beats_taken;
+    longint cpl_delay_min = -1;
     longint cmd_first_cycle;
     sent_t sent[$];
     completion_t completions[$];
@@ -546,6 +556,9 @@ package pnj_tb_pkg;
       req_active = 1'b0;
       cmd_active = 1'b0;
       cmd_valid = 1'b0;
+      cmd_hold_left = 0;
+      last_beats_taken = 0;
+      cmd_gapped = 1'b0;
       cpl_transferred = 0;
       cpl_checked = 0;
       rsp_first_valid = -1;
@@ -670,6 +683,7 @@ package pnj_tb_pkg;
         status_count[status]++;
         scenarios.hit({"status_", status_name(status)});
         if (status == StMalformed) scenarios.hit($sformatf("malformed_reason_%0d", detail));
+        if (status == StMalformed && s.command.early_fault && s.gapped) scenarios.hit("malformed_early_fault_gap");
         if (status == StParity) scenarios.hit({"update_parity_", memory_class(detail)});
         record_state(s.command, status);
         if (cpl_checked - history_base >= 0 && cpl_checked - history_base < history.size()) begin
@@ -844,8 +858,14 @@ package pnj_tb_pkg;
       // completions; a completion is presented from its first valid cycle
       presented = cpl_transferred + (vif.cpl_tvalid === 1'b1 ? 1 : 0);
       if (presented > presented_count) begin
-        if (presented_count - history_base >= 0 && presented_count - history_base < history.size())
+        if (presented > last_beats_taken)
+          fail($sformatf("completion %h presented before the cycle after the last beat of its command (%s)",
+                         vif.cpl_tdata, cmd_active ? cmd_current.name : "no command being sent"));
+        if (presented_count - history_base >= 0 && presented_count - history_base < history.size()) begin
           history[presented_count-history_base].presented_cycle = cycle;
+          if (cpl_delay_min < 0 || cycle - history[presented_count-history_base].last_cycle < cpl_delay_min)
+            cpl_delay_min = cycle - history[presented_count-history_base].last_cycle;
+        end
         presented_count = presented;
       end
       if (cpl_fire) begin
@@ -880,9 +900,11 @@ package pnj_tb_pkg;
       end
 
       // command beats
+      if (cmd_active && cmd_beat > 0 && vif.cmd_tvalid !== 1'b1) cmd_gapped = 1'b1;
       if (cmd_fire) begin
         int index;
         if (cmd_beat == 0) cmd_first_cycle = cycle;
+        if (cmd_beat == cmd_current.hold_beat) cmd_hold_left = cmd_current.hold_cycles;
         if (first_beat_cycle < 0) first_beat_cycle = cycle;
         index = pnj_model_cmd_beat(longint'(vif.cmd_tdata), int'(vif.cmd_tlast));
         if ((vif.cmd_tlast === 1'b1) != cmd_current.last[cmd_beat]) fail("command driver lost its framing");
@@ -894,9 +916,12 @@ package pnj_tb_pkg;
           s.index = index;
           s.first_cycle = cmd_first_cycle;
           s.command = cmd_current;
+          s.gapped = cmd_gapped;
           sent.push_back(s);
+          last_beats_taken++;
           h.command = cmd_current;
           h.first_cycle = cmd_first_cycle;
+          h.last_cycle = cycle;
           h.presented_cycle = -1;
           h.status = -1;
           history.push_back(h);
@@ -1043,6 +1068,7 @@ package pnj_tb_pkg;
         cmd_current = cmd_queue.pop_front();
         cmd_active = 1'b1;
         cmd_beat = 0;
+        cmd_gapped = 1'b0;
       end
       withdraw_cmd = cmd_valid && sweep_seen && cmd_withdraw_percent > 0 && vif.cmd_tready !== 1'b1 && !in_reset &&
                      range(0, 99) < cmd_withdraw_percent;
@@ -1050,8 +1076,9 @@ package pnj_tb_pkg;
         cmd_valid = 1'b0;
         cmd_withdrawn++;
       end
-      if (cmd_active && !cmd_valid && !withdraw_cmd && !(cmd_pause && cmd_beat > 0) &&
-          (cmd_gap_percent == 0 || range(0, 99) >= cmd_gap_percent))
+      if (cmd_hold_left > 0) cmd_hold_left--;
+      else if (cmd_active && !cmd_valid && !withdraw_cmd && !(cmd_pause && cmd_beat > 0) &&
+               (cmd_gap_percent == 0 || range(0, 99) >= cmd_gap_percent))
         cmd_valid = 1'b1;
       vif.cmd_tvalid <= cmd_valid;
       if (cmd_valid) begin

@@ -556,6 +556,104 @@ class pnj_tests;
     walk_check("after the malformed commands");
   endtask
 
+  // malformed commands whose fault is known before their last beat, held after the faulty beat
+
+  function pnj_command early_fault(pnj_command c, int beats, int fault_beat, int reason, string name);
+    pnj_command r = reframe(c, beats, reason, name);
+    r.hold_beat = fault_beat;
+    r.hold_cycles = env.range(1, 40);
+    r.early_fault = 1'b1;
+    return r;
+  endfunction
+
+  task test_malformed_beat_gaps();
+    pnj_command list[$];
+    pnj_command c;
+    acl_rule_t rule;
+    int members[$];
+    int sent = 0;
+    start();
+    backpressure();
+    for (int i = 0; i < 4; i++) begin
+      c = route_add(id(), 1'b0, 7, 16, {96'b0, 8'd10, 8'(i), 16'd0}, 300 + i);
+      c.expect_completion(StOk);
+      env.send(c);
+    end
+    settle();
+
+    // fault in the header
+    list.push_back(early_fault(malformed('{{8'h00, 16'h0101, 40'h0}}, RsOpcode, "x"), 3, 0, RsOpcode, "opcode 0x00, 3 beats"));
+    list.push_back(early_fault(malformed('{{8'h0B, 16'h0102, 40'h0}}, RsOpcode, "x"), 7, 0, RsOpcode, "opcode 0x0b, 7 beats"));
+    list.push_back(early_fault(route_add(16'h0103, 1'b0, 7, 33, '0, 1), 2, 0, RsLength, "ipv4 route add /33"));
+    list.push_back(early_fault(route_add(16'h0104, 1'b1, 7, 128, '0, 1), 3, 0, RsLength, "ipv6 route add /128"));
+    c = route_add(16'h0105, 1'b0, 7, 16, 128'h0A00_0000, 1);
+    c.beats[0][15] = 1'b1;
+    list.push_back(early_fault(c, 2, 0, RsReserved, "ipv4 route add, header bit 15"));
+    c = host_delete(16'h0106, 1'b1, 7, 128'h2001 << 112);
+    c.beats[0][5] = 1'b1;
+    list.push_back(early_fault(c, 3, 0, RsReserved, "ipv6 host delete with a result"));
+    list.push_back(early_fault(route_add(16'h0107, 1'b1, 7, 48, 128'h2001_0DB8_0001 << 80, 32'h4400), 3, 0, RsIndex,
+                               "ipv6 route add to group 1024"));
+    list.push_back(early_fault(host_add(16'h0108, 1'b0, 7, 128'h0A00_0009, 32'h7FFF), 2, 0, RsIndex,
+                               "ipv4 host add to group 16383"));
+    c = ecmp_write(16'h0109, 4, members);
+    c.beats[0][29:23] = 7'd65;
+    list.push_back(early_fault(c, 6, 0, RsCount, "ecmp write of 65, 6 beats"));
+    members = '{1, 2, 3, 4, 5};
+    c = ecmp_write(16'h010A, 4, members);
+    c.beats[0][3] = 1'b1;
+    list.push_back(early_fault(c, 3, 0, RsReserved, "ecmp write of 5, header bit 3"));
+    c = acl_write(16'h010B, acl_any(12, 1));
+    c.beats[0][2] = 1'b1;
+    list.push_back(early_fault(c, 7, 0, RsReserved, "acl write, header bit 2"));
+    list.push_back(early_fault(acl_delete(16'h010C, 12), 4, 0, RsBeats, "acl delete, 4 beats"));
+
+    // fault in a later beat, ahead of the last
+    rule = acl_any(12, 1);
+    rule.dst_port_lo = 9;
+    rule.dst_port_hi = 8;
+    list.push_back(early_fault(acl_write(16'h0110, rule), 7, 1, RsPortRange, "acl write, port range in beat 1"));
+    rule = acl_any(12, 1);
+    rule.family = 1'b0;
+    rule.src_len = 33;
+    list.push_back(early_fault(acl_write(16'h0111, rule), 7, 2, RsLength, "ipv4 acl write, source /33 in beat 2"));
+    c = route_add(16'h0112, 1'b1, 7, 8, 128'h2000 << 112, 1);
+    c.beats[1][40] = 1'b1;
+    list.push_back(early_fault(c, 3, 1, RsHostBits, "ipv6 route add /8, host bit in beat 1"));
+    list.push_back(early_fault(route_add(16'h0113, 1'b1, 7, 48, 128'h2001_0DB8_0001 << 80, 1), 5, 2, RsBeats,
+                               "ipv6 route add, 5 beats"));
+    list.push_back(early_fault(acl_write(16'h0114, acl_any(12, 1)), 9, 6, RsBeats, "acl write, 9 beats"));
+
+    // alone with the completion taken at once, then back to back with gaps and held completions
+    for (int round = 0; round < 2; round++) begin
+      env.cmd_gap_percent = round == 0 ? 0 : 50;
+      env.cpl_ready_percent = round == 0 ? 100 : 50;
+      foreach (list[i]) begin
+        pnj_command again = new();
+        again.beats = list[i].beats;
+        again.last = list[i].last;
+        again.name = list[i].name;
+        again.hold_beat = list[i].hold_beat;
+        again.hold_cycles = env.range(1, 40);
+        again.early_fault = 1'b1;
+        again.expect_completion(list[i].expect_status, list[i].expect_detail);
+        env.send(again);
+        sent++;
+        if (round == 0) settle();
+        else if (env.range(0, 2) == 0) begin
+          c = route_add(id(), 1'b0, 7, 24, {96'b0, 8'd10, 8'(i % 4), 8'(i), 8'd0}, 400 + i);
+          c.expect_completion(StOk);
+          env.send(c);
+        end
+        for (int k = 0; k < 4; k++) look_around(7, 1'b0, 16, {96'b0, 8'd10, 8'(k), 16'd0});
+      end
+      settle();
+    end
+    if (env.status_count[StMalformed] != sent)
+      env.fail($sformatf("%0d malformed completions for %0d malformed commands", env.status_count[StMalformed], sent));
+    check_counters();
+  endtask
+
   // routes
 
   task test_route_default();
@@ -2162,6 +2260,7 @@ class pnj_tests;
       "register_counters": test_register_counters();
       "empty_lookups": test_empty_lookups();
       "malformed_commands": test_malformed_commands();
+      "malformed_beat_gaps": test_malformed_beat_gaps();
       "route_default": test_route_default();
       "route_basic": test_route_basic();
       "route_edges": test_route_edges();

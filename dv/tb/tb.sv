@@ -157,6 +157,7 @@ module tb;
 `endif
     $display("lookups %0d accepted, %0d responded, %0d at most outstanding, latency max %0d (recirculated %0d), commands %0d completed",
              env.accepted, env.responded, env.max_outstanding, env.latency_max, env.latency_max_recirc, env.cpl_checked);
+    $display("completions: at least %0d cycles from the last beat of a command to its completion", env.cpl_delay_min);
     if (env.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %s%s", env.first_error,
                   env.errors > 1 ? $sformatf(" (and %0d more errors)", env.errors - 1) : "");
