@@ -435,6 +435,15 @@ host_update_parity         host commands that read a bad home bucket in each
                            way, a bad stash entry or a bad bucket of the
                            search, each completing PARITY with nothing
                            changed, then the same commands after the repair
+host_parity_way0_stash     lookups of the keys of one bucket pair (two in
+                           each way, two in stash entries 0 and 1, one not
+                           held) with the way-0 bucket and stash entry 1 bad,
+                           then the way-1 bucket and stash entry 3 bad as
+                           well, then the buckets repaired: each answer
+                           against the entries still good, the flag, one
+                           count per lookup and way, and the capture at the
+                           way-0 bucket, or at stash entry 1 once the buckets
+                           are good
 reset_random_point         reset at a random cycle of traffic and of route
                            and host commands of each kind
 reset_random_point_tables  the same for ECMP and ACL commands

@@ -125,6 +125,113 @@
     check_counters();
   endtask
 
+  // one lookup meeting a bad bucket of way 0 and a bad stash entry: the bucket counts, the stash does not
+
+  function lookup_item_t known_answer(bit family, logic [127:0] key, int next_hop, int len);
+    lookup_item_t item = item_at(HostVrf, family, key);
+    item.parity = 4;
+    item.answer.route_hit = 1'b1;
+    item.answer.next_hop = 14'(next_hop);
+    item.answer.match_len = 8'(len);
+    return item;
+  endfunction
+
+  task host_parity_round(bit family, logic [127:0] keys[$], int hits[$], int each);
+    int trie_hop = family ? 501 : 500;
+    int trie_len = family ? 32 : 8;
+    foreach (keys[i])
+      for (int k = 0; k < each; k++)
+        env.lookup(hits[i] >= 0 ? known_answer(family, keys[i], hits[i], family ? 128 : 32)
+                                : known_answer(family, keys[i], trie_hop, trie_len));
+    settle();
+  endtask
+
+  task expect_stash_key(int entry, bit family, logic [127:0] key);
+    logic [1023:0] word;
+    logic [127:0] held;
+    void'(port.read_word(25, host_buckets() + entry, word));
+    held = family ? key : {96'b0, key[31:0]};
+    if (!word[156] || word[142:15] != held)
+      env.fail($sformatf("backdoor: stash entry %0d holds valid %0d address %h, expected %h", entry, word[156],
+                         word[142:15], held));
+  endtask
+
+  task test_host_parity_way0_stash();
+    bit family = 1'(seed % 2);
+    int stash_base = host_buckets();
+    int each = 3;
+    logic [127:0] keys[$];
+    int hits[$];
+    int a0;
+    int a1;
+    logic [31:0] value;
+    pnj_command c;
+    start();
+    if (!reduced) begin
+      env.fail("the host keys are searched for the 256 buckets of the reduced configuration");
+      return;
+    end
+    env.write(RegIrqEnable, 32'h1);
+    c = route_add(id(), 1'b0, HostVrf, 8, 128'h0A00_0000, 500);
+    c.expect_completion(StOk);
+    env.send(c);
+    c = route_add(id(), 1'b1, HostVrf, 32, 128'h2001_0DB8 << 96, 501);
+    c.expect_completion(StOk);
+    env.send(c);
+
+    // two keys in each way of one bucket pair and two in stash entries 0 and 1, and a key of the pair not held
+    keys.push_back(host_key(family, -1, -1));
+    a0 = bucket_of(0, family, keys[0]);
+    a1 = bucket_of(1, family, keys[0]);
+    for (int i = 1; i < 7; i++) keys.push_back(host_key(family, a0, a1));
+    for (int i = 0; i < 6; i++) begin
+      c = host_add(id(), family, HostVrf, keys[i], host_result(i));
+      c.expect_completion(StOk);
+      env.send(c);
+      hits.push_back(host_result(i));
+    end
+    hits.push_back(-1);
+    settle();
+    expect_stash_key(0, family, keys[4]);
+    expect_stash_key(1, family, keys[5]);
+    foreach (keys[i]) look(HostVrf, family, keys[i]);
+    settle();
+    if (!backdoor_ready(HostVrf, family)) return;
+
+    // bad home bucket in way 0 and bad stash entry 1: one count each, at the bucket
+    port.flip_bit(25, a0, 0);
+    port.flip_bit(25, stash_base + 1, 0);
+    host_parity_round(family, keys, '{-1, -1, hits[2], hits[3], hits[4], -1, -1}, each);
+    expect_count(26, 0, "after lookups with way 1 good");
+    expect_parity_capture(25, a0, each * keys.size());
+
+    // the home bucket in way 1 and stash entry 3 bad as well: one count in each way
+    port.flip_bit(26, a1, 0);
+    port.flip_bit(25, stash_base + 3, 0);
+    host_parity_round(family, keys, '{-1, -1, -1, -1, hits[4], -1, -1}, each);
+    expect_count(26, each * keys.size(), "after lookups of a bad bucket in each way");
+    clear_counter(RegParityCount + 12'(4 * 26), "PARITY_COUNT[26]");
+    expect_parity_capture(25, a0, each * keys.size());
+
+    // both homes repaired: the stash counts, at its lowest bad entry
+    port.flip_bit(25, a0, 0);
+    port.flip_bit(26, a1, 0);
+    host_parity_round(family, keys, '{hits[0], hits[1], hits[2], hits[3], hits[4], -1, -1}, each);
+    expect_count(26, 0, "after the buckets were repaired");
+    expect_parity_capture(25, stash_base + 1, each * keys.size());
+
+    // every word good again
+    port.flip_bit(25, stash_base + 1, 0);
+    port.flip_bit(25, stash_base + 3, 0);
+    foreach (keys[i]) for (int k = 0; k < each; k++) look(HostVrf, family, keys[i]);
+    settle();
+    env.expect_reg(RegIrqStatus, 32'h0, "IRQ_STATUS after the repairs");
+    expect_count(25, 0, "after the repairs");
+    env.read(RegErrMem, value);
+    if (value[31]) env.fail($sformatf("ERR_MEM 0x%08h valid after lookups that read no bad word", value));
+    check_counters();
+  endtask
+
   // free-list links with bad parity in the member RAM
 
   task test_alloc_link_parity();
@@ -511,6 +618,7 @@
     known = 1'b1;
     case (name)
       "host_update_parity": test_host_update_parity();
+      "host_parity_way0_stash": test_host_parity_way0_stash();
       "alloc_link_parity": test_alloc_link_parity();
       "maint_starved": test_maint_starved();
       "lookup_parity_node": test_lookup_parity_node();

@@ -121,6 +121,7 @@
           list = '{"ordered_in_flight", "commit_between_lookups", "status_NOT_FOUND"};
         "cmd_no_memory_train": list = '{"ordered_in_flight", "status_NO_MEMORY"};
         "malformed_beat_gaps": list = '{"malformed_early_fault_gap"};
+        "host_parity_way0_stash": list = '{"lookup_parity_host"};
         "cmd_acl_class_train": list = '{"ordered_in_flight", "status_IN_USE", "status_NOT_FOUND"};
         "cmd_failed_unchanged": begin
           for (int reason = 1; reason <= 8; reason++) list.push_back($sformatf("malformed_reason_%0d", reason));

@@ -121,12 +121,13 @@ package pnj_tb_pkg;
     logic parity_error;
   } response_t;
 
-  // parity: 0 must be clear, 1 must be set, 2 either way
+  // parity: 0 must be clear, 1 must be set, 2 either way, 3 set with an acl miss, 4 set with the answer given
   typedef struct {
     request_t req;
     int route_limit;
     int parity;
     bit recirc;
+    response_t answer;
   } lookup_item_t;
 
   typedef struct {
@@ -521,6 +522,7 @@ package pnj_tb_pkg;
       end
       item.route_limit = RouteWhole;
       item.parity = 0;
+      item.answer = '0;
       item.recirc = family && pnj_model_recirculates(int'(vrf), longint'(dst[127:64]), longint'(dst[63:0])) != 0;
       return item;
     endfunction
@@ -756,11 +758,22 @@ package pnj_tb_pkg;
         fail($sformatf("tag %h: parity_error set on a lookup that read no bad word", r.tag));
         return;
       end
-      if ((rec.item.parity == 1 || rec.item.parity == 3) && !r.parity_error) begin
+      if ((rec.item.parity == 1 || rec.item.parity == 3 || rec.item.parity == 4) && !r.parity_error) begin
         fail($sformatf("tag %h: parity_error clear on a lookup that read a bad word", r.tag));
         return;
       end
       if (rec.item.parity == 2 && r.parity_error) return;
+      if (rec.item.parity == 4) begin
+        response_t want = rec.item.answer;
+        if ({r.route_hit, r.next_hop, r.match_len, r.acl_hit, r.acl_rule, r.acl_action} !==
+            {want.route_hit, want.next_hop, want.match_len, want.acl_hit, want.acl_rule, want.acl_action})
+          fail($sformatf("tag %h vrf %0d %s dst %h after a bad word: route_hit %0d next_hop %0d match_len %0d acl %0d/%0d/%0d, expected %0d %0d %0d acl %0d/%0d/%0d",
+                         r.tag, rec.item.req.vrf, rec.item.req.family ? "ipv6" : "ipv4",
+                         rec.item.req.family ? rec.item.req.dst : {96'b0, rec.item.req.dst[31:0]}, r.route_hit,
+                         r.next_hop, r.match_len, r.acl_hit, r.acl_rule, r.acl_action, want.route_hit, want.next_hop,
+                         want.match_len, want.acl_hit, want.acl_rule, want.acl_action));
+        return;
+      end
       // a bad acl word met: only the acl miss is known
       if (rec.item.parity == 3) begin
         if (r.acl_hit || r.acl_rule != 0 || r.acl_action != 0)
