@@ -58,12 +58,16 @@ flight at once in practice, because commands are serialized. A response with
 ``parity_error`` set is checked for tag, order and the flag itself. Its route
 and ACL fields are checked only where the test knows which word was bad.
 
-The command cases below also hold each answer to the ordering section's
+Every top-level case also holds each answer to the ordering section's
 statement that updates are applied in command order. The answer must then be
 that of the table with a leading part of the updates in flight applied, one
 part for the route and the ACL answer together. This judgement is skipped for
 a lookup while an update in flight may still end in an outcome that the model
-accepts but cannot predict (NO_MEMORY, host TABLE_FULL, PARITY).
+accepts but cannot predict (NO_MEMORY, host TABLE_FULL, PARITY), and for a
+lookup that read a word with bad parity. The model first tries the whole
+window applied, which is the answer of nearly every lookup, and undoes the
+window one update at a time only when that fails. Each case prints the
+number of answers judged and the CPU seconds spent in the judgement.
 
 A backdoor walker reads the trie memories through hierarchical references.
 It checks that no block is reachable twice, that every node has the canonical
@@ -403,6 +407,12 @@ cmd_no_memory_train        the member memory filled again before each train,
                            NO_MEMORY among writes, empties and routes of the
                            same groups; OCCUPANCY of the member memory and
                            LOST_WORDS 0 once every group is empty
+cmd_recirc_train           host adds and deletes of an IPv6 address and adds
+                           and deletes of routes of /40 to /127 containing
+                           it, under recirculated lookups of the address and
+                           its neighbours, in the subtree of a depth-10 node
+                           that keeps a /110 and in one whose routes past bit
+                           67 come and go with the trains
 ========================== ==================================================
 
 ECMP and host table:
@@ -833,6 +843,11 @@ commit_between_lookups       two lookups of one address and one hash answered
                              differently
 ordered_in_flight            a lookup held to the leading-part rule with an
                              update in flight
+recirc_ordered_in_flight     a recirculated lookup held to the leading-part
+                             rule with an update in flight
+recirc_host_route_in_flight  the same, with a host command of its address and
+                             a route update past bit 67 on its first 68 bits
+                             both in flight
 delete_removes_node          a route delete that leaves no route at or below
                              a node offset on its path
 status_S, malformed_reason_R every completion status and malformed reason

@@ -2,6 +2,7 @@
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <time.h>
 
 #include "pnj_model_map.h"
 
@@ -1504,9 +1505,13 @@ int pnj_model_lookup_check_ordered(int vrf, int family, int64_t src_hi, int64_t 
     }
   }
 
-  /* undo the window from its end, judging each leading part on the way, then apply it again */
+  /* the whole window applied is the table as it stands, the part seen by most lookups */
   evaluate(&r, route_limit, &a);
-  found = answer_eq(&a, &seen);
+  if (answer_eq(&a, &seen)) {
+    return 1;
+  }
+
+  /* undo the window from its end, judging each leading part on the way, then apply it again */
   for (i = last - 1; i >= first; i--) {
     change_apply(&cmd_at(i)->change, 0);
     if (!found) {
@@ -1584,6 +1589,15 @@ int pnj_model_order_selftest(void) {
   model_free(&scratch);
   cur = saved;
   return errors;
+}
+
+/* process CPU time, for the testbench's account of what a check costs */
+double pnj_model_cpu_seconds(void) {
+  struct timespec t;
+  if (clock_gettime(CLOCK_PROCESS_CPUTIME_ID, &t) != 0) {
+    return 0.0;
+  }
+  return (double)t.tv_sec + 1e-9 * (double)t.tv_nsec;
 }
 
 void pnj_model_lookup(int vrf, int family, int64_t src_hi, int64_t src_lo, int64_t dst_hi, int64_t dst_lo, int protocol,

@@ -572,6 +572,56 @@
     check_counters();
   endtask
 
+  // recirculated ipv6 lookups below depth-10 nodes while host and route commands of the same addresses run
+  // back to back: the host table is read at admission and the deep stages in the second pass
+
+  localparam int RecircVrf = 23;
+
+  function train_key_t deep_key(logic [127:0] addr);
+    int lengths[] = '{68, 72, 80, 100, 120, 127};
+    case (env.range(0, 3))
+      0: return host_key_of(RecircVrf, 1'b1, addr);
+      1, 2: return route_key(RecircVrf, 1'b1, lengths[env.range(0, lengths.size() - 1)], addr);
+      default: return route_key(RecircVrf, 1'b1, env.range(40, 67), addr);
+    endcase
+  endfunction
+
+  task test_cmd_recirc_train();
+    logic [127:0] steady = random_prefix(1'b1, 68);
+    logic [127:0] moving = random_prefix(1'b1, 68);
+    logic [127:0] probe;
+    pnj_command c;
+    train_setup();
+
+    // steady keeps a route past bit 67 throughout, moving has one only while a train adds it
+    c = route_add(id(), 1'b1, RecircVrf, 48, prefix_mask(steady, 48, 1'b1), random_result());
+    c.expect_completion(StOk);
+    env.send(c);
+    c = route_add(id(), 1'b1, RecircVrf, 110, prefix_mask(steady | (env.random128() >> 68), 110, 1'b1), random_result());
+    c.expect_completion(StOk);
+    env.send(c);
+    c = route_add(id(), 1'b1, RecircVrf, 56, prefix_mask(moving, 56, 1'b1), random_result());
+    c.expect_completion(StOk);
+    env.send(c);
+    settle();
+    probe = steady | (env.random128() >> 68);
+    if (pnj_model_recirculates(RecircVrf, longint'(probe[127:64]), longint'(probe[63:0])) == 0)
+      env.fail($sformatf("%h does not recirculate below the steady /110", probe));
+
+    for (int round = 0; round < plusarg_int("rounds", 24) && !env.abort; round++) begin
+      logic [127:0] addr = (round % 3 == 2 ? moving : steady) | (env.random128() >> 68);
+      train_key_t keys[$];
+
+      // a host key and the routes of one address, so that its lookups meet both kinds of change
+      keys.push_back(host_key_of(RecircVrf, 1'b1, addr));
+      keys.push_back(route_key(RecircVrf, 1'b1, env.range(68, 127), addr));
+      for (int i = env.range(0, 2); i > 0; i--) keys.push_back(deep_key(addr));
+      train(keys, env.range(3, 8));
+    end
+    env.pool.delete();
+    train_report();
+  endtask
+
   task run_cmd_test(string name, output bit known);
     known = 1'b1;
     case (name)
@@ -581,6 +631,7 @@
       "cmd_acl_class_train": test_cmd_acl_class_train();
       "cmd_failed_unchanged": test_cmd_failed_unchanged();
       "cmd_no_memory_train": test_cmd_no_memory_train();
+      "cmd_recirc_train": test_cmd_recirc_train();
       default: known = 1'b0;
     endcase
   endtask

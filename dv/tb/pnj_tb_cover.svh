@@ -120,6 +120,9 @@
         "cmd_prefix_train", "cmd_covering_train", "cmd_host_trie_train":
           list = '{"ordered_in_flight", "commit_between_lookups", "status_NOT_FOUND"};
         "cmd_no_memory_train": list = '{"ordered_in_flight", "status_NO_MEMORY"};
+        "cmd_recirc_train":
+          list = '{"ordered_in_flight", "recirculated_lookup", "recirc_in_update", "recirc_ordered_in_flight",
+                   "recirc_host_route_in_flight"};
         "malformed_beat_gaps": list = '{"malformed_early_fault_gap"};
         "host_parity_way0_stash": list = '{"lookup_parity_host"};
         "cmd_acl_class_train": list = '{"ordered_in_flight", "status_IN_USE", "status_NOT_FOUND"};

@@ -36,6 +36,7 @@ package pnj_tb_pkg;
   import "DPI-C" function int pnj_model_selftest();
   import "DPI-C" function int pnj_model_acl_selftest();
   import "DPI-C" function int pnj_model_order_selftest();
+  import "DPI-C" function real pnj_model_cpu_seconds();
 
   // table generator
   import "DPI-C" function int pnj_gen_case(int kind, int target, int seed, int option);
@@ -390,8 +391,9 @@ package pnj_tb_pkg;
     bit valid_through_reset;
 
     // answers judged against the leading parts of the commands in flight as well
-    bit ordered_lookups;
+    bit ordered_lookups = 1'b1;
     longint ordered_judged;
+    real ordered_cpu;
 
     // response backpressure
     int rsp_ready_percent = 100;
@@ -633,6 +635,24 @@ package pnj_tb_pkg;
       foreach (observers[i]) observers[i].response(record, r, cycle);
     endfunction
 
+    // a recirculated lookup with a host command of its own key and a route command past bit 67 on its first 68 bits,
+    // both in flight
+    function void cover_recirc_pair(lookup_record_t record, int list[$]);
+      bit host = 1'b0;
+      bit deep = 1'b0;
+      foreach (list[i]) begin
+        pnj_command c = command_at(list[i]);
+        logic [63:0] head = c.beats[0];
+        if (!head[39] || head[38:27] != record.item.req.vrf || c.beats.size() != 3) continue;
+        if ((head[63:56] == OpHostAdd || head[63:56] == OpHostDelete) && {c.beats[1], c.beats[2]} == record.item.req.dst)
+          host = 1'b1;
+        if ((head[63:56] == OpRouteAdd || head[63:56] == OpRouteDelete) && int'(head[26:19]) > 67 &&
+            c.beats[1] == record.item.req.dst[127:64] && c.beats[2][63:60] == record.item.req.dst[63:60])
+          deep = 1'b1;
+      end
+      if (host && deep) scenarios.hit("recirc_host_route_in_flight");
+    endfunction
+
     // a route delete that leaves no route at or below some node offset on its path removes that node
     function void cover_delete(pnj_command c, int index);
       logic [63:0] head = c.beats[0];
@@ -795,7 +815,11 @@ package pnj_tb_pkg;
                        rec.item.req.family ? rec.item.req.dst : {96'b0, rec.item.req.dst[31:0]}, rec.accept_cycle,
                        rec.first_optional, pnj_model_message()));
       else begin
-        if (ordered_lookups) check_ordered(rec, r);
+        if (ordered_lookups) begin
+          real started = pnj_model_cpu_seconds();
+          check_ordered(rec, r);
+          ordered_cpu += pnj_model_cpu_seconds() - started;
+        end
         cover_response(rec, r);
       end
     endfunction
@@ -814,6 +838,8 @@ package pnj_tb_pkg;
         ordered_judged++;
         commands_in_flight(rec, list);
         if (list.size() > 0) scenarios.hit("ordered_in_flight");
+        if (list.size() > 0 && rec.item.recirc) scenarios.hit("recirc_ordered_in_flight");
+        if (rec.item.recirc && scenarios.claimed("recirc_host_route_in_flight")) cover_recirc_pair(rec, list);
       end
       if (verdict == 0)
         fail($sformatf("tag %h vrf %0d %s dst %h%s accepted at cycle %0d after %0d completions: %s", r.tag,
