@@ -1591,10 +1591,14 @@ int pnj_model_order_selftest(void) {
   return errors;
 }
 
-/* process CPU time, for the testbench's account of what a check costs */
+/*
+ * CPU time of the calling thread, for the testbench's account of what a check
+ * costs. A simulator that runs threads of its own would add their time to a
+ * process clock.
+ */
 double pnj_model_cpu_seconds(void) {
   struct timespec t;
-  if (clock_gettime(CLOCK_PROCESS_CPUTIME_ID, &t) != 0) {
+  if (clock_gettime(CLOCK_THREAD_CPUTIME_ID, &t) != 0) {
     return 0.0;
   }
   return (double)t.tv_sec + 1e-9 * (double)t.tv_nsec;

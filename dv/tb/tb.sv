@@ -159,7 +159,8 @@ module tb;
              env.accepted, env.responded, env.max_outstanding, env.latency_max, env.latency_max_recirc, env.cpl_checked);
     $display("leading-part rule: %0d answers judged, %0d with commands in flight, %.3f s of CPU in the check",
              env.ordered_judged, env.scenarios.count("ordered_in_flight"), env.ordered_cpu);
-    $display("completions: at least %0d cycles from the last beat of a command to its completion", env.cpl_delay_min);
+    if (env.cpl_delay_min >= 0)
+      $display("completions: at least %0d cycles from the last beat of a command to its completion", env.cpl_delay_min);
     if (env.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %s%s", env.first_error,
                   env.errors > 1 ? $sformatf(" (and %0d more errors)", env.errors - 1) : "");
