@@ -108,6 +108,15 @@ minutes each). The build of the ACL updater's unit testbench took 17 to 23 CPU m
 model and stimulus became a class, because Verilator copies the tasks and functions of a module into
 every call, and takes 1.4 now.
 
+Every top-level case holds each answer to the leading-part rule of the ordering section, and prints the
+CPU seconds of that judgement, timed on the simulation thread. In `make test` on commit 14cd1cc, with
+`TESTS` set to every top-level case, the judgement took 15.8 CPU seconds over the Verilator runs and
+37.3 over the runs of the team simulator. The three cases added with it (`tb/malformed_beat_gaps`,
+`tb/host_parity_way0_stash` and `tb/cmd_recirc_train`) took 65.6 CPU seconds in both simulators, so
+together they add 2.0 CPU minutes to the 100.1 CPU minutes of the 184 top-level runs, builds not
+included. The run before it, on nearly the same code, took 81.9 CPU minutes in all, so the totals of
+two runs on this shared machine cannot show a difference this small.
+
 `make coverage` reads the coverage data that the Verilator runs of the top-level cases write in
 `make test`, and fails under 90% of the line or of the branch points of `rtl/`, on a cover point of the
 test plan that no case reaches, and on a waiver of `dv/coverage_waivers.tsv` whose line is gone. The
@@ -526,16 +535,15 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   routed netlist of every unit was proven equal to its RTL, except S1, which was not routed.
 - The testbench repeats some scaffolding between the unit testbenches that a shared package would
   remove.
-- The interface specification states that a lookup sees a leading part of the updates in command order,
-  but its checking rule lets each update in flight be applied or not on its own. The scoreboard of
-  most cases checks the weaker rule. The leading-part check of the reference model runs only in the six
-  `tb/cmd_*` cases, and is skipped while an update in flight may still fail. Whether a recirculated IPv6
-  lookup, which reads the host table at admission and the deep trie stages some 28 to 48 cycles
-  later, always sees a leading part has not been shown. No case has seen it fail.
-- The specification does not say whether a completion may be presented before the last beat of its
-  command, and no case checks it.
-- No case makes one lookup meet a bad bucket of way 0 and a bad stash entry, which the interface counts
-  once, in memory 25.
+- Every top-level case holds each answer to the leading-part rule, but the rule is skipped for a lookup
+  while an update in flight may still fail, and for a lookup that read a bad word. `tb/cmd_recirc_train`
+  runs host and route commands of one IPv6 address below a depth-10 node back to back under
+  recirculated lookups of that address, and passed in both simulators in `make test` on commit
+  14cd1cc. Verilator judged 330 recirculated lookups, and the team simulator 959, while a host command
+  of their address and a route update past bit 67 on their path were both in flight. A recirculated
+  lookup reads the host table at admission and the deep stages some 28 to 48 cycles later. The ports do
+  not show whether the engine ever commits a host change and a later deep route change within that
+  time, so the pass does not show that this window was reached.
 - The interface derives at most 5 cycles of queueing after acceptance inside the no-stall envelope,
   but the worst latency measured behind a recirculated lookup is 62 cycles against its 55, which is 7
   cycles of queueing. The 64-cycle target is met, but the derivation does not hold.
