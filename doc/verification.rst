@@ -58,12 +58,16 @@ flight at once in practice, because commands are serialized. A response with
 ``parity_error`` set is checked for tag, order and the flag itself. Its route
 and ACL fields are checked only where the test knows which word was bad.
 
-The command cases below also hold each answer to the ordering section's
+Every top-level case also holds each answer to the ordering section's
 statement that updates are applied in command order. The answer must then be
 that of the table with a leading part of the updates in flight applied, one
 part for the route and the ACL answer together. This judgement is skipped for
 a lookup while an update in flight may still end in an outcome that the model
-accepts but cannot predict (NO_MEMORY, host TABLE_FULL, PARITY).
+accepts but cannot predict (NO_MEMORY, host TABLE_FULL, PARITY), and for a
+lookup that read a word with bad parity. The model first tries the whole
+window applied, which is the answer of nearly every lookup, and undoes the
+window one update at a time only when that fails. Each case prints the
+number of answers judged and the CPU seconds spent in the judgement.
 
 A backdoor walker reads the trie memories through hierarchical references.
 It checks that no block is reachable twice, that every node has the canonical
@@ -212,7 +216,11 @@ Top-level testbench
 The top-level testbench has a driver and a monitor on each stream and on
 APB, the model over DPI, the scoreboard and the backdoor walker. Requests
 come at a programmable rate, up to one per cycle, and both output streams
-see random backpressure unless a measurement needs it off. The churn cases
+see random backpressure unless a measurement needs it off. The command
+driver can leave ``cmd_tvalid_i`` low between beats, at random or for a set
+number of cycles after a given beat. The completion monitor fails a case when
+a completion is first presented in or before the cycle in which the last beat
+of its command was taken, in every top-level case. The churn cases
 and the other cases of random route, host, ACL and ECMP traffic reset the
 block once in the middle of it, at a cycle drawn from the seed and for 1 to
 20 cycles, with lookups, commands and an APB read in flight. The scoreboard
@@ -271,6 +279,11 @@ Interface behaviour:
 Test                     Case
 ======================== ====================================================
 malformed_commands       every reason, each beat count, reason priority
+malformed_beat_gaps      malformed commands whose fault is in the header or
+                         in a beat ahead of the last, with ``cmd_tvalid_i``
+                         held low for 1 to 40 cycles after the faulty beat,
+                         alone and back to back with random gaps and held
+                         completions
 completion_order         mixed commands, one completion each, in order
 add_delete_back_to_back  add and delete of one prefix with lookups between
 route_delete_twice       every IPv6 length on one path in VRF 4095 and deep
@@ -403,6 +416,12 @@ cmd_no_memory_train        the member memory filled again before each train,
                            NO_MEMORY among writes, empties and routes of the
                            same groups; OCCUPANCY of the member memory and
                            LOST_WORDS 0 once every group is empty
+cmd_recirc_train           host adds and deletes of an IPv6 address and adds
+                           and deletes of routes of /40 to /127 containing
+                           it, under recirculated lookups of the address and
+                           its neighbours, in the subtree of a depth-10 node
+                           that keeps a /110 and in one whose routes past bit
+                           67 come and go with the trains
 ========================== ==================================================
 
 ECMP and host table:
@@ -435,6 +454,15 @@ host_update_parity         host commands that read a bad home bucket in each
                            way, a bad stash entry or a bad bucket of the
                            search, each completing PARITY with nothing
                            changed, then the same commands after the repair
+host_parity_way0_stash     lookups of the keys of one bucket pair (two in
+                           each way, two in stash entries 0 and 1, one not
+                           held) with the way-0 bucket and stash entry 1 bad,
+                           then the way-1 bucket and stash entry 3 bad as
+                           well, then the buckets repaired: each answer
+                           against the entries still good, the flag, one
+                           count per lookup and way, and the capture at the
+                           way-0 bucket, or at stash entry 1 once the buckets
+                           are good
 reset_random_point         reset at a random cycle of traffic and of route
                            and host commands of each kind
 reset_random_point_tables  the same for ECMP and ACL commands
@@ -840,9 +868,17 @@ commit_between_lookups       two lookups of one address and one hash answered
                              differently
 ordered_in_flight            a lookup held to the leading-part rule with an
                              update in flight
+recirc_ordered_in_flight     a recirculated lookup held to the leading-part
+                             rule with an update in flight
+recirc_host_route_in_flight  the same, with a host command of its address and
+                             a route update past bit 67 on its first 68 bits
+                             both in flight
 delete_removes_node          a route delete that leaves no route at or below
                              a node offset on its path
 status_S, malformed_reason_R every completion status and malformed reason
+malformed_early_fault_gap    a malformed command with its fault ahead of its
+                             last beat and ``cmd_tvalid_i`` low after its
+                             first beat
 lookup_parity_C              lookup parity errors counted in a memory class
 reset_in_traffic,            reset with lookups outstanding, or during a
 reset_during_K               command of kind K

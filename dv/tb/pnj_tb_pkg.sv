@@ -36,6 +36,7 @@ package pnj_tb_pkg;
   import "DPI-C" function int pnj_model_selftest();
   import "DPI-C" function int pnj_model_acl_selftest();
   import "DPI-C" function int pnj_model_order_selftest();
+  import "DPI-C" function real pnj_model_cpu_seconds();
 
   // table generator
   import "DPI-C" function int pnj_gen_case(int kind, int target, int seed, int option);
@@ -121,12 +122,13 @@ package pnj_tb_pkg;
     logic parity_error;
   } response_t;
 
-  // parity: 0 must be clear, 1 must be set, 2 either way
+  // parity: 0 must be clear, 1 must be set, 2 either way, 3 set with an acl miss, 4 set with the answer given
   typedef struct {
     request_t req;
     int route_limit;
     int parity;
     bit recirc;
+    response_t answer;
   } lookup_item_t;
 
   typedef struct {
@@ -181,6 +183,11 @@ package pnj_tb_pkg;
     int expect_status = -1;
     int expect_detail = -1;
     bit resend = 1'b1;
+
+    // the driver holds TVALID low for hold_cycles after beat hold_beat is taken
+    int hold_beat = -1;
+    int hold_cycles;
+    bit early_fault;
 
     function void add(logic [63:0] beat);
       beats.push_back(beat);
@@ -305,6 +312,7 @@ package pnj_tb_pkg;
     int index;
     longint first_cycle;
     pnj_command command;
+    bit gapped;
   } sent_t;
 
   typedef struct {
@@ -386,8 +394,9 @@ package pnj_tb_pkg;
     bit valid_through_reset;
 
     // answers judged against the leading parts of the commands in flight as well
-    bit ordered_lookups;
+    bit ordered_lookups = 1'b1;
     longint ordered_judged;
+    real ordered_cpu;
 
     // response backpressure
     int rsp_ready_percent = 100;
@@ -401,6 +410,10 @@ package pnj_tb_pkg;
     bit cmd_valid;
     int cmd_beat;
     int cmd_gap_percent;
+    int cmd_hold_left;
+    bit cmd_gapped;
+    int last_beats_taken;
+    longint cpl_delay_min = -1;
     longint cmd_first_cycle;
     sent_t sent[$];
     completion_t completions[$];
@@ -514,6 +527,7 @@ package pnj_tb_pkg;
       end
       item.route_limit = RouteWhole;
       item.parity = 0;
+      item.answer = '0;
       item.recirc = family && pnj_model_recirculates(int'(vrf), longint'(dst[127:64]), longint'(dst[63:0])) != 0;
       return item;
     endfunction
@@ -550,6 +564,9 @@ package pnj_tb_pkg;
       req_active = 1'b0;
       cmd_active = 1'b0;
       cmd_valid = 1'b0;
+      cmd_hold_left = 0;
+      last_beats_taken = 0;
+      cmd_gapped = 1'b0;
       cpl_transferred = 0;
       cpl_checked = 0;
       rsp_first_valid = -1;
@@ -622,6 +639,24 @@ package pnj_tb_pkg;
       foreach (observers[i]) observers[i].response(record, r, cycle);
     endfunction
 
+    // a recirculated lookup with a host command of its own key and a route command past bit 67 on its first 68 bits,
+    // both in flight
+    function void cover_recirc_pair(lookup_record_t record, int list[$]);
+      bit host = 1'b0;
+      bit deep = 1'b0;
+      foreach (list[i]) begin
+        pnj_command c = command_at(list[i]);
+        logic [63:0] head = c.beats[0];
+        if (!head[39] || head[38:27] != record.item.req.vrf || c.beats.size() != 3) continue;
+        if ((head[63:56] == OpHostAdd || head[63:56] == OpHostDelete) && {c.beats[1], c.beats[2]} == record.item.req.dst)
+          host = 1'b1;
+        if ((head[63:56] == OpRouteAdd || head[63:56] == OpRouteDelete) && int'(head[26:19]) > 67 &&
+            c.beats[1] == record.item.req.dst[127:64] && c.beats[2][63:60] == record.item.req.dst[63:60])
+          deep = 1'b1;
+      end
+      if (host && deep) scenarios.hit("recirc_host_route_in_flight");
+    endfunction
+
     // a route delete that leaves no route at or below some node offset on its path removes that node
     function void cover_delete(pnj_command c, int index);
       logic [63:0] head = c.beats[0];
@@ -674,6 +709,7 @@ package pnj_tb_pkg;
         status_count[status]++;
         scenarios.hit({"status_", status_name(status)});
         if (status == StMalformed) scenarios.hit($sformatf("malformed_reason_%0d", detail));
+        if (status == StMalformed && s.command.early_fault && s.gapped) scenarios.hit("malformed_early_fault_gap");
         if (status == StParity) scenarios.hit({"update_parity_", memory_class(detail)});
         record_state(s.command, status);
         if (cpl_checked - history_base >= 0 && cpl_checked - history_base < history.size()) begin
@@ -746,11 +782,22 @@ package pnj_tb_pkg;
         fail($sformatf("tag %h: parity_error set on a lookup that read no bad word", r.tag));
         return;
       end
-      if ((rec.item.parity == 1 || rec.item.parity == 3) && !r.parity_error) begin
+      if ((rec.item.parity == 1 || rec.item.parity == 3 || rec.item.parity == 4) && !r.parity_error) begin
         fail($sformatf("tag %h: parity_error clear on a lookup that read a bad word", r.tag));
         return;
       end
       if (rec.item.parity == 2 && r.parity_error) return;
+      if (rec.item.parity == 4) begin
+        response_t want = rec.item.answer;
+        if ({r.route_hit, r.next_hop, r.match_len, r.acl_hit, r.acl_rule, r.acl_action} !==
+            {want.route_hit, want.next_hop, want.match_len, want.acl_hit, want.acl_rule, want.acl_action})
+          fail($sformatf("tag %h vrf %0d %s dst %h after a bad word: route_hit %0d next_hop %0d match_len %0d acl %0d/%0d/%0d, expected %0d %0d %0d acl %0d/%0d/%0d",
+                         r.tag, rec.item.req.vrf, rec.item.req.family ? "ipv6" : "ipv4",
+                         rec.item.req.family ? rec.item.req.dst : {96'b0, rec.item.req.dst[31:0]}, r.route_hit,
+                         r.next_hop, r.match_len, r.acl_hit, r.acl_rule, r.acl_action, want.route_hit, want.next_hop,
+                         want.match_len, want.acl_hit, want.acl_rule, want.acl_action));
+        return;
+      end
       // a bad acl word met: only the acl miss is known
       if (rec.item.parity == 3) begin
         if (r.acl_hit || r.acl_rule != 0 || r.acl_action != 0)
@@ -772,7 +819,11 @@ package pnj_tb_pkg;
                        rec.item.req.family ? rec.item.req.dst : {96'b0, rec.item.req.dst[31:0]}, rec.accept_cycle,
                        rec.first_optional, pnj_model_message()));
       else begin
-        if (ordered_lookups) check_ordered(rec, r);
+        if (ordered_lookups) begin
+          real started = pnj_model_cpu_seconds();
+          check_ordered(rec, r);
+          ordered_cpu += pnj_model_cpu_seconds() - started;
+        end
         cover_response(rec, r);
       end
     endfunction
@@ -791,6 +842,8 @@ package pnj_tb_pkg;
         ordered_judged++;
         commands_in_flight(rec, list);
         if (list.size() > 0) scenarios.hit("ordered_in_flight");
+        if (list.size() > 0 && rec.item.recirc) scenarios.hit("recirc_ordered_in_flight");
+        if (rec.item.recirc && scenarios.claimed("recirc_host_route_in_flight")) cover_recirc_pair(rec, list);
       end
       if (verdict == 0)
         fail($sformatf("tag %h vrf %0d %s dst %h%s accepted at cycle %0d after %0d completions: %s", r.tag,
@@ -848,8 +901,14 @@ package pnj_tb_pkg;
       // completions; a completion is presented from its first valid cycle
       presented = cpl_transferred + (vif.cpl_tvalid === 1'b1 ? 1 : 0);
       if (presented > presented_count) begin
-        if (presented_count - history_base >= 0 && presented_count - history_base < history.size())
+        if (presented > last_beats_taken)
+          fail($sformatf("completion %h presented before the cycle after the last beat of its command (%s)",
+                         vif.cpl_tdata, cmd_active ? cmd_current.name : "no command being sent"));
+        if (presented_count - history_base >= 0 && presented_count - history_base < history.size()) begin
           history[presented_count-history_base].presented_cycle = cycle;
+          if (cpl_delay_min < 0 || cycle - history[presented_count-history_base].last_cycle < cpl_delay_min)
+            cpl_delay_min = cycle - history[presented_count-history_base].last_cycle;
+        end
         presented_count = presented;
       end
       if (cpl_fire) begin
@@ -884,9 +943,11 @@ package pnj_tb_pkg;
       end
 
       // command beats
+      if (cmd_active && cmd_beat > 0 && vif.cmd_tvalid !== 1'b1) cmd_gapped = 1'b1;
       if (cmd_fire) begin
         int index;
         if (cmd_beat == 0) cmd_first_cycle = cycle;
+        if (cmd_beat == cmd_current.hold_beat) cmd_hold_left = cmd_current.hold_cycles;
         if (first_beat_cycle < 0) first_beat_cycle = cycle;
         index = pnj_model_cmd_beat(longint'(vif.cmd_tdata), int'(vif.cmd_tlast));
         if ((vif.cmd_tlast === 1'b1) != cmd_current.last[cmd_beat]) fail("command driver lost its framing");
@@ -898,9 +959,12 @@ package pnj_tb_pkg;
           s.index = index;
           s.first_cycle = cmd_first_cycle;
           s.command = cmd_current;
+          s.gapped = cmd_gapped;
           sent.push_back(s);
+          last_beats_taken++;
           h.command = cmd_current;
           h.first_cycle = cmd_first_cycle;
+          h.last_cycle = cycle;
           h.presented_cycle = -1;
           h.status = -1;
           history.push_back(h);
@@ -1048,6 +1112,7 @@ package pnj_tb_pkg;
         cmd_current = cmd_queue.pop_front();
         cmd_active = 1'b1;
         cmd_beat = 0;
+        cmd_gapped = 1'b0;
       end
       withdraw_cmd = cmd_valid && sweep_seen && cmd_withdraw_percent > 0 && vif.cmd_tready !== 1'b1 && !in_reset &&
                      range(0, 99) < cmd_withdraw_percent;
@@ -1055,8 +1120,9 @@ package pnj_tb_pkg;
         cmd_valid = 1'b0;
         cmd_withdrawn++;
       end
-      if (cmd_active && !cmd_valid && !withdraw_cmd && !(cmd_pause && cmd_beat > 0) &&
-          (cmd_gap_percent == 0 || range(0, 99) >= cmd_gap_percent))
+      if (cmd_hold_left > 0) cmd_hold_left--;
+      else if (cmd_active && !cmd_valid && !withdraw_cmd && !(cmd_pause && cmd_beat > 0) &&
+               (cmd_gap_percent == 0 || range(0, 99) >= cmd_gap_percent))
         cmd_valid = 1'b1;
       vif.cmd_tvalid <= cmd_valid;
       if (cmd_valid) begin
