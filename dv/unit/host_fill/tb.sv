@@ -2,6 +2,7 @@
 /* verilator lint_off SYNCASYNCNET */
 module tb;
   import pnj_pkg::*;
+  import pnj_unit_pkg::*;
 
 `ifdef PNJ_HOST_FULL
   localparam bit Reduced = 1'b0;
@@ -14,7 +15,7 @@ module tb;
   localparam int unsigned HostRoutes = 16_384;
   localparam int unsigned MaxSlots = 71;
   localparam int unsigned ChainRepeats = 3;
-  localparam int unsigned EntryBits = 157;
+  localparam int unsigned EntryBits = HostEntryBits;
   localparam int unsigned CommandCycles = 5000;
   localparam int unsigned DrainCycles = 50;
 
@@ -37,18 +38,17 @@ module tb;
   logic                                             host_done;
   status_e                                          host_status;
   logic         [              7:0]                 host_detail;
-  logic         [NumRequesters-1:0]                 req_valid;
-  logic         [NumRequesters-1:0]                 req_ready;
-  maint_op_t    [NumRequesters-1:0]                 req_op;
-  key_t         [NumRequesters-1:0]                 req_key;
-  logic         [NumRequesters-1:0][WdataWidth-1:0] req_wdata;
+  logic                                             req_valid;
+  logic                                             req_ready;
+  maint_op_t                                        req_op;
+  key_t                                             req_key;
+  logic         [   WdataWidth-1:0]                 req_wdata;
   mtag_t                                            issued_mtag;
   logic                                             maint_valid;
   logic                                             maint_ready;
   maint_op_t                                        maint_op;
   key_t                                             maint_key;
   wdata_push_t                                      wdata;
-  logic         [       NumMem-1:0]                 wdata_pop;
   logic                                             slots_valid;
   logic         [             15:0]                 slots;
   admit_t                                           admit;
@@ -71,17 +71,20 @@ module tb;
       .host_done_o  (host_done),
       .host_status_o(host_status),
       .host_detail_o(host_detail),
-      .req_valid_o  (req_valid[ReqHost]),
-      .req_ready_i  (req_ready[ReqHost]),
-      .req_op_o     (req_op[ReqHost]),
-      .req_key_o    (req_key[ReqHost]),
-      .req_wdata_o  (req_wdata[ReqHost]),
+      .req_valid_o  (req_valid),
+      .req_ready_i  (req_ready),
+      .req_op_o     (req_op),
+      .req_key_o    (req_key),
+      .req_wdata_o  (req_wdata),
       .issued_mtag_i(issued_mtag),
       .ret_i        (ret)
   );
 
-  pnj_update_slots #(
-      .NumReq(NumRequesters)
+  pnj_unit_slots #(
+      .Requester(ReqHost),
+      .PopBase  (int'(MemHostBase)),
+      .NumPops  (2),
+      .RetPort  (RetHost)
   ) u_slots (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -91,16 +94,18 @@ module tb;
       .req_key_i    (req_key),
       .req_wdata_i  (req_wdata),
       .issued_mtag_o(issued_mtag),
+      .cmd_start_i  (host_valid && host_ready),
+      .cmd_done_i   (host_done),
+      .slots_valid_o(slots_valid),
+      .slots_o      (slots),
+      .ret_o        (ret),
       .maint_valid_o(maint_valid),
       .maint_ready_i(maint_ready),
       .maint_op_o   (maint_op),
       .maint_key_o  (maint_key),
       .wdata_o      (wdata),
-      .wdata_pop_i  (wdata_pop),
-      .cmd_start_i  (host_valid && host_ready),
-      .cmd_done_i   (host_done),
-      .slots_valid_o(slots_valid),
-      .slots_o      (slots)
+      .pop_i        (table_pop),
+      .ret_i        (table_ret)
   );
 
   pnj_host_table #(
@@ -118,44 +123,11 @@ module tb;
       .sweep_done_o(sweep_done)
   );
 
-  // the other requesters stay quiet
-  for (genvar r = 0; r < NumRequesters; r++) begin : gen_quiet
-    if (r != ReqHost) begin : gen_off
-      assign req_valid[r] = 1'b0;
-      assign req_op[r]    = '0;
-      assign req_key[r]   = '0;
-      assign req_wdata[r] = '0;
-    end
-  end
+  initial rst_n = 1'b0;
 
-  always_comb begin
-    wdata_pop = '0;
-    wdata_pop[MemHostBase+:2] = table_pop;
-    for (int unsigned r = 0; r < NumRet; r++) begin
-      ret[r] = (r == RetHost) ? table_ret : '0;
-    end
-  end
+  pnj_unit_clock u_clock (.clk_o(clk));
 
-  initial begin
-    clk   = 1'b0;
-    rst_n = 1'b0;
-  end
-
-  always #5 clk = ~clk;
-
-  // random numbers, the same stream in every simulator
-  longint unsigned rng_state;
-
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[47:16];
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return (rand32() % 100) < percent;
-  endfunction
+  random_stream rng = new();
 
   int unsigned cycle;
   int unsigned errors;
@@ -189,18 +161,10 @@ module tb;
 
   function automatic key_t random_key();
     key_t key;
-    key.vrf = vrf_t'(vrfs == 1 ? 1 : rand32() % vrfs);
-    key.family = family_e'(rand32() % 2);
-    key.addr = {rand32(), rand32(), rand32(), rand32()};
+    key.vrf = vrf_t'(vrfs == 1 ? 1 : rng.rand32() % vrfs);
+    key.family = family_e'(rng.rand32() % 2);
+    key.addr = {rng.rand32(), rng.rand32(), rng.rand32(), rng.rand32()};
     if (key.family == FamIpv4) key.addr[127:32] = '0;
-    return key;
-  endfunction
-
-  function automatic key_t entry_key(logic [EntryBits-1:0] entry);
-    key_t key;
-    key.vrf = entry[154:143];
-    key.family = family_e'(entry[155]);
-    key.addr = entry[142:15];
     return key;
   endfunction
 
@@ -272,14 +236,14 @@ module tb;
       key  = chain.pop_front();
       slot = lookup_slot(key);
       chain_lookups++;
-    end else if (held_keys.size() != 0 && chance(30)) begin
-      slot = lookup_slot(held_keys[rand32()%held_keys.size()]);
-    end else if (chance(5)) begin
+    end else if (held_keys.size() != 0 && rng.chance(30)) begin
+      slot = lookup_slot(held_keys[rng.rand32()%held_keys.size()]);
+    end else if (rng.chance(5)) begin
       slot = lookup_slot(random_key());
     end
     admit = slot;
     admit_maint_next = 1'b0;
-    maint_ready = chance(maint_percent);
+    maint_ready = rng.chance(maint_percent);
     if (maint_valid === 1'b1 && maint_ready) begin
       admit_maint_next = 1'b1;
       taken_op = maint_op;
@@ -288,7 +252,7 @@ module tb;
         command_writes++;
         for (int s = 0; s < 2; s++) begin
           if (wdata.data[s*EntryBits+EntryBits-1]) begin
-            key = entry_key(wdata.data[s*EntryBits+:EntryBits]);
+            key = host_entry_key(wdata.data[s*EntryBits+:EntryBits]);
             repeat (ChainRepeats) chain.push_back(key);
           end
           if (maint_op.wr_addr >= ptr_t'(Buckets)) break;
@@ -301,7 +265,7 @@ module tb;
     int unsigned start;
     host_cmd = '0;
     host_cmd.opcode = OpHostAdd;
-    host_cmd.cmd_id = 16'(rand32());
+    host_cmd.cmd_id = 16'(rng.rand32());
     host_cmd.family = key.family;
     host_cmd.vrf = key.vrf;
     host_cmd.length = (key.family == FamIpv4) ? 8'd32 : 8'd128;
@@ -345,10 +309,10 @@ module tb;
     key_t key;
     result_bits_t result;
     int unsigned first_full;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = run_seed();
     if (!$value$plusargs("vrfs=%d", vrfs)) vrfs = 1;
     if (!$value$plusargs("maint=%d", maint_percent)) maint_percent = 70;
-    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
+    rng.state = mixed_seed(seed);
     $display("host table fill, %0d buckets a way, %0d vrfs, slots taken at %0d%%, seed %0d",
              Buckets, vrfs, maint_percent, seed);
     cycle = 0;
@@ -373,7 +337,7 @@ module tb;
     status = StatusOk;
     while (status != StatusTableFull && errors == 0) begin
       key = random_key();
-      result = result_bits_t'(rand32());
+      result = result_bits_t'(rng.rand32());
       run_command(key, result, status);
       if (status != StatusOk && status != StatusTableFull) begin
         fail($sformatf("add completed with status %0d", status));
@@ -408,12 +372,8 @@ module tb;
            4 * FullBuckets
            ));
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d mismatches, the first at %s", errors, first_error);
-    end
-    $finish;
+    finish_test((errors == 0) ? "" :
+        $sformatf("%0d mismatches, the first at %s", errors, first_error));
   end
 
 endmodule
