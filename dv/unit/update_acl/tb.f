@@ -1,5 +1,8 @@
 +incdir+rtl
 rtl/pnj_pkg.sv
+dv/common/pnj_unit_pkg.sv
+dv/common/pnj_unit_clock.sv
+dv/common/pnj_unit_slots.sv
 rtl/pnj_acl_pkg.sv
 rtl/pnj_update_acl_pkg.sv
 rtl/pnj_fifo.sv

@@ -2,6 +2,7 @@
 /* verilator lint_off SYNCASYNCNET */
 module tb;
   import pnj_pkg::*;
+  import pnj_unit_pkg::*;
 
   localparam int unsigned WatchdogCycles = 40_000_000;
   localparam int unsigned NumRules = 1024;
@@ -67,18 +68,17 @@ module tb;
   logic update_parity;
 
   // slot issuer
-  logic [NumRequesters-1:0] req_valid;
-  logic [NumRequesters-1:0] req_ready;
-  maint_op_t [NumRequesters-1:0] req_op;
-  key_t [NumRequesters-1:0] req_key;
-  logic [NumRequesters-1:0][WdataWidth-1:0] req_wdata;
+  logic req_valid;
+  logic req_ready;
+  maint_op_t req_op;
+  key_t req_key;
+  logic [WdataWidth-1:0] req_wdata;
   mtag_t issued_mtag;
   logic maint_valid;
   logic maint_ready;
   maint_op_t maint_op;
   key_t maint_key;
   wdata_push_t wdata;
-  logic [NumMem-1:0] wdata_pop;
   logic slots_valid;
   logic [15:0] slots_count;
 
@@ -102,26 +102,20 @@ module tb;
       .acl_status_o   (acl_status),
       .acl_detail_o   (acl_detail),
       .update_parity_o(update_parity),
-      .req_valid_o    (req_valid[ReqAcl]),
-      .req_ready_i    (req_ready[ReqAcl]),
-      .req_op_o       (req_op[ReqAcl]),
-      .req_key_o      (req_key[ReqAcl]),
-      .req_wdata_o    (req_wdata[ReqAcl]),
+      .req_valid_o    (req_valid),
+      .req_ready_i    (req_ready),
+      .req_op_o       (req_op),
+      .req_key_o      (req_key),
+      .req_wdata_o    (req_wdata),
       .issued_mtag_i  (issued_mtag),
       .ret_i          (ret)
   );
 
-  for (genvar r = 0; r < NumRequesters; r++) begin : gen_idle_req
-    if (r != ReqAcl) begin : gen_tie
-      assign req_valid[r] = 1'b0;
-      assign req_op[r] = '0;
-      assign req_key[r] = '0;
-      assign req_wdata[r] = '0;
-    end
-  end
-
-  pnj_update_slots #(
-      .NumReq(NumRequesters)
+  pnj_unit_slots #(
+      .Requester(ReqAcl),
+      .PopBase  (int'(MemAclBoundBase)),
+      .NumPops  (NumMem - int'(MemAclBoundBase)),
+      .RetPort  (RetAcl)
   ) u_slots (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -131,16 +125,18 @@ module tb;
       .req_key_i    (req_key),
       .req_wdata_i  (req_wdata),
       .issued_mtag_o(issued_mtag),
+      .cmd_start_i  (acl_valid && acl_ready),
+      .cmd_done_i   (acl_done),
+      .slots_valid_o(slots_valid),
+      .slots_o      (slots_count),
+      .ret_o        (ret),
       .maint_valid_o(maint_valid),
       .maint_ready_i(maint_ready),
       .maint_op_o   (maint_op),
       .maint_key_o  (maint_key),
       .wdata_o      (wdata),
-      .wdata_pop_i  (wdata_pop),
-      .cmd_start_i  (acl_valid && acl_ready),
-      .cmd_done_i   (acl_done),
-      .slots_valid_o(slots_valid),
-      .slots_o      (slots_count)
+      .pop_i        (acl_pop),
+      .ret_i        (acl_ret)
   );
 
   pnj_acl u_acl (
@@ -156,20 +152,9 @@ module tb;
       .sweep_done_o(sweep_done)
   );
 
-  always_comb begin
-    wdata_pop = '0;
-    wdata_pop[NumMem-1:int'(MemAclBoundBase)] = acl_pop;
-    ret = '0;
-    ret[RetAcl] = acl_ret;
-  end
+  initial rst_n = 1'b0;
 
-  initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
-  end
-
-
-  always #5 clk = ~clk;
+  pnj_unit_clock #(.WatchdogCycles(WatchdogCycles)) u_clock (.clk_o(clk));
 
   // backdoor into the boundary and vector rams
   typedef struct {
@@ -266,7 +251,7 @@ module tb;
     int unsigned cycle;
     int unsigned errors;
     string first_error;
-    longint unsigned rng_state;
+    random_stream rng = new(64'h0, 0);
     int unsigned lookup_percent;
     int unsigned maint_percent;
     admitted_t pipe[$];
@@ -294,26 +279,6 @@ module tb;
       flip_request = 1'b1;
       backdoor();
     endtask
-
-    // random numbers
-    function automatic int unsigned rand32();
-      rng_state ^= rng_state << 13;
-      rng_state ^= rng_state >> 7;
-      rng_state ^= rng_state << 17;
-      return rng_state[31:0];
-    endfunction
-
-    function automatic int range(int lo, int hi);
-      return lo + int'(rand32() % (hi - lo + 1));
-    endfunction
-
-    function automatic bit chance(int percent);
-      return range(0, 99) < percent;
-    endfunction
-
-    function automatic logic [127:0] random128();
-      return {rand32(), rand32(), rand32(), rand32()};
-    endfunction
 
     function automatic void fail(string what);
       if (errors == 0) first_error = $sformatf("cycle %0d: %s", cycle, what);
@@ -458,8 +423,8 @@ module tb;
     int port_pool[$];
 
     function automatic logic [127:0] pick_prefix(bit family, int len);
-      logic [127:0] base = address_pool[range(0, address_pool.size() - 1)];
-      if (chance(30)) base = random128();
+      logic [127:0] base = address_pool[rng.pick(0, address_pool.size() - 1)];
+      if (rng.chance(30)) base = rng.rand128();
       if (!family) base = {96'b0, 8'd10, base[23:0]};
       return family ? base & ~host_mask(len) : base & ~({96'b0, 32'hffff_ffff} >> len) & 128'hffff_ffff;
     endfunction
@@ -469,23 +434,23 @@ module tb;
       int lengths4[] = '{0, 8, 16, 24, 32};
       int lengths6[] = '{0, 16, 32, 48, 64, 127, 128};
       rule.valid = 1'b1;
-      rule.family = chance(50);
-      rule.src_len = rule.family ? lengths6[range(0, 6)] : lengths4[range(0, 4)];
-      rule.dst_len = rule.family ? lengths6[range(0, 6)] : lengths4[range(0, 4)];
-      if (chance(20)) rule.src_len = rule.family ? range(0, 128) : range(0, 32);
+      rule.family = rng.chance(50);
+      rule.src_len = rule.family ? lengths6[rng.pick(0, 6)] : lengths4[rng.pick(0, 4)];
+      rule.dst_len = rule.family ? lengths6[rng.pick(0, 6)] : lengths4[rng.pick(0, 4)];
+      if (rng.chance(20)) rule.src_len = rule.family ? rng.pick(0, 128) : rng.pick(0, 32);
       rule.src = pick_prefix(rule.family, rule.src_len);
       rule.dst = pick_prefix(rule.family, rule.dst_len);
-      rule.src_port_lo = chance(40) ? 0 : port_pool[range(0, port_pool.size() - 1)];
-      rule.src_port_hi = chance(40) ? 65535 : rule.src_port_lo + range(0, 3000);
+      rule.src_port_lo = rng.chance(40) ? 0 : port_pool[rng.pick(0, port_pool.size() - 1)];
+      rule.src_port_hi = rng.chance(40) ? 65535 : rule.src_port_lo + rng.pick(0, 3000);
       if (rule.src_port_hi > 65535) rule.src_port_hi = 65535;
-      rule.dst_port_lo = chance(30) ? 0 : port_pool[range(0, port_pool.size() - 1)];
-      rule.dst_port_hi = chance(30) ? rule.dst_port_lo : rule.dst_port_lo + range(0, 500);
+      rule.dst_port_lo = rng.chance(30) ? 0 : port_pool[rng.pick(0, port_pool.size() - 1)];
+      rule.dst_port_hi = rng.chance(30) ? rule.dst_port_lo : rule.dst_port_lo + rng.pick(0, 500);
       if (rule.dst_port_hi > 65535) rule.dst_port_hi = 65535;
-      rule.proto_any = chance(50);
-      rule.protocol = chance(50) ? 6 : range(0, 255);
-      rule.dscp_any = chance(70);
-      rule.dscp = range(0, 63);
-      rule.action = range(0, 255);
+      rule.proto_any = rng.chance(50);
+      rule.protocol = rng.chance(50) ? 6 : rng.pick(0, 255);
+      rule.dscp_any = rng.chance(70);
+      rule.dscp = rng.pick(0, 63);
+      rule.action = rng.pick(0, 255);
       return rule;
     endfunction
 
@@ -496,30 +461,30 @@ module tb;
       rule_t rule;
       logic [127:0] lo;
       logic [127:0] hi;
-      probe.family = chance(50);
-      probe.src = probe.family ? random128() : {96'b0, 8'd10, 24'(rand32())};
-      probe.dst = probe.family ? random128() : {96'b0, 8'd10, 24'(rand32())};
-      probe.src_port = range(0, 65535);
-      probe.dst_port = range(0, 4000);
-      probe.protocol = chance(50) ? 6 : range(0, 255);
-      probe.dscp = range(0, 63);
+      probe.family = rng.chance(50);
+      probe.src = probe.family ? rng.rand128() : {96'b0, 8'd10, 24'(rng.rand32())};
+      probe.dst = probe.family ? rng.rand128() : {96'b0, 8'd10, 24'(rng.rand32())};
+      probe.src_port = rng.pick(0, 65535);
+      probe.dst_port = rng.pick(0, 4000);
+      probe.protocol = rng.chance(50) ? 6 : rng.pick(0, 255);
+      probe.dscp = rng.pick(0, 63);
       foreach (candidates[i]) begin
         if (rules[candidates[i]].valid) valid_rules.push_back(candidates[i]);
       end
       if (in_flight && in_flight_after.valid) valid_rules.push_back(int'(in_flight_rule));
-      if (valid_rules.size() != 0 && chance(80)) begin
-        int r = valid_rules[range(0, valid_rules.size() - 1)];
+      if (valid_rules.size() != 0 && rng.chance(80)) begin
+        int r = valid_rules[rng.pick(0, valid_rules.size() - 1)];
         rule = (in_flight && r == int'(in_flight_rule)) ? in_flight_after : rules[r];
         probe.family = rule.family;
         for (int field = 0; field < 4; field++) begin
           logic [127:0] value;
           field_range(rule, field, lo, hi);
-          case (range(0, 4))
+          case (rng.pick(0, 4))
             0: value = lo;
             1: value = hi;
             2: value = lo - 1;
             3: value = hi + 1;
-            default: value = lo + ((hi - lo) >> range(1, 4));
+            default: value = lo + ((hi - lo) >> rng.pick(1, 4));
           endcase
           if (field < 2 && !rule.family) value = {96'b0, value[31:0]};
           case (field)
@@ -530,7 +495,7 @@ module tb;
           endcase
         end
         if (!rule.proto_any) probe.protocol = rule.protocol;
-        if (!rule.dscp_any && chance(80)) probe.dscp = rule.dscp;
+        if (!rule.dscp_any && rng.chance(80)) probe.dscp = rule.dscp;
       end
       return probe;
     endfunction
@@ -556,12 +521,12 @@ module tb;
       admit = '0;
       admit.kind = SlotIdle;
       maint_ready = 1'b0;
-      if (maint_valid && chance(maint_percent)) begin
+      if (maint_valid && rng.chance(maint_percent)) begin
         maint_ready = 1'b1;
         admit.kind = SlotMaint;
         admit.op = maint_op;
         pipe.push_back('{lookup: 1'b0, old_answer: '0, new_answer: '0});
-      end else if (chance(lookup_percent)) begin
+      end else if (rng.chance(lookup_percent)) begin
         probe = random_probe();
         admit.kind = SlotLookup;
         admit.req = request(probe);
@@ -729,7 +694,7 @@ module tb;
 
     function automatic int free_index();
       int index;
-      do index = range(0, NumRules - 1); while (rules[index].valid);
+      do index = rng.pick(0, NumRules - 1); while (rules[index].valid);
       return index;
     endfunction
 
@@ -737,7 +702,7 @@ module tb;
       int list[$];
       for (int r = 0; r < NumRules; r++) if (rules[r].valid) list.push_back(r);
       if (list.size() == 0) return -1;
-      return list[range(0, list.size() - 1)];
+      return list[rng.pick(0, list.size() - 1)];
     endfunction
 
     function automatic int count_valid();
@@ -764,7 +729,7 @@ module tb;
     // random writes and deletes under lookups, with the special outcomes mixed in
     task automatic churn(int commands);
       for (int c = 0; c < commands; c++) begin
-        int pick = range(0, 99);
+        int pick = rng.pick(0, 99);
         if (pick < 55 || count_valid() < 4) begin
           write_rule(free_index(), random_rule());
         end else if (pick < 85) begin
@@ -781,8 +746,8 @@ module tb;
     // a rule whose low source port splits the class of a busy field, under lookups
     task automatic split_under_lookups();
       rule_t rule = random_rule();
-      rule.src_port_lo = range(1, 200);
-      rule.src_port_hi = rule.src_port_lo + range(0, 20000);
+      rule.src_port_lo = rng.pick(1, 200);
+      rule.src_port_hi = rule.src_port_lo + rng.pick(0, 20000);
       lookup_percent = 60;
       write_rule(free_index(), rule);
       audit("after a split under lookups");
@@ -798,13 +763,13 @@ module tb;
       int index = free_index();
       int mem;
       int addr;
-      int field = range(0, 5);
+      int field = rng.pick(0, 5);
       backdoor();
       if (field < 4) begin
         int count = 0;
         for (int rank = 1; rank < 512; rank++) count += !image[field][rank].unused;
-        if (count != 0 && chance(60)) begin
-          int rank = range(1, count);
+        if (count != 0 && rng.chance(60)) begin
+          int rank = rng.pick(1, count);
           mem = 32 + 9 * field + level_of(rank);
           addr = addr_of(rank);
         end else begin
@@ -813,7 +778,7 @@ module tb;
         end
       end else begin
         mem = 70 + field;
-        addr = range(0, field == 4 ? 255 : 63);
+        addr = rng.pick(0, field == 4 ? 255 : 63);
       end
       flip(mem, addr);
       cmd = write_cmd(index, rule);
@@ -832,7 +797,7 @@ module tb;
       status_e status;
       logic [7:0] detail;
       int index = valid_index();
-      int field = range(0, 3);
+      int field = rng.pick(0, 3);
       int count = 0;
       int mem;
       int addr;
@@ -840,7 +805,7 @@ module tb;
       backdoor();
       for (int rank = 1; rank < 512; rank++) count += !image[field][rank].unused;
       if (count != 0) begin
-        int rank = range(1, count);
+        int rank = rng.pick(1, count);
         mem = 32 + 9 * field + level_of(rank);
         addr = addr_of(rank);
       end else begin
@@ -983,7 +948,7 @@ module tb;
       while (acl_done !== 1'b1) begin
         if (mem < 0 && u_dut.state_q == 4'd8 && u_dut.clearing_q && u_dut.column_q < 4) begin
           mem = 74;
-          addr = range(100, 255);
+          addr = rng.pick(100, 255);
           flip(mem, addr);
         end
         step();
@@ -1146,8 +1111,8 @@ module tb;
     task automatic run();
       int unsigned seed;
       int commands;
-      if (!$value$plusargs("seed=%d", seed)) seed = 1;
-      rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'(seed) * 64'd2654435761);
+      seed = run_seed();
+      rng.state = mixed_seed(seed);
       $display("acl updater test, seed %0d", seed);
       verbose = $test$plusargs("verbose");
       errors = 0;
@@ -1158,8 +1123,8 @@ module tb;
       acl_cmd = '0;
       flip_request = 1'b0;
       in_flight = 1'b0;
-      for (int i = 0; i < 6; i++) address_pool.push_back(random128());
-      for (int i = 0; i < 12; i++) port_pool.push_back(range(1, 4000));
+      for (int i = 0; i < 6; i++) address_pool.push_back(rng.rand128());
+      for (int i = 0; i < 12; i++) port_pool.push_back(rng.pick(1, 4000));
       reset_unit();
       audit("after reset");
 
@@ -1190,12 +1155,7 @@ module tb;
       $display("lookups checked %0d, completions ok %0d not_found %0d table_full %0d in_use %0d parity %0d",
                lookups_checked, status_counts[StatusOk], status_counts[StatusNotFound],
                status_counts[StatusTableFull], status_counts[StatusInUse], status_counts[StatusParity]);
-      if (errors == 0) begin
-        $display("TEST PASSED");
-      end else begin
-        $display("TEST FAILED: %0d errors, the first at %s", errors, first_error);
-      end
-      $finish;
+      finish_test((errors == 0) ? "" : $sformatf("%0d errors, the first at %s", errors, first_error));
     endtask
   endclass
 
@@ -1204,12 +1164,6 @@ module tb;
   initial begin
     bench = new();
     bench.run();
-  end
-
-  initial begin
-    #(64'(WatchdogCycles) * 10);
-    $display("TEST FAILED: watchdog, no end after %0d cycles", WatchdogCycles);
-    $finish;
   end
 
 endmodule
