@@ -2,6 +2,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 package acl_tb_pkg;
   import pnj_pkg::*;
+  import pnj_unit_pkg::*;
 
   // memories, as the interface specification numbers them
   localparam int unsigned NumRanges = 4;
@@ -94,7 +95,7 @@ package acl_tb_pkg;
   // Lookups are checked against the memories as the admitted slots left them, and, once a rule
   // set is loaded with good parity everywhere, against a first-match scan of its rules.
   class acl_bench;
-    longint unsigned rng_state;
+    random_stream rng;
     int unsigned seed;
     longint unsigned cycle;
     int unsigned errors;
@@ -166,7 +167,7 @@ package acl_tb_pkg;
 
     function new(int unsigned seed_value);
       seed = seed_value;
-      rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
+      rng = new(mixed_seed(seed));
       cycle = 0;
       errors = 0;
       stage = "start";
@@ -197,28 +198,9 @@ package acl_tb_pkg;
       reset_model();
     endfunction
 
-    function int unsigned rand32();
-      rng_state ^= rng_state << 13;
-      rng_state ^= rng_state >> 7;
-      rng_state ^= rng_state << 17;
-      return rng_state[47:16];
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return (rand32() % 100) < percent;
-    endfunction
-
-    function int unsigned pick(int unsigned low, int unsigned high);
-      return low + rand32() % (high - low + 1);
-    endfunction
-
-    function value_t rand128();
-      return {rand32(), rand32(), rand32(), rand32()};
-    endfunction
-
     function word_t rand1024();
       word_t word;
-      for (int i = 0; i < 32; i++) word[32*i+:32] = rand32();
+      for (int i = 0; i < 32; i++) word[32*i+:32] = rng.rand32();
       return word;
     endfunction
 
@@ -264,7 +246,7 @@ package acl_tb_pkg;
 
     function int unsigned random_readable();
       int unsigned mem;
-      do mem = pick(FirstMem, ValidMem); while (!readable(mem));
+      do mem = rng.pick(FirstMem, ValidMem); while (!readable(mem));
       return mem;
     endfunction
 
@@ -463,14 +445,14 @@ package acl_tb_pkg;
       prefix_pool.delete();
       port_pool.delete();
       for (int i = 0; i < 48; i++) begin
-        base = rand128();
-        if (chance(50)) base[127:32] = 96'h0000_0000_0000_0000_0000_ffff;
+        base = rng.rand128();
+        if (rng.chance(50)) base[127:32] = 96'h0000_0000_0000_0000_0000_ffff;
         prefix_pool.push_back(base);
       end
       prefix_pool.push_back({96'h0000_0000_0000_0000_0000_ffff, 32'h0a00_0000});
       prefix_pool.push_back('0);
       prefix_pool.push_back('1);
-      for (int i = 0; i < 60; i++) port_pool.push_back(rand32() % 65536);
+      for (int i = 0; i < 60; i++) port_pool.push_back(rng.rand32() % 65536);
       port_pool.push_back(0);
       port_pool.push_back(1);
       port_pool.push_back(1023);
@@ -483,31 +465,31 @@ package acl_tb_pkg;
     // Most ranges take one of a few lengths, so that a full rule set stays within the boundary
     // limit; the others, variety percent of them, take any length and random low bits.
     function void address_range(bit ipv6, output value_t low, output value_t high);
-      value_t base = prefix_pool[rand32()%prefix_pool.size()];
+      value_t base = prefix_pool[rng.rand32()%prefix_pool.size()];
       int unsigned length;
-      bit free = chance(variety);
+      bit free = rng.chance(variety);
       if (!ipv6) begin
         base[127:32] = 96'h0000_0000_0000_0000_0000_ffff;
-        if (free) length = 96 + (chance(10) ? 0 : pick(1, 32));
-        else length = 96 + 4 * pick(2, 8);
-        if (free && chance(50)) base[31:0] = rand32();
+        if (free) length = 96 + (rng.chance(10) ? 0 : rng.pick(1, 32));
+        else length = 96 + 4 * rng.pick(2, 8);
+        if (free && rng.chance(50)) base[31:0] = rng.rand32();
       end else begin
-        case (rand32() % 8)
+        case (rng.rand32() % 8)
           0: length = 0;
           1: length = 96;
           2: length = 128;
-          default: length = free ? pick(1, 127) : 16 * pick(1, 7);
+          default: length = free ? rng.pick(1, 127) : 16 * rng.pick(1, 7);
         endcase
-        if (free && chance(40)) base[63:0] = {rand32(), rand32()};
+        if (free && rng.chance(40)) base[63:0] = {rng.rand32(), rng.rand32()};
       end
       low  = base & prefix_mask(length);
       high = low | ~prefix_mask(length);
     endfunction
 
     function void port_range(output value_t low, output value_t high);
-      int unsigned a = port_pool[rand32()%port_pool.size()];
-      int unsigned b = port_pool[rand32()%port_pool.size()];
-      case (rand32() % 6)
+      int unsigned a = port_pool[rng.rand32()%port_pool.size()];
+      int unsigned b = port_pool[rng.rand32()%port_pool.size()];
+      case (rng.rand32() % 6)
         0: begin
           low  = 0;
           high = 65535;
@@ -569,23 +551,23 @@ package acl_tb_pkg;
       while (placed < count && tries < 4 * NumRules) begin
         tries++;
         rule.present = 1'b1;
-        rule.valid = chance(93);
-        rule.ipv6 = chance(40);
+        rule.valid = rng.chance(93);
+        rule.ipv6 = rng.chance(40);
         address_range(rule.ipv6, rule.low[0], rule.high[0]);
         address_range(rule.ipv6, rule.low[1], rule.high[1]);
         port_range(rule.low[2], rule.high[2]);
         port_range(rule.low[3], rule.high[3]);
-        rule.proto_any = chance(40);
-        rule.protocol = chance(50) ? (chance(50) ? 6 : 17) : int'(rand32() % 256);
-        rule.dscp_any = chance(60);
-        rule.dscp = int'(rand32() % 64);
-        rule.action = int'(rand32() % 256);
+        rule.proto_any = rng.chance(40);
+        rule.protocol = rng.chance(50) ? (rng.chance(50) ? 6 : 17) : int'(rng.rand32() % 256);
+        rule.dscp_any = rng.chance(60);
+        rule.dscp = int'(rng.rand32() % 64);
+        rule.action = int'(rng.rand32() % 256);
         if (rule_fits(rule, 1'b0)) begin
           void'(rule_fits(rule, 1'b1));
           if (count >= NumRules) begin
             rules[placed] = rule;
           end else begin
-            do slot = pick(0, NumRules - 1); while (rules[slot].present);
+            do slot = rng.pick(0, NumRules - 1); while (rules[slot].present);
             rules[slot] = rule;
           end
           placed++;
@@ -631,7 +613,7 @@ package acl_tb_pkg;
       for (int unsigned field = 0; field < NumRanges; field++) begin
         for (int unsigned c = 0; c < NumClasses; c++) shuffled[c] = c;
         for (int unsigned c = NumClasses - 1; c > 1; c--) begin
-          swap = pick(1, c);
+          swap = rng.pick(1, c);
           held = shuffled[c];
           shuffled[c] = shuffled[swap];
           shuffled[swap] = held;
@@ -669,13 +651,13 @@ package acl_tb_pkg;
         for (int unsigned p = 0; p < 256; p++) proto_class[p] = p;
         for (int unsigned d = 0; d < 64; d++) dscp_class[d] = d;
         for (int unsigned p = 255; p > 0; p--) begin
-          swap = pick(0, p);
+          swap = rng.pick(0, p);
           held = proto_class[p];
           proto_class[p] = proto_class[swap];
           proto_class[swap] = held;
         end
         for (int unsigned d = 63; d > 0; d--) begin
-          swap = pick(0, d);
+          swap = rng.pick(0, d);
           held = dscp_class[d];
           dscp_class[d] = dscp_class[swap];
           dscp_class[swap] = held;
@@ -732,12 +714,12 @@ package acl_tb_pkg;
 
     function lookup_req_t random_request();
       logic [351:0] bits;
-      for (int i = 0; i < 11; i++) bits[32*i+:32] = rand32();
+      for (int i = 0; i < 11; i++) bits[32*i+:32] = rng.rand32();
       return bits[$bits(lookup_req_t)-1:0];
     endfunction
 
     function maint_op_t random_bits_op();
-      logic [95:0] bits = {rand32(), rand32(), rand32()};
+      logic [95:0] bits = {rng.rand32(), rng.rand32(), rng.rand32()};
       return bits[$bits(maint_op_t)-1:0];
     endfunction
 
@@ -759,7 +741,7 @@ package acl_tb_pkg;
       end while (mem == avoid);
       op.rd_en   = 1'b1;
       op.rd_mem  = mem_id_t'(mem);
-      op.rd_addr = ptr_t'(rand32() % mem_depth(mem));
+      op.rd_addr = ptr_t'(rng.rand32() % mem_depth(mem));
     endfunction
 
     function void queue_write(int unsigned mem, int unsigned addr, word_t data, bit load,
@@ -804,7 +786,7 @@ package acl_tb_pkg;
       entry.op.wr_addr = ptr_t'(addr);
       entry.op.wr_src = bit_write ? WsrcCopyBit : WsrcCopyLast;
       if (bit_write) entry.op.rd_addr = ptr_t'({value, 10'(rule)});
-      else if (chance(30)) random_read(entry.op, mem);
+      else if (rng.chance(30)) random_read(entry.op, mem);
       entry.has_data = 1'b0;
       entry.pushed = 1'b0;
       entry.load = 1'b0;
@@ -815,12 +797,12 @@ package acl_tb_pkg;
     function void queue_copy_of(int unsigned mem, int unsigned addr);
       int unsigned other;
       vectors_edited = 1'b1;
-      do other = rand32() % mem_depth(mem); while (other == addr);
+      do other = rng.rand32() % mem_depth(mem); while (other == addr);
       queue_read(mem, addr, 1'b1);
       queue_copy_write(mem, other, 1'b0, 0, 1'b0);
       queue_read(mem, other);
       queue_read(mem, addr, 1'b1);
-      queue_copy_write(mem, addr, 1'b1, rand32() % NumRules, chance(50));
+      queue_copy_write(mem, addr, 1'b1, rng.rand32() % NumRules, rng.chance(50));
       queue_read(mem, addr);
     endfunction
 
@@ -835,19 +817,19 @@ package acl_tb_pkg;
       bit taken;
       vectors_edited = 1'b1;
       for (int unsigned edit = 0; edit < count; edit++) begin
-        mem = VectorMem + pick(0, 5);
+        mem = VectorMem + rng.pick(0, 5);
         depth = mem_depth(mem);
         run.delete();
-        if (chance(30)) begin
-          run.push_back(rand32() % depth);
-          do pick_class = rand32() % depth; while (pick_class == run[0]);
+        if (rng.chance(30)) begin
+          run.push_back(rng.rand32() % depth);
+          do pick_class = rng.rand32() % depth; while (pick_class == run[0]);
           queue_read(mem, run[0], 1'b1);
           queue_copy_write(mem, pick_class, 1'b0, 0, 1'b0);
           queue_read(mem, pick_class);
         end else begin
-          for (int unsigned k = pick(1, 6); k > 0; k--) begin
+          for (int unsigned k = rng.pick(1, 6); k > 0; k--) begin
             do begin
-              pick_class = rand32() % depth;
+              pick_class = rng.rand32() % depth;
               taken = 1'b0;
               foreach (run[i]) if (run[i] == pick_class) taken = 1'b1;
             end while (taken);
@@ -855,9 +837,9 @@ package acl_tb_pkg;
           end
           foreach (run[i]) begin
             queue_read(mem, run[i], 1'b1);
-            if (i > 0) queue_copy_write(mem, run[i-1], 1'b1, rand32() % NumRules, chance(50));
+            if (i > 0) queue_copy_write(mem, run[i-1], 1'b1, rng.rand32() % NumRules, rng.chance(50));
           end
-          queue_copy_write(mem, run[run.size()-1], 1'b1, rand32() % NumRules, chance(50));
+          queue_copy_write(mem, run[run.size()-1], 1'b1, rng.rand32() % NumRules, rng.chance(50));
           foreach (run[i]) queue_read(mem, run[i]);
         end
       end
@@ -880,7 +862,7 @@ package acl_tb_pkg;
         end
       end
       for (int i = list_mem.size() - 1; i > 0; i--) begin
-        j = rand32() % (i + 1);
+        j = rng.rand32() % (i + 1);
         held = list_mem[i];
         list_mem[i] = list_mem[j];
         list_mem[j] = held;
@@ -890,7 +872,7 @@ package acl_tb_pkg;
       end
       foreach (list_mem[i]) begin
         queue_write(list_mem[i], list_addr[i], target_word[list_mem[i]-FirstMem][list_addr[i]],
-                    1'b1, chance(read_percent));
+                    1'b1, rng.chance(read_percent));
       end
     endfunction
 
@@ -909,26 +891,26 @@ package acl_tb_pkg;
       value_t value;
       int unsigned count = bound_count[field];
       int r;
-      case (rand32() % 8)
+      case (rng.rand32() % 8)
         0, 1, 2: begin
-          if (count == 0) return rand128() & field_top(field);
-          value = bound_value[field][pick(1, count)];
-          case (rand32() % 3)
+          if (count == 0) return rng.rand128() & field_top(field);
+          value = bound_value[field][rng.pick(1, count)];
+          case (rng.rand32() % 3)
             0: value = value - 1'b1;
             1: value = value + 1'b1;
             default: ;
           endcase
         end
-        3: value = chance(50) ? '0 : field_top(field);
+        3: value = rng.chance(50) ? '0 : field_top(field);
         4, 5: begin
-          r = int'(rand32() % NumRules);
-          if (!rules[r].present) return rand128() & field_top(field);
-          value = chance(50) ? rules[r].low[field] : rules[r].high[field];
-          if (chance(30))
-            value = rules[r].low[field] | (rand128() & (rules[r].high[field] ^ rules[r].low[field]));
+          r = int'(rng.rand32() % NumRules);
+          if (!rules[r].present) return rng.rand128() & field_top(field);
+          value = rng.chance(50) ? rules[r].low[field] : rules[r].high[field];
+          if (rng.chance(30))
+            value = rules[r].low[field] | (rng.rand128() & (rules[r].high[field] ^ rules[r].low[field]));
         end
-        6: value = {96'h0000_0000_0000_0000_0000_ffff, rand32()};
-        default: value = rand128();
+        6: value = {96'h0000_0000_0000_0000_0000_ffff, rng.rand32()};
+        default: value = rng.rand128();
       endcase
       return value & field_top(field);
     endfunction
@@ -937,8 +919,8 @@ package acl_tb_pkg;
       probe_t probe;
       for (int unsigned field = 0; field < NumRanges; field++)
       probe.value[field] = probe_value(field);
-      probe.protocol = chance(60) ? (chance(50) ? 6 : 17) : int'(rand32() % 256);
-      probe.dscp = int'(rand32() % 64);
+      probe.protocol = rng.chance(60) ? (rng.chance(50) ? 6 : 17) : int'(rng.rand32() % 256);
+      probe.dscp = int'(rng.rand32() % 64);
       return probe;
     endfunction
 
@@ -947,7 +929,7 @@ package acl_tb_pkg;
       probe_t probe = random_probe();
       if (!rules[r].present) return probe;
       for (int unsigned field = 0; field < NumRanges; field++) begin
-        probe.value[field] = rules[r].low[field] | (rand128() & (rules[r].high[field] ^ rules[r].low[field]));
+        probe.value[field] = rules[r].low[field] | (rng.rand128() & (rules[r].high[field] ^ rules[r].low[field]));
       end
       if (!rules[r].proto_any) probe.protocol = rules[r].protocol;
       if (!rules[r].dscp_any) probe.dscp = rules[r].dscp;
@@ -962,7 +944,7 @@ package acl_tb_pkg;
       req = random_request();
       mapped = probe.value[0][127:32] == 96'h0000_0000_0000_0000_0000_ffff
           && probe.value[1][127:32] == 96'h0000_0000_0000_0000_0000_ffff;
-      if (mapped && chance(70)) begin
+      if (mapped && rng.chance(70)) begin
         req.family = FamIpv4;
         req.src_addr[31:0] = probe.value[0][31:0];
         req.dst_addr[31:0] = probe.value[1][31:0];
@@ -1122,7 +1104,7 @@ package acl_tb_pkg;
         low   = addr << (NumLevels - level);
         high  = ((addr + 1) << (NumLevels - level)) - 1;
         if (low > bound_count[field]) return 1'b0;
-        rank = pick(low, (high < bound_count[field]) ? high : bound_count[field]);
+        rank = rng.pick(low, (high < bound_count[field]) ? high : bound_count[field]);
         probe.value[field] = (rank == 0) ? '0 : bound_value[field][rank];
         return 1'b1;
       end
@@ -1149,11 +1131,11 @@ package acl_tb_pkg;
       end else if (field == 4) begin
         for (int unsigned p = 0; p < 256; p++) if (proto_class[p] == addr) found.push_back(p);
         if (found.size() == 0) return 1'b0;
-        probe.protocol = int'(found[rand32()%found.size()]);
+        probe.protocol = int'(found[rng.rand32()%found.size()]);
       end else begin
         for (int unsigned d = 0; d < 64; d++) if (dscp_class[d] == addr) found.push_back(d);
         if (found.size() == 0) return 1'b0;
-        probe.dscp = int'(found[rand32()%found.size()]);
+        probe.dscp = int'(found[rng.rand32()%found.size()]);
       end
       return 1'b1;
     endfunction
@@ -1211,7 +1193,7 @@ package acl_tb_pkg;
       // write data goes out in slot order, ahead of its slot or in the same cycle
       foreach (pending[i]) begin
         if (pending[i].has_data && !pending[i].pushed) begin
-          if (credits[pending[i].data_mem-FirstMem] > 0 && chance(80)) begin
+          if (credits[pending[i].data_mem-FirstMem] > 0 && rng.chance(80)) begin
             wdata.valid = 1'b1;
             wdata.mem   = mem_id_t'(pending[i].data_mem);
             wdata.data  = pending[i].data;
@@ -1221,14 +1203,14 @@ package acl_tb_pkg;
           break;
         end
       end
-      if (!wdata.valid && chance(noise_percent)) begin
+      if (!wdata.valid && rng.chance(noise_percent)) begin
         // data for another unit's memory
         wdata.valid = 1'b1;
-        wdata.mem   = mem_id_t'(pick(0, FirstMem - 1));
+        wdata.mem   = mem_id_t'(rng.pick(0, FirstMem - 1));
         wdata.data  = rand1024();
       end
 
-      draw = rand32() % 100;
+      draw = rng.rand32() % 100;
       if (draw < lookup_percent) begin
         plan_lookup(random_probe(), admit);
       end else if (draw < lookup_percent + maint_percent && pending.size() != 0
@@ -1244,10 +1226,10 @@ package acl_tb_pkg;
           ahead_mem  = int'(head.op.rd_mem);
           ahead_addr = int'(head.op.rd_addr);
         end
-        admit.req.dst_addr = rand128();
+        admit.req.dst_addr = rng.rand128();
         expect_maint(head.op, head.data);
         if (head.load) load_writes--;
-        if (head.op.wr_en && head.op.wr_mem == mem_id_t'(ValidMem) && head.data[0] && chance(
+        if (head.op.wr_en && head.op.wr_mem == mem_id_t'(ValidMem) && head.data[0] && rng.chance(
                 50
             )) begin
           follow_rule = int'(head.op.wr_addr);
@@ -1255,15 +1237,15 @@ package acl_tb_pkg;
       end else if (draw >= 100 - noise_percent) begin
         // slots that name no memory of the unit
         op = random_op();
-        case (rand32() % 3)
+        case (rng.rand32() % 3)
           0: op.walk = 1'b1;
           1: begin
             op.rd_en  = 1'b1;
-            op.rd_mem = mem_id_t'(pick(0, FirstMem - 1));
+            op.rd_mem = mem_id_t'(rng.pick(0, FirstMem - 1));
           end
           default: begin
             op.wr_en  = 1'b1;
-            op.wr_mem = mem_id_t'(pick(0, FirstMem - 1));
+            op.wr_mem = mem_id_t'(rng.pick(0, FirstMem - 1));
           end
         endcase
         admit.kind = SlotMaint;
@@ -1286,9 +1268,9 @@ package acl_tb_pkg;
     function admit_t idle_admit();
       admit_t admit = '0;
       admit.kind = SlotIdle;
-      admit.seq  = seq_t'(rand32());
+      admit.seq  = seq_t'(rng.rand32());
       admit.req  = random_request();
-      admit.hash = hash_t'(rand32());
+      admit.hash = hash_t'(rng.rand32());
       admit.op   = random_bits_op();
       return admit;
     endfunction
@@ -1382,19 +1364,19 @@ package acl_tb_pkg;
       flip_t flip;
       int unsigned mem;
       flipped.delete();
-      for (int unsigned count = pick(1, 3); count > 0; count--) begin
-        case (rand32() % 5)
-          0: mem = level_mem(pick(0, NumRanges - 1), pick(0, NumLevels - 1));
-          1: mem = chance(50) ? ProtoMem : DscpMem;
-          2: mem = VectorMem + pick(0, 5);
+      for (int unsigned count = rng.pick(1, 3); count > 0; count--) begin
+        case (rng.rand32() % 5)
+          0: mem = level_mem(rng.pick(0, NumRanges - 1), rng.pick(0, NumLevels - 1));
+          1: mem = rng.chance(50) ? ProtoMem : DscpMem;
+          2: mem = VectorMem + rng.pick(0, 5);
           default: mem = ActionMem;
         endcase
         flip.mem = mem;
-        flip.addr = rand32() % mem_depth(mem);
-        flip.position = rand32() % (mem_width(mem) + 1);
+        flip.addr = rng.rand32() % mem_depth(mem);
+        flip.position = rng.rand32() % (mem_width(mem) + 1);
         if (mem == ActionMem) begin
           for (int tries = 0; tries < 20 && !rules[flip.addr].valid; tries++) begin
-            flip.addr = rand32() % NumRules;
+            flip.addr = rng.rand32() % NumRules;
           end
         end
         // one flip a word, since two would leave its parity good

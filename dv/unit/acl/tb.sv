@@ -3,6 +3,7 @@
 module tb;
   import pnj_pkg::*;
   import acl_tb_pkg::*;
+  import pnj_unit_pkg::*;
 
   localparam bit Reduced = 1'b1;
   localparam int unsigned SweepLimit = 1100;
@@ -34,12 +35,9 @@ module tb;
       .sweep_done_o(sweep_done)
   );
 
-  initial begin
-    clk   = 1'b0;
-    rst_n = 1'b0;
-  end
+  initial rst_n = 1'b0;
 
-  always #5 clk = ~clk;
+  pnj_unit_clock #(.WatchdogCycles(WatchdogCycles)) u_clock (.clk_o(clk));
 
   acl_bench bench;
   event door;
@@ -186,7 +184,7 @@ module tb;
     bench.scribble_epoch++;
     bench.scribble_request = 1'b1;
     backdoor();
-    repeat (bench.pick(
+    repeat (bench.rng.pick(
         1, 3
     )) begin
       @(negedge clk);
@@ -250,7 +248,7 @@ module tb;
 
   task automatic load_rules(int unsigned count, int unsigned lookup_percent);
     bench.make_rules(count);
-    bench.build_target(bench.chance(50));
+    bench.build_target(bench.rng.chance(50));
     bench.describe();
     load_vectors();
     bench.queue_load(20);
@@ -274,10 +272,10 @@ module tb;
       foreach (flipped[i]) begin
         if (bench.is_vector(flipped[i].mem)) bench.queue_copy_of(flipped[i].mem, flipped[i].addr);
       end
-      bench.queue_vector_edits(bench.pick(0, 3));
+      bench.queue_vector_edits(bench.rng.pick(0, 3));
       for (int unsigned i = 0; i < 400; i++) begin
-        flip = flipped[bench.rand32()%flipped.size()];
-        if (bench.chance(50) && bench.word_probe(flip.mem, flip.addr, probe)) begin
+        flip = flipped[bench.rng.rand32()%flipped.size()];
+        if (bench.rng.chance(50) && bench.word_probe(flip.mem, flip.addr, probe)) begin
           admit = bench.idle_admit();
           wdata = '0;
           bench.plan_lookup(probe, admit);
@@ -293,17 +291,9 @@ module tb;
     end
   endtask
 
-  // watchdog
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $error("watchdog: no end after %0d cycles", WatchdogCycles);
-    $display("TEST FAILED: watchdog");
-    $finish;
-  end
-
   initial begin
     int unsigned seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = run_seed();
     bench = new(seed);
     $display("acl test, seed %0d", seed);
     admit = '0;
@@ -319,11 +309,11 @@ module tb;
     read_back(30);
 
     bench.stage = "small rule set";
-    load_rules(bench.pick(8, 40), 30);
+    load_rules(bench.rng.pick(8, 40), 30);
     run(8000, 70, 10);
 
     bench.stage = "medium rule set";
-    load_rules(bench.pick(150, 400), 25);
+    load_rules(bench.rng.pick(150, 400), 25);
     run(10000, 70, 10);
 
     bench.stage = "class-vector edits";
@@ -342,11 +332,11 @@ module tb;
 
     // reset in the middle of a load, then the sweep must leave no trace of either
     bench.stage = "reset in a load";
-    bench.make_rules(bench.pick(300, 700));
+    bench.make_rules(bench.rng.pick(300, 700));
     bench.build_target(1'b0);
     load_vectors();
     bench.queue_load(20);
-    run(bench.pick(500, 3000), 40, 55);
+    run(bench.rng.pick(500, 3000), 40, 55);
     reset_unit();
     bench.stage = "after mid-traffic reset";
     first_lookup();
@@ -355,27 +345,22 @@ module tb;
 
     // after the sweep only the words the rules need are written
     bench.stage = "sparse reload";
-    load_rules(bench.pick(200, 600), 30);
+    load_rules(bench.rng.pick(200, 600), 30);
     run(10000, 70, 10);
 
     // reset among lookups and returns
     bench.stage = "reset in lookups";
     for (int i = 0; i < 200; i++) bench.queue_read(bench.random_readable(), 0);
-    run(bench.pick(50, 400), 60, 30);
+    run(bench.rng.pick(50, 400), 60, 30);
     reset_unit();
     bench.stage = "after second reset";
     first_lookup();
-    load_rules(bench.pick(20, 100), 40);
+    load_rules(bench.rng.pick(20, 100), 40);
     run(3000, 70, 10);
     finish_queue(50);
 
     bench.report();
-    if (bench.errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d mismatches", bench.errors);
-    end
-    $finish;
+    finish_test((bench.errors == 0) ? "" : $sformatf("%0d mismatches", bench.errors));
   end
 
 endmodule
