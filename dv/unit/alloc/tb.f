@@ -1,5 +1,7 @@
 +incdir+rtl
 rtl/pnj_pkg.sv
+dv/common/pnj_unit_pkg.sv
+dv/common/pnj_unit_clock.sv
 rtl/pnj_alloc_defer.sv
 rtl/pnj_alloc_class.sv
 rtl/pnj_alloc_release.sv

@@ -2,6 +2,7 @@ module tb #(
     parameter bit Reduced = 1'b1
 );
   import pnj_pkg::*;
+  import pnj_unit_pkg::*;
 
   localparam int unsigned TagBits = SizeWidth + PtrWidth;
   localparam int unsigned WatchdogCycles = 400000;
@@ -194,11 +195,8 @@ module tb #(
 `endif
   endtask
 
-  // clock, cycle count and watchdog
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  // clock, cycle count and watchdog, which the fill run turns off
+  pnj_unit_clock u_clock (.clk_o(clk));
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -1463,7 +1461,7 @@ module tb #(
   endtask
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = run_seed();
     void'($urandom(seed));
     $display("seed %0d", seed);
     cycle = 0;
@@ -1534,9 +1532,7 @@ module tb #(
     $display("%0d allocations (%0d refused), %0d reads, %0d writes, %0d lost words in %0d reports",
              allocations, failures, reads_seen, writes_seen, lost_all, lost_events);
     if (reads_seen == 0 || writes_seen == 0) fail("no slots seen");
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
-    $finish;
+    finish_test((errors == 0) ? "" : $sformatf("%s (%0d errors)", first_error, errors));
   end
 
 endmodule
