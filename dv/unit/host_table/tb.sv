@@ -4,11 +4,12 @@
 /* verilator lint_off SYNCASYNCNET */
 module tb;
   import pnj_pkg::*;
+  import pnj_unit_pkg::*;
 
   localparam bit Reduced = 1'b1;
   localparam int unsigned Buckets = host_buckets(Reduced);
   localparam int unsigned Stash = 8;
-  localparam int unsigned EntryBits = 157;
+  localparam int unsigned EntryBits = HostEntryBits;
   localparam int unsigned WordBits = 2 * EntryBits;
   localparam int unsigned StatusBits = EntryBits + 3 * Stash;
   localparam int unsigned Latency = 5;
@@ -72,76 +73,27 @@ module tb;
       .sweep_done_o(sweep_done)
   );
 
-  initial begin
-    clk   = 1'b0;
-    rst_n = 1'b0;
-  end
+  initial rst_n = 1'b0;
 
-  always #5 clk = ~clk;
+  pnj_unit_clock #(.WatchdogCycles(WatchdogCycles)) u_clock (.clk_o(clk));
 
-  // random numbers, the same stream in every simulator
-  longint unsigned rng_state;
-
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[47:16];
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return (rand32() % 100) < percent;
-  endfunction
-
-  function automatic int unsigned pick(int unsigned low, int unsigned high);
-    return low + rand32() % (high - low + 1);
-  endfunction
-
-  // entry layout of the specification
-  function automatic entry_t make_entry(bit valid, key_t key, result_bits_t result);
-    return {valid, key.family, key.vrf, key.addr, result};
-  endfunction
-
-  function automatic key_t key_of(entry_t entry);
-    key_t key;
-    key.vrf = entry[154:143];
-    key.family = family_e'(entry[155]);
-    key.addr = entry[142:15];
-    return key;
-  endfunction
+  random_stream rng = new();
 
   function automatic key_t masked(key_t key);
     if (key.family == FamIpv4) key.addr[127:32] = '0;
     return key;
   endfunction
 
-  // bucket hashes, one bit at a time, most significant first
-  function automatic logic [15:0] crc16(logic [15:0] poly, key_t key);
-    logic [151:0] message;
-    logic [15:0] crc;
-    bit feedback;
-    message = {4'b0, key.vrf, 7'b0, key.family, key.addr};
-    crc = 16'hFFFF;
-    for (int i = 151; i >= 0; i--) begin
-      feedback = crc[15] ^ message[i];
-      crc = {crc[14:0], 1'b0};
-      if (feedback) crc ^= poly;
-    end
-    return crc;
-  endfunction
-
   function automatic int unsigned home(int unsigned way, key_t key);
-    longint unsigned product;
-    product = longint'(crc16((way == 0) ? 16'h1021 : 16'h8BB7, masked(key))) * Buckets;
-    return int'(product >> 16);
+    return host_home(way, masked(key), Buckets);
   endfunction
 
   // keys: a few vrfs so that near misses are common
   function automatic key_t new_key();
     key_t key;
-    key.vrf = chance(50) ? vrf_t'(rand32() % 4) : vrf_t'(rand32());
-    key.family = family_e'(rand32() % 2);
-    key.addr = {rand32(), rand32(), rand32(), rand32()};
+    key.vrf = rng.chance(50) ? vrf_t'(rng.rand32() % 4) : vrf_t'(rng.rand32());
+    key.family = family_e'(rng.rand32() % 2);
+    key.addr = {rng.rand32(), rng.rand32(), rng.rand32(), rng.rand32()};
     if (key.family == FamIpv4) key.addr[127:32] = '0;
     return key;
   endfunction
@@ -228,10 +180,10 @@ module tb;
   // backdoor: random contents and flipped bits
   function automatic void scribble();
     for (int b = 0; b < Buckets; b++) begin
-      u_dut.gen_way[0].u_ram.gen_flops.mem_q[b] = (WordBits + 1)'({11{rand32()}});
-      u_dut.gen_way[1].u_ram.gen_flops.mem_q[b] = (WordBits + 1)'({11{rand32()}});
+      u_dut.gen_way[0].u_ram.gen_flops.mem_q[b] = (WordBits + 1)'({11{rng.rand32()}});
+      u_dut.gen_way[1].u_ram.gen_flops.mem_q[b] = (WordBits + 1)'({11{rng.rand32()}});
     end
-    for (int i = 0; i < Stash; i++) u_dut.stash_q[i] = (EntryBits + 1)'({5{rand32()}});
+    for (int i = 0; i < Stash; i++) u_dut.stash_q[i] = (EntryBits + 1)'({5{rng.rand32()}});
   endfunction
 
   function automatic void flip_way(int unsigned way, int unsigned bucket, int unsigned position);
@@ -265,44 +217,44 @@ module tb;
     entry_t entry;
     int unsigned kind;
     int unsigned slot;
-    kind = rand32() % 100;
+    kind = rng.rand32() % 100;
     write.stash = (kind >= 85);
-    write.way = write.stash ? 0 : rand32() % 2;
+    write.way = write.stash ? 0 : rng.rand32() % 2;
     if (credits[write.way] == 0) return;
     if (!write.stash) begin
-      slot = rand32() % 2;
+      slot = rng.rand32() % 2;
       key = new_key();
       write.index = home(write.way, key);
       if (kind < 45) begin
-        entry = make_entry(1'b1, key, result_bits_t'(rand32()));
+        entry = host_entry(1'b1, key, result_bits_t'(rng.rand32()));
         keys.push_back(key);
       end else if (kind < 60 && keys.size() != 0) begin
-        key = keys[rand32()%keys.size()];
+        key = keys[rng.rand32()%keys.size()];
         write.index = home(write.way, key);
-        entry = make_entry(1'b1, key, result_bits_t'(rand32()));
+        entry = host_entry(1'b1, key, result_bits_t'(rng.rand32()));
       end else if (kind < 70) begin
         entry = '0;
       end else if (kind < 78) begin
-        entry = {1'b0, (EntryBits - 1)'({5{rand32()}})};
+        entry = {1'b0, (EntryBits - 1)'({5{rng.rand32()}})};
       end else begin
-        write.index = rand32() % Buckets;
-        entry = make_entry(1'b1, key, result_bits_t'(rand32()));
+        write.index = rng.rand32() % Buckets;
+        entry = host_entry(1'b1, key, result_bits_t'(rng.rand32()));
       end
       write.data = way_next[write.way][write.index];
       write.data[slot*EntryBits+:EntryBits] = entry;
       way_next[write.way][write.index] = write.data;
     end else begin
-      write.index = rand32() % Stash;
+      write.index = rng.rand32() % Stash;
       key = new_key();
       if (kind < 93) begin
-        entry = make_entry(1'b1, key, result_bits_t'(rand32()));
+        entry = host_entry(1'b1, key, result_bits_t'(rng.rand32()));
         keys.push_back(key);
       end else if (kind < 97) begin
         entry = '0;
       end else begin
-        entry = {1'b0, (EntryBits - 1)'({5{rand32()}})};
+        entry = {1'b0, (EntryBits - 1)'({5{rng.rand32()}})};
       end
-      write.data = {EntryBits'({5{rand32()}}), entry};
+      write.data = {EntryBits'({5{rng.rand32()}}), entry};
       stash_next[write.index] = entry;
     end
     if (keys.size() > 600) void'(keys.pop_front());
@@ -311,7 +263,7 @@ module tb;
     writes.push_back(write);
     wdata.valid = 1'b1;
     wdata.mem = (write.way == 0) ? Way0 : Way1;
-    wdata.data = {32{rand32()}};
+    wdata.data = {32{rng.rand32()}};
     wdata.data[WordBits-1:0] = write.data;
   endfunction
 
@@ -320,13 +272,13 @@ module tb;
     key_t key;
     int unsigned choice;
     int unsigned position;
-    choice = rand32() % 100;
+    choice = rng.rand32() % 100;
     upper  = 1'b0;
     if (keys.size() == 0 || choice < 15) return new_key();
-    key = keys[rand32()%keys.size()];
+    key = keys[rng.rand32()%keys.size()];
     if (choice < 25) begin
-      position = rand32();
-      case (rand32() % 3)
+      position = rng.rand32();
+      case (rng.rand32() % 3)
         0: key.vrf[position%VrfWidth] = !key.vrf[position%VrfWidth];
         1: key.family = family_e'(!key.family);
         default: begin
@@ -335,10 +287,10 @@ module tb;
         end
       endcase
     end else if (choice < 35) begin
-      int unsigned index = rand32() % Stash;
-      if (stash_model[index][156]) key = key_of(stash_model[index]);
+      int unsigned index = rng.rand32() % Stash;
+      if (stash_model[index][156]) key = host_entry_key(stash_model[index]);
     end else if (choice < 45 && key.family == FamIpv4) begin
-      key.addr[127:32] = {rand32(), rand32(), rand32()};
+      key.addr[127:32] = {rng.rand32(), rng.rand32(), rng.rand32()};
       upper = 1'b1;
     end
     return key;
@@ -365,7 +317,7 @@ module tb;
       if (!way_bad[w][bucket[w]]) begin
         for (int s = 0; s < 2; s++) begin
           entry = way_model[w][bucket[w]][s*EntryBits+:EntryBits];
-          if (entry[156] && key_of(entry) == look) begin
+          if (entry[156] && host_entry_key(entry) == look) begin
             if (want.hits < MaxHits) want.results[want.hits] = entry[14:0];
             want.hits++;
             hits_way[w]++;
@@ -377,7 +329,7 @@ module tb;
       end
     end
     for (int i = 0; i < Stash; i++) begin
-      if (!stash_bad[i] && stash_model[i][156] && key_of(stash_model[i]) == look) begin
+      if (!stash_bad[i] && stash_model[i][156] && host_entry_key(stash_model[i]) == look) begin
         if (want.hits < MaxHits) want.results[want.hits] = stash_model[i][14:0];
         want.hits++;
         hits_stash++;
@@ -411,7 +363,7 @@ module tb;
       for (int i = 0; i < Stash; i++) begin
         status[EntryBits+i] = stash_model[i][156];
         status[EntryBits+Stash+i] = stash_model[i][156] && !stash_bad[i] &&
-            key_of(stash_model[i]) == masked(key);
+            host_entry_key(stash_model[i]) == masked(key);
         status[EntryBits+2*Stash+i] = stash_bad[i];
         if (status[EntryBits+Stash+i]) stash_matches++;
       end
@@ -439,7 +391,7 @@ module tb;
   function automatic admit_t maint_slot(ref expect_t want);
     admit_t slot;
     entry_t held;
-    slot = admit_t'({32{rand32()}});
+    slot = admit_t'({32{rng.rand32()}});
     slot.kind = SlotMaint;
     slot.op.mtag = next_mtag++;
     slot.op.walk = 1'b0;
@@ -447,15 +399,15 @@ module tb;
     slot.op.wr_en = 1'b0;
     slot.op.rd_copy = 1'b0;
     slot.op.wr_src = WsrcFifo;
-    slot.op.rd_mem = MemRoot + mem_id_t'(rand32() % 20);
-    slot.op.wr_mem = MemRoot + mem_id_t'(rand32() % 20);
+    slot.op.rd_mem = MemRoot + mem_id_t'(rng.rand32() % 20);
+    slot.op.wr_mem = MemRoot + mem_id_t'(rng.rand32() % 20);
     want.busy = 1'b1;
-    if (chance(30)) begin
-      held = stash_model[rand32()%Stash];
-      {slot.req.vrf, slot.req.family, slot.req.dst_addr} = key_of(held);
-    end else if (keys.size() != 0 && chance(70)) begin
-      {slot.req.vrf, slot.req.family, slot.req.dst_addr} = keys[rand32()%keys.size()];
-      if (chance(20)) slot.req.dst_addr[127:32] = {rand32(), rand32(), rand32()};
+    if (rng.chance(30)) begin
+      held = stash_model[rng.rand32()%Stash];
+      {slot.req.vrf, slot.req.family, slot.req.dst_addr} = host_entry_key(held);
+    end else if (keys.size() != 0 && rng.chance(70)) begin
+      {slot.req.vrf, slot.req.family, slot.req.dst_addr} = keys[rng.rand32()%keys.size()];
+      if (rng.chance(20)) slot.req.dst_addr[127:32] = {rng.rand32(), rng.rand32(), rng.rand32()};
     end
     return slot;
   endfunction
@@ -470,15 +422,15 @@ module tb;
     slot.op.wr_mem = (write.way == 0) ? Way0 : Way1;
     slot.op.wr_addr = write.stash ? StashBase + ptr_t'(write.index) : ptr_t'(write.index);
     pop[write.way] = 1'b1;
-    if (chance(30)) begin
+    if (rng.chance(30)) begin
       slot.op.rd_en = 1'b1;
       if (write.way == 0) begin
         slot.op.rd_mem  = Way1;
-        slot.op.rd_addr = ptr_t'(rand32() % Buckets);
+        slot.op.rd_addr = ptr_t'(rng.rand32() % Buckets);
       end else begin
         slot.op.rd_mem = Way0;
-        slot.op.rd_addr = chance(20) ? StashBase + ptr_t'(rand32() % Stash) :
-            ptr_t'(rand32() % Buckets);
+        slot.op.rd_addr = rng.chance(20) ? StashBase + ptr_t'(rng.rand32() % Stash) :
+            ptr_t'(rng.rand32() % Buckets);
       end
       expect_read(slot.op, key_t'({slot.req.vrf, slot.req.family, slot.req.dst_addr}), want);
       pairs++;
@@ -494,7 +446,7 @@ module tb;
     bit upper;
     bit read_way0;
     int unsigned choice;
-    slot = admit_t'({32{rand32()}});
+    slot = admit_t'({32{rng.rand32()}});
     want = idle_expect();
     pop  = 2'b00;
     if (quiet) begin
@@ -502,7 +454,7 @@ module tb;
       if (writes.size() != 0) slot = write_slot(want, pop);
       return slot;
     end
-    choice = rand32() % 100;
+    choice = rng.rand32() % 100;
     if (choice < lookup_percent) begin
       slot.kind = SlotLookup;
       slot.req.dst_addr = '0;
@@ -515,21 +467,21 @@ module tb;
       slot.kind = SlotIdle;
       return slot;
     end
-    choice = rand32() % 100;
+    choice = rng.rand32() % 100;
     if (writes.size() != 0 && choice < write_percent) return write_slot(want, pop);
     slot = maint_slot(want);
     if (choice < 75) begin
-      read_way0 = chance(50);
+      read_way0 = rng.chance(50);
       slot.op.rd_en = 1'b1;
       slot.op.rd_mem = read_way0 ? Way0 : Way1;
-      slot.op.rd_addr = (read_way0 && chance(30)) ? StashBase + ptr_t'(rand32() % Stash) :
-          ptr_t'(rand32() % Buckets);
+      slot.op.rd_addr = (read_way0 && rng.chance(30)) ? StashBase + ptr_t'(rng.rand32() % Stash) :
+          ptr_t'(rng.rand32() % Buckets);
       expect_read(slot.op, key_t'({slot.req.vrf, slot.req.family, slot.req.dst_addr}), want);
     end else if (choice < 85) begin
       slot.op.walk = 1'b1;
     end else begin
-      slot.op.rd_en = chance(50);
-      slot.op.wr_en = chance(50);
+      slot.op.rd_en = rng.chance(50);
+      slot.op.wr_en = rng.chance(50);
     end
     return slot;
   endfunction
@@ -616,12 +568,12 @@ module tb;
     cycle++;
     check();
     wdata = '0;
-    wdata.data = {32{rand32()}};
-    if (!quiet && chance(push_percent)) begin
+    wdata.data = {32{rng.rand32()}};
+    if (!quiet && rng.chance(push_percent)) begin
       plan_write();
-    end else if (chance(20)) begin
+    end else if (rng.chance(20)) begin
       wdata.valid = 1'b1;
-      wdata.mem   = MemRoot + mem_id_t'(rand32() % 20);
+      wdata.mem   = MemRoot + mem_id_t'(rng.rand32() % 20);
     end
     admit = random_slot(lookup_percent, write_percent, want, pop);
     expects.push_back(want);
@@ -636,10 +588,10 @@ module tb;
     while (writes.size() != 0) step(0, 0, 100);
     repeat (Latency + 1) step(0, 0, 0);
     for (int i = 0; i < count; i++) begin
-      way = rand32() % 2;
-      flip_way(way, rand32() % Buckets, rand32() % (WordBits + 1));
+      way = rng.rand32() % 2;
+      flip_way(way, rng.rand32() % Buckets, rng.rand32() % (WordBits + 1));
     end
-    if (stash_too) repeat (pick(1, 3)) flip_stash(rand32() % Stash, rand32() % (EntryBits + 1));
+    if (stash_too) repeat (rng.pick(1, 3)) flip_stash(rng.rand32() % Stash, rng.rand32() % (EntryBits + 1));
     quiet = 1'b0;
   endtask
 
@@ -663,7 +615,7 @@ module tb;
     admit = '0;
     wdata = '0;
     if (random_contents) scribble();
-    repeat (pick(
+    repeat (rng.pick(
         1, 3
     )) begin
       @(negedge clk);
@@ -726,17 +678,10 @@ module tb;
     end
   endtask
 
-  // watchdog
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $display("TEST FAILED: watchdog, no end after %0d cycles", WatchdogCycles);
-    $finish;
-  end
-
   initial begin
     int unsigned seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
+    seed = run_seed();
+    rng.state = mixed_seed(seed);
     $display("host table test, seed %0d", seed);
     cycle = 0;
     errors = 0;
@@ -797,12 +742,8 @@ module tb;
         || pairs == 0 || full_fifo == 0 || resets < 3) begin
       fail("a case was never met");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d mismatches, the first at %s", errors, first_error);
-    end
-    $finish;
+    finish_test((errors == 0) ? "" :
+        $sformatf("%0d mismatches, the first at %s", errors, first_error));
   end
 
 endmodule
