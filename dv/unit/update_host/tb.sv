@@ -4,12 +4,13 @@
 /* verilator lint_off SYNCASYNCNET */
 module tb;
   import pnj_pkg::*;
+  import pnj_unit_pkg::*;
 
   localparam bit Reduced = 1'b1;
   localparam int unsigned Requester = ReqHost;
   localparam int unsigned Buckets = host_buckets(Reduced);
   localparam int unsigned Stash = 8;
-  localparam int unsigned EntryBits = 157;
+  localparam int unsigned EntryBits = HostEntryBits;
   localparam int unsigned WordBits = 2 * EntryBits;
   localparam int unsigned StatusBits = EntryBits + 3 * Stash;
   localparam int unsigned WdataDepth = 4;
@@ -82,71 +83,22 @@ module tb;
       .ret_i        (ret)
   );
 
-  initial begin
-    clk   = 1'b0;
-    rst_n = 1'b0;
-  end
+  initial rst_n = 1'b0;
 
-  always #5 clk = ~clk;
+  pnj_unit_clock #(.WatchdogCycles(WatchdogCycles)) u_clock (.clk_o(clk));
 
-  // random numbers, the same stream in every simulator
-  longint unsigned rng_state;
-
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[47:16];
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return (rand32() % 100) < percent;
-  endfunction
-
-  function automatic int unsigned pick(int unsigned low, int unsigned high);
-    return low + rand32() % (high - low + 1);
-  endfunction
-
-  // entry layout of the specification
-  function automatic entry_t make_entry(key_t key, result_bits_t result);
-    return {1'b1, key.family, key.vrf, key.addr, result};
-  endfunction
-
-  function automatic key_t key_of(entry_t entry);
-    key_t key;
-    key.vrf = entry[154:143];
-    key.family = family_e'(entry[155]);
-    key.addr = entry[142:15];
-    return key;
-  endfunction
+  random_stream rng = new();
 
   function automatic entry_t slot_of(word_t word, int unsigned slot);
     return word[slot*EntryBits+:EntryBits];
   endfunction
 
-  // bucket hashes, one bit at a time, most significant first
-  function automatic logic [15:0] crc16(logic [15:0] poly, key_t key);
-    logic [151:0] message;
-    logic [15:0] crc;
-    bit feedback;
-    message = {4'b0, key.vrf, 7'b0, key.family, key.addr};
-    crc = 16'hFFFF;
-    for (int i = 151; i >= 0; i--) begin
-      feedback = crc[15] ^ message[i];
-      crc = {crc[14:0], 1'b0};
-      if (feedback) crc ^= poly;
-    end
-    return crc;
-  endfunction
-
   int unsigned homes[key_t][2];
 
   function automatic int unsigned home(int unsigned way, key_t key);
-    longint unsigned product;
     if (!homes.exists(key)) begin
       for (int w = 0; w < 2; w++) begin
-        product = longint'(crc16((w == 0) ? 16'h1021 : 16'h8BB7, key)) * Buckets;
-        homes[key][w] = int'(product >> 16);
+        homes[key][w] = host_home(w, key, Buckets);
       end
     end
     return homes[key][way];
@@ -274,9 +226,9 @@ module tb;
   // keys: a few vrfs and both families
   function automatic key_t random_key();
     key_t key;
-    key.vrf = chance(50) ? vrf_t'(rand32() % 4) : vrf_t'(rand32());
-    key.family = family_e'(rand32() % 2);
-    key.addr = {rand32(), rand32(), rand32(), rand32()};
+    key.vrf = rng.chance(50) ? vrf_t'(rng.rand32() % 4) : vrf_t'(rng.rand32());
+    key.family = family_e'(rng.rand32() % 2);
+    key.addr = {rng.rand32(), rng.rand32(), rng.rand32(), rng.rand32()};
     if (key.family == FamIpv4) key.addr[127:32] = '0;
     return key;
   endfunction
@@ -297,7 +249,7 @@ module tb;
   endfunction
 
   function automatic key_t new_key();
-    if (phase == PhaseCluster) return cluster[rand32()%cluster.size()];
+    if (phase == PhaseCluster) return cluster[rng.rand32()%cluster.size()];
     return random_key();
   endfunction
 
@@ -324,7 +276,7 @@ module tb;
       foreach (level_way[i]) begin
         for (int s = 0; s < 2; s++) begin
           way = 1 - level_way[i];
-          bucket = home(way, key_of(slot_of(table_way[level_way[i]][level_bucket[i]], s)));
+          bucket = home(way, host_entry_key(slot_of(table_way[level_way[i]][level_bucket[i]], s)));
           if (bucket_free(way, bucket)) return moves;
           next_way.push_back(way);
           next_bucket.push_back(bucket);
@@ -339,7 +291,7 @@ module tb;
   // a key is findable where a lookup reads: its two home buckets and the stash
   function automatic bit findable(key_t key, result_bits_t result);
     entry_t entry;
-    entry = make_entry(key, result);
+    entry = host_entry(1'b1, key, result);
     for (int w = 0; w < 2; w++) begin
       for (int s = 0; s < 2; s++) begin
         if (slot_of(table_way[w][home(w, key)], s) == entry) return 1'b1;
@@ -359,7 +311,7 @@ module tb;
     bit   mine;
     for (int i = 0; i < after_write.size(); i++) begin
       if (after_write[i][EntryBits-1] && after_write[i] != before_write[i]) begin
-        key  = key_of(after_write[i]);
+        key  = host_entry_key(after_write[i]);
         mine = (key == cmds[owner].key);
         if (!mine && !held.exists(key)) begin
           fail($sformatf("write places key %h that is not held", key));
@@ -390,7 +342,7 @@ module tb;
     end
     for (int i = 0; i < before_write.size(); i++) begin
       if (before_write[i][EntryBits-1] && after_write[i] != before_write[i]) begin
-        key = key_of(before_write[i]);
+        key = host_entry_key(before_write[i]);
         if (key != cmds[owner].key && !findable(key, before_write[i][ResultWidth-1:0])) begin
           fail($sformatf(
                "key %h is no longer findable after a write to way %0d bucket %0d", key, way, bucket
@@ -409,7 +361,7 @@ module tb;
       chain_owner = cmds[owner].serial;
     end
     foreach (entries[i]) begin
-      if (entries[i][EntryBits-1]) chain[key_of(entries[i])] = entries[i][ResultWidth-1:0];
+      if (entries[i][EntryBits-1]) chain[host_entry_key(entries[i])] = entries[i][ResultWidth-1:0];
     end
     if (chain.size() > longest_chain) longest_chain = chain.size();
     foreach (chain[k]) begin
@@ -437,7 +389,7 @@ module tb;
         for (int s = 0; s < 2; s++) begin
           entry = slot_of(table_way[w][b], s);
           if (entry[EntryBits-1]) begin
-            key = key_of(entry);
+            key = host_entry_key(entry);
             if (!held.exists(key)) fail($sformatf("way %0d bucket %0d holds key %h", w, b, key));
             else if (held[key] != entry[ResultWidth-1:0]) fail("entry with a stale result");
             else if (home(w, key) != b) fail("entry outside its home bucket");
@@ -448,7 +400,7 @@ module tb;
     end
     for (int i = 0; i < Stash; i++) begin
       if (table_stash[i][EntryBits-1]) begin
-        key = key_of(table_stash[i]);
+        key = host_entry_key(table_stash[i]);
         if (!held.exists(key)) fail($sformatf("stash entry %0d holds key %h", i, key));
         else if (held[key] != table_stash[i][ResultWidth-1:0]) fail("stash entry stale");
         count[key] = count.exists(key) ? count[key] + 1 : 1;
@@ -476,7 +428,7 @@ module tb;
     cmds[owner].want_status = StatusOk;
     if (!cmds[owner].add) begin
       for (int i = 0; i < Stash; i++) begin
-        if (table_stash[i][EntryBits-1] && key_of(table_stash[i]) == cmds[owner].key) begin
+        if (table_stash[i][EntryBits-1] && host_entry_key(table_stash[i]) == cmds[owner].key) begin
           stash_deletes++;
         end
       end
@@ -507,10 +459,10 @@ module tb;
   // a key held in the stash, when there is one
   function automatic bit stash_key(output key_t key);
     int unsigned first;
-    first = rand32() % Stash;
+    first = rng.rand32() % Stash;
     for (int i = 0; i < Stash; i++) begin
       if (table_stash[(first+i)%Stash][EntryBits-1]) begin
-        key = key_of(table_stash[(first+i)%Stash]);
+        key = host_entry_key(table_stash[(first+i)%Stash]);
         if (held.exists(key)) return 1'b1;
       end
     end
@@ -522,38 +474,38 @@ module tb;
   function automatic void start_command();
     command_t cmd;
     int unsigned choice;
-    choice = rand32() % 100;
+    choice = rng.rand32() % 100;
     case (phase)
       PhaseFill: cmd.add = (choice < 92) || held_keys.size() == 0;
       PhaseChurn: cmd.add = (choice < 55) || held_keys.size() == 0;
       PhaseCluster: cmd.add = (choice < 80) || held_keys.size() == 0;
-      default: cmd.add = chance(60);
+      default: cmd.add = rng.chance(60);
     endcase
-    if (!cmd.add && phase != PhaseFill && chance(30) && stash_key(cmd.key)) begin
-    end else if (held_keys.size() != 0 && ((cmd.add && chance(
+    if (!cmd.add && phase != PhaseFill && rng.chance(30) && stash_key(cmd.key)) begin
+    end else if (held_keys.size() != 0 && ((cmd.add && rng.chance(
             8
-        )) || (!cmd.add && chance(
+        )) || (!cmd.add && rng.chance(
             85
         )))) begin
-      cmd.key = held_keys[rand32()%held_keys.size()];
+      cmd.key = held_keys[rng.rand32()%held_keys.size()];
     end else begin
       cmd.key = new_key();
     end
-    cmd.result = cmd.add ? result_bits_t'(rand32()) : '0;
+    cmd.result = cmd.add ? result_bits_t'(rng.rand32()) : '0;
     if (phase == PhaseParity) begin
       for (int w = 0; w < 2; w++) for (int b = 0; b < Buckets; b++) bad_way[w][b] = 1'b0;
       for (int i = 0; i < Stash; i++) bad_stash[i] = 1'b0;
-      case (rand32() % 6)
+      case (rng.rand32() % 6)
         0: bad_way[0][home(0, cmd.key)] = 1'b1;
         1: bad_way[1][home(1, cmd.key)] = 1'b1;
-        2: bad_stash[rand32()%Stash] = 1'b1;
+        2: bad_stash[rng.rand32()%Stash] = 1'b1;
         3: begin
           bad_way[1][home(1, cmd.key)] = 1'b1;
-          if (chance(50)) bad_way[0][home(0, cmd.key)] = 1'b1;
-          else bad_stash[rand32()%Stash] = 1'b1;
+          if (rng.chance(50)) bad_way[0][home(0, cmd.key)] = 1'b1;
+          else bad_stash[rng.rand32()%Stash] = 1'b1;
         end
         default: begin
-          for (int i = 0; i < 40; i++) bad_way[rand32()%2][rand32()%Buckets] = 1'b1;
+          for (int i = 0; i < 40; i++) bad_way[rng.rand32()%2][rng.rand32()%Buckets] = 1'b1;
         end
       endcase
     end
@@ -569,13 +521,13 @@ module tb;
     cmd.start_cycle = 0;
     cmd.cycles = 0;
     cmd.writes_issued = 0;
-    cmd.stop_mid_move = (phase != PhaseFill) && chance(30);
-    cmd.bad_reread = !cmd.stop_mid_move && chance(10);
+    cmd.stop_mid_move = (phase != PhaseFill) && rng.chance(30);
+    cmd.bad_reread = !cmd.stop_mid_move && rng.chance(10);
     if (cmds.size() != 0) overlaps++;
     cmds.push_back(cmd);
     host_cmd = '0;
     host_cmd.opcode = cmd.add ? OpHostAdd : OpHostDelete;
-    host_cmd.cmd_id = 16'(rand32());
+    host_cmd.cmd_id = 16'(rng.rand32());
     host_cmd.family = cmd.key.family;
     host_cmd.vrf = cmd.key.vrf;
     host_cmd.length = (cmd.key.family == FamIpv4) ? 8'd32 : 8'd128;
@@ -583,7 +535,7 @@ module tb;
     host_cmd.prefix = cmd.key.addr;
     host_valid = 1'b1;
     offered = 1'b1;
-    reset_at = ((phase == PhaseChurn || phase == PhaseParity) && chance(2)) ? pick(1, 60) : 0;
+    reset_at = ((phase == PhaseChurn || phase == PhaseParity) && rng.chance(2)) ? rng.pick(1, 60) : 0;
   endfunction
 
   // a command whose completion has come and whose slots are all carried out
@@ -639,7 +591,7 @@ module tb;
     if (want == StatusTableFull && first_full == 0) first_full = held.size();
     check_table();
     commands++;
-    if (commands % 250 == 0) ready_percent = chance(30) ? 100 : pick(30, 95);
+    if (commands % 250 == 0) ready_percent = rng.chance(30) ? 100 : rng.pick(30, 95);
   endfunction
 
   // the table model carries out one slot, for the oldest command with slots left
@@ -684,7 +636,7 @@ module tb;
         for (int i = 0; i < Stash; i++) begin
           status[EntryBits+i] = table_stash[i][EntryBits-1];
           status[EntryBits+Stash+i] = table_stash[i][EntryBits-1] && !bad_stash[i] &&
-              key_of(table_stash[i]) == rec.key;
+              host_entry_key(table_stash[i]) == rec.key;
           status[EntryBits+2*Stash+i] = bad_stash[i];
         end
         ret[RetHost].perr = |status[EntryBits+2*Stash+:Stash];
@@ -694,7 +646,7 @@ module tb;
         ret[RetHost].perr = bad_way[way][index];
         ret[RetHost].data = RetDataWidth'(table_way[way][index]);
         if (bad_way[way][index]) begin
-          index = rand32() % WordBits;
+          index = rng.rand32() % WordBits;
           ret[RetHost].data[index] = !ret[RetHost].data[index];
         end
       end
@@ -744,7 +696,7 @@ module tb;
     ptr_t limit;
     write = req_valid && req_op.wr_en;
     way = (write && req_op.wr_mem == Way1) ? 1 : 0;
-    req_ready = chance(ready_percent) && (!write || credits[way] != 0);
+    req_ready = rng.chance(ready_percent) && (!write || credits[way] != 0);
     issued_mtag = {RequesterWidth'(Requester), tag_count};
     if (req_valid === 1'b1) begin
       if (!active) fail("slot request without a command");
@@ -785,10 +737,10 @@ module tb;
   // returns of other requesters beside the real ones, and traffic of the other units
   function automatic void drive_noise();
     for (int i = 0; i < NumRet; i++) begin
-      ret[i] = mret_t'({34{rand32()}});
-      ret[i].valid = chance(30);
+      ret[i] = mret_t'({34{rng.rand32()}});
+      ret[i].valid = rng.chance(30);
       ret[i].mtag[MtagWidth-1-:RequesterWidth] =
-          RequesterWidth'((Requester + pick(1, NumRequesters - 1)) % NumRequesters);
+          RequesterWidth'((Requester + rng.pick(1, NumRequesters - 1)) % NumRequesters);
     end
   endfunction
 
@@ -802,7 +754,7 @@ module tb;
     offered = 1'b0;
     taken = 1'b0;
     cmds.delete();
-    repeat (pick(
+    repeat (rng.pick(
         1, 3
     )) begin
       @(negedge clk);
@@ -811,8 +763,8 @@ module tb;
     end
     rst_n = 1'b1;
     clear_table();
-    latency = pick(4, 12);
-    gap = chance(50) ? 0 : pick(1, 5);
+    latency = rng.pick(4, 12);
+    gap = rng.chance(50) ? 0 : rng.pick(1, 5);
   endtask
 
   // the command offered now is taken at the next edge when the updater is ready
@@ -834,7 +786,7 @@ module tb;
     if (taken) begin
       taken = 1'b0;
       host_valid = 1'b0;
-      host_cmd = route_cmd_t'({6{rand32()}});
+      host_cmd = route_cmd_t'({6{rng.rand32()}});
     end
 
     // completion
@@ -847,7 +799,7 @@ module tb;
         cmds[$].cycles = cycle - cmds[$].start_cycle;
         cmds[$].status = host_status;
         cmds[$].detail = host_detail;
-        gap = chance(50) ? 0 : pick(1, 20);
+        gap = rng.chance(50) ? 0 : rng.pick(1, 20);
       end
       since_progress = 0;
     end
@@ -875,7 +827,7 @@ module tb;
       reset_at--;
       if (reset_at == 0) begin
         reset_unit();
-        if (chance(50)) begin
+        if (rng.chance(50)) begin
           start_command();
           first_cycle_commands++;
           accept_command();
@@ -896,17 +848,10 @@ module tb;
     end
   endtask
 
-  // watchdog
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $display("TEST FAILED: watchdog, no end after %0d cycles", WatchdogCycles);
-    $finish;
-  end
-
   initial begin
     int unsigned seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
+    seed = run_seed();
+    rng.state = mixed_seed(seed);
     $display("host updater test, seed %0d", seed);
     cycle = 0;
     errors = 0;
@@ -995,12 +940,8 @@ module tb;
         || status_seen[StatusParity] == 0 || first_cycle_commands == 0 || overlaps == 0) begin
       fail("a case was never met");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d mismatches, the first at %s", errors, first_error);
-    end
-    $finish;
+    finish_test((errors == 0) ? "" :
+        $sformatf("%0d mismatches, the first at %s", errors, first_error));
   end
 
 endmodule
