@@ -1,5 +1,6 @@
 module tb;
   import pnj_pkg::*;
+  import pnj_unit_pkg::*;
 
   // the reference model takes whole fields and reads only part of some
   /* verilator lint_off UNUSEDSIGNAL */
@@ -135,16 +136,6 @@ module tb;
   int unsigned  cov_responses;
   int unsigned  cov_returns;
 
-  function automatic bit chance(input int unsigned percent);
-    return ($urandom_range(99) < percent);
-  endfunction
-
-  task automatic fail(input string reason);
-    $display("TEST FAILED: %s", reason);
-    $error("%s", reason);
-    $finish;
-  endtask
-
   // crc-16, polynomial 0x1021, bit by bit, most significant bit first
   function automatic hash_t crc_byte(input hash_t crc, input logic [7:0] data);
     for (int bit_index = 7; bit_index >= 0; bit_index--) begin
@@ -185,7 +176,7 @@ module tb;
     check = "123456789";
     crc   = 16'hFFFF;
     for (int n = 0; n < check.len(); n++) crc = crc_byte(crc, check[n]);
-    if (crc != 16'h29B1) fail($sformatf("crc check value 0x%04h", crc));
+    if (crc != 16'h29B1) finish_test($sformatf("crc check value 0x%04h", crc));
     req = '0;
     req.family = FamIpv4;
     req.dst_addr = {96'hFFFF_FFFF_FFFF_FFFF_FFFF_FFFF, 32'hC000_0201};
@@ -193,21 +184,21 @@ module tb;
     req.protocol = 8'd6;
     req.src_port = 16'd49152;
     req.dst_port = 16'd443;
-    if (flow_hash(16'hFFFF, req) != 16'h7720) fail("hash of the IPv4 example");
-    if (flow_hash(16'h1234, req) != 16'hE7B2) fail("hash of the IPv4 example, seed 0x1234");
+    if (flow_hash(16'hFFFF, req) != 16'h7720) finish_test("hash of the IPv4 example");
+    if (flow_hash(16'h1234, req) != 16'hE7B2) finish_test("hash of the IPv4 example, seed 0x1234");
     if (member_offset(16'h7720, 5) != 2 || member_offset(16'h7720, 64) != 29) begin
-      fail("member choice of the IPv4 example");
+      finish_test("member choice of the IPv4 example");
     end
-    if (member_offset(16'hE7B2, 5) != 4) fail("member choice of the IPv4 example, seed 0x1234");
+    if (member_offset(16'hE7B2, 5) != 4) finish_test("member choice of the IPv4 example, seed 0x1234");
     req.family   = FamIpv6;
     req.dst_addr = 128'h2001_0db8_0000_0000_0000_0000_0000_0001;
     req.src_addr = 128'h2001_0db8_0001_0000_0000_0000_0000_0002;
     req.protocol = 8'd17;
     req.src_port = 16'd1024;
     req.dst_port = 16'd53;
-    if (flow_hash(16'hFFFF, req) != 16'h8907) fail("hash of the IPv6 example");
+    if (flow_hash(16'hFFFF, req) != 16'h8907) finish_test("hash of the IPv6 example");
     if (member_offset(16'h8907, 5) != 2 || member_offset(16'h8907, 64) != 34) begin
-      fail("member choice of the IPv6 example");
+      finish_test("member choice of the IPv6 example");
     end
   endtask
 
@@ -480,9 +471,9 @@ module tb;
     int unsigned count;
     int unsigned base;
     int unsigned group;
-    count = chance(20) ? 64 : $urandom_range(1, 64);
+    count = urandom_chance(20) ? 64 : $urandom_range(1, 64);
     base = $urandom_range(2 * MemberDepth - count);
-    group = chance(50) && groups_in_use.size() > 0 ?
+    group = urandom_chance(50) && groups_in_use.size() > 0 ?
         groups_in_use[$urandom_range(groups_in_use.size()-1)] : $urandom_range(GroupDepth - 1);
     add_ecmp_group(group, count, base);
     groups_in_use.push_back(group);
@@ -492,14 +483,14 @@ module tb;
   task automatic add_foreign();
     maint_op_t op;
     op = idle_op();
-    if (chance(30)) begin
+    if (urandom_chance(30)) begin
       op.walk = 1'b1;
     end else begin
-      op.rd_en = chance(60);
-      op.rd_copy = chance(30);
-      op.rd_mem = chance(50) ? MemResult : mem_id_t'($urandom_range(int'(MemHostBase), NumMem - 1));
-      op.wr_en = chance(60);
-      op.wr_mem = chance(50) ? MemVrf : MemAclAction;
+      op.rd_en = urandom_chance(60);
+      op.rd_copy = urandom_chance(30);
+      op.rd_mem = urandom_chance(50) ? MemResult : mem_id_t'($urandom_range(int'(MemHostBase), NumMem - 1));
+      op.wr_en = urandom_chance(60);
+      op.wr_mem = urandom_chance(50) ? MemVrf : MemAclAction;
       op.wr_src = wsrc_e'($urandom_range(2));
     end
     add_maint(op, 1'b0, MemNone, '0);
@@ -509,7 +500,7 @@ module tb;
   task automatic add_random_member_op();
     maint_op_t op;
     op = idle_op();
-    if (chance(50)) begin
+    if (urandom_chance(50)) begin
       op.rd_en   = 1'b1;
       op.rd_mem  = MemMember;
       op.rd_addr = ptr_t'($urandom_range(MemberDepth - 1));
@@ -550,15 +541,15 @@ module tb;
     slot.tag = req.tag;
     slot.family = req.family;
     slot.hash = flow_hash(hash_seed, req);
-    slot.trie.hit = chance(70);
+    slot.trie.hit = urandom_chance(70);
     slot.trie.len = len_t'(slot.family == FamIpv6 ? $urandom_range(127) : $urandom_range(32));
     slot.trie.result = random_result();
-    slot.trie.perr = chance(3);
-    slot.host.hit = chance(25);
+    slot.trie.perr = urandom_chance(3);
+    slot.host.hit = urandom_chance(25);
     slot.host.result = random_result();
-    slot.host.perr = chance(3);
-    slot.acl.hit = chance(50);
-    slot.acl.perr = chance(3);
+    slot.host.perr = urandom_chance(3);
+    slot.acl.hit = urandom_chance(50);
+    slot.acl.perr = urandom_chance(3);
     return slot;
   endfunction
 
@@ -578,9 +569,9 @@ module tb;
 
   function automatic result_t random_result();
     result_t result;
-    result.ecmp  = chance(60);
+    result.ecmp  = urandom_chance(60);
     result.value = 14'($urandom);
-    if (result.ecmp && groups_in_use.size() > 0 && chance(80)) begin
+    if (result.ecmp && groups_in_use.size() > 0 && urandom_chance(80)) begin
       result.value[GroupWidth-1:0] =
           GroupWidth'(groups_in_use[$urandom_range(groups_in_use.size()-1)]);
     end
@@ -599,7 +590,7 @@ module tb;
     retire = slot;
     issued++;
     if (slot.kind == SlotLookup) begin
-      if (!model_lookup(slot, expected, perr_valid, perr_event)) fail("lookup of an unknown word");
+      if (!model_lookup(slot, expected, perr_valid, perr_event)) finish_test("lookup of an unknown word");
       exp_rsp.push_back('{rsp: expected, issue: at});
       if (perr_valid) exp_perr.push_back('{event_word: perr_event, issue: at});
       result = slot.host.hit ? slot.host.result : slot.trie.result;
@@ -641,9 +632,9 @@ module tb;
         return;
       end
     end
-    if (chance(20)) begin
+    if (urandom_chance(20)) begin
       wdata.valid = 1'b1;
-      wdata.mem = chance(50) ? MemResult : mem_id_t'($urandom_range(int'(MemHostBase), NumMem - 1));
+      wdata.mem = urandom_chance(50) ? MemResult : mem_id_t'($urandom_range(int'(MemHostBase), NumMem - 1));
     end
   endtask
 
@@ -654,11 +645,11 @@ module tb;
     bit head_ready;
     head_ready = work.size() > 0 && (work[0].lookup ? room_prev :
         (!work[0].need_push || (work[0].pushed && work[0].pushed_cycle < cycle)));
-    if (head_ready && (work[0].lookup || chance(maint_rate))) begin
+    if (head_ready && (work[0].lookup || urandom_chance(maint_rate))) begin
       work_t item;
       item = work.pop_front();
       issue(item.slot, item.push_data);
-    end else if (random_lookups && room_prev && chance(
+    end else if (random_lookups && room_prev && urandom_chance(
             lookup_rate
         ) && (work.size() == 0 || !work[0].lookup)) begin
       issue(make_lookup(), '0);
@@ -676,14 +667,14 @@ module tb;
     drive_idle();
     case (ready_mode)
       0: rsp_ready = 1'b1;
-      1: rsp_ready = chance(50);
+      1: rsp_ready = urandom_chance(50);
       default: begin
         if (stall_left > 0) begin
           stall_left--;
           rsp_ready = 1'b0;
         end else begin
           rsp_ready = 1'b1;
-          if (chance(2)) stall_left = $urandom_range(10, 120);
+          if (urandom_chance(2)) stall_left = $urandom_range(10, 120);
         end
       end
     endcase
@@ -714,7 +705,6 @@ module tb;
   // monitor, sampling before each edge
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) fail($sformatf("watchdog after %0d cycles", cycle));
   end
 
   always @(posedge clk) begin
@@ -728,19 +718,19 @@ module tb;
 
     // response stream
     if (rsp_valid) begin
-      if (exp_rsp.size() == 0) fail("response with none expected");
+      if (exp_rsp.size() == 0) finish_test("response with none expected");
       if (!head_seen) begin
         int unsigned due;
         head_seen = 1'b1;
         due = exp_rsp[0].issue + Latency;
         if (last_pop_at + 1 > due) due = last_pop_at + 1;
         if (now != due) begin
-          fail($sformatf(
+          finish_test($sformatf(
                "response of tag 0x%04h valid at cycle %0d, expected %0d", rsp.tag, now, due));
         end
       end
       if (rsp !== exp_rsp[0].rsp) begin
-        fail($sformatf(
+        finish_test($sformatf(
              "response tag 0x%04h hit %b hop 0x%04h len %0d acl %b/%0d/%0d perr %b, expected tag 0x%04h hit %b hop 0x%04h len %0d acl %b/%0d/%0d perr %b",
              rsp.tag,
              rsp.route_hit,
@@ -768,20 +758,20 @@ module tb;
       end
     end else if (exp_rsp.size() > 0 && now >= exp_rsp[0].issue + Latency &&
                  now > last_pop_at + 1) begin
-      fail($sformatf("response of tag 0x%04h missing at cycle %0d", exp_rsp[0].rsp.tag, now));
+      finish_test($sformatf("response of tag 0x%04h missing at cycle %0d", exp_rsp[0].rsp.tag, now));
     end
 
     // returns
     if (ret.valid) begin
       if (exp_ret.size() == 0)
-        fail($sformatf(
+        finish_test($sformatf(
              "return of mtag %0d mem %0d addr %0d with none expected", ret.mtag, ret.mem, ret.addr
              ));
-      if (now != exp_ret[0].issue + Latency) fail("return out of time");
+      if (now != exp_ret[0].issue + Latency) finish_test("return out of time");
       if (ret.mtag !== exp_ret[0].ret.mtag || ret.mem !== exp_ret[0].ret.mem ||
           ret.addr !== exp_ret[0].ret.addr || ret.walk !== 1'b0 || ret.pass2 !== 1'b0 ||
           ret.fmt !== FmtNone) begin
-        fail($sformatf(
+        finish_test($sformatf(
              "return mtag %0d mem %0d addr %0d, expected mtag %0d mem %0d addr %0d",
              ret.mtag,
              ret.mem,
@@ -793,7 +783,7 @@ module tb;
       end
       if (exp_ret[0].known && (ret.perr !== exp_ret[0].ret.perr ||
                                ret.data !== exp_ret[0].ret.data)) begin
-        fail($sformatf(
+        finish_test($sformatf(
              "return of mem %0d addr %0d: data 0x%07h perr %b, expected 0x%07h perr %b",
              ret.mem,
              ret.addr,
@@ -806,14 +796,14 @@ module tb;
       void'(exp_ret.pop_front());
       cov_returns++;
     end else if (exp_ret.size() > 0 && now >= exp_ret[0].issue + Latency) begin
-      fail("return missing");
+      finish_test("return missing");
     end
 
     // maintenance retirement
     if (mretire.valid) begin
-      if (exp_mretire.size() == 0) fail("retirement with none expected");
+      if (exp_mretire.size() == 0) finish_test("retirement with none expected");
       if (now != exp_mretire[0].issue + Latency || mretire.mtag !== exp_mretire[0].mtag) begin
-        fail($sformatf(
+        finish_test($sformatf(
              "retirement of mtag %0d at cycle %0d, expected mtag %0d at %0d",
              mretire.mtag,
              now,
@@ -823,14 +813,14 @@ module tb;
       end
       void'(exp_mretire.pop_front());
     end else if (exp_mretire.size() > 0 && now >= exp_mretire[0].issue + Latency) begin
-      fail("retirement missing");
+      finish_test("retirement missing");
     end
 
     // parity events
     if (perr.valid) begin
-      if (exp_perr.size() == 0) fail("parity event with none expected");
+      if (exp_perr.size() == 0) finish_test("parity event with none expected");
       if (now != exp_perr[0].issue + Latency || perr !== exp_perr[0].event_word) begin
-        fail($sformatf(
+        finish_test($sformatf(
              "parity event mem %0d addr %0d, expected mem %0d addr %0d",
              perr.mem,
              perr.addr,
@@ -842,19 +832,19 @@ module tb;
       else cov_member_perr++;
       void'(exp_perr.pop_front());
     end else if (exp_perr.size() > 0 && now >= exp_perr[0].issue + Latency) begin
-      fail("parity event missing");
+      finish_test("parity event missing");
     end
 
     // write-data pops return credits
     for (int memory = 0; memory < 2; memory++) begin
       if (wdata_pop[memory]) begin
         if (exp_pop[memory].size() == 0 || exp_pop[memory][0] != now) begin
-          fail($sformatf("write-data pop of fifo %0d at cycle %0d not expected", memory, now));
+          finish_test($sformatf("write-data pop of fifo %0d at cycle %0d not expected", memory, now));
         end
         void'(exp_pop[memory].pop_front());
         credit[memory]++;
       end else if (exp_pop[memory].size() > 0 && exp_pop[memory][0] <= now) begin
-        fail($sformatf("write-data pop of fifo %0d missing", memory));
+        finish_test($sformatf("write-data pop of fifo %0d missing", memory));
       end
     end
   endtask
@@ -867,7 +857,7 @@ module tb;
            exp_mretire.size() > 0 || exp_pop[0].size() > 0 || exp_pop[1].size() > 0) begin
       @(negedge clk);
       guard++;
-      if (guard > 20000) fail("drain did not finish");
+      if (guard > 20000) finish_test("drain did not finish");
     end
     repeat (2) @(negedge clk);
   endtask
@@ -889,10 +879,10 @@ module tb;
   task automatic finish_reset();
     int unsigned waited;
     @(negedge clk);
-    if (room || rsp_valid) fail("room or response during reset");
+    if (room || rsp_valid) finish_test("room or response during reset");
     rst_n = 1'b1;
     if (rsp_valid || ret.valid || mretire.valid || perr.valid || wdata_pop != 0 || sweep_done) begin
-      fail("outputs active in the first cycle after reset");
+      finish_test("outputs active in the first cycle after reset");
     end
 
     // write data may be pushed from the first cycle after reset
@@ -905,9 +895,9 @@ module tb;
       @(negedge clk);
       drive_idle();
       waited++;
-      if (waited > GroupDepth + 4) fail("sweep did not finish");
+      if (waited > GroupDepth + 4) finish_test("sweep did not finish");
     end
-    if (waited != GroupDepth) fail($sformatf("sweep finished after %0d cycles", waited));
+    if (waited != GroupDepth) finish_test($sformatf("sweep finished after %0d cycles", waited));
   endtask
 
   // directed checks
@@ -995,8 +985,8 @@ module tb;
     for (int n = 0; n < 200; n++) begin
       slot = make_lookup();
       slot.host.hit = 1'b0;
-      slot.trie.hit = !chance(25);
-      slot.trie.result = '{ecmp: 1'b1, value: 14'(chance(30) ? 17 : 40)};
+      slot.trie.hit = !urandom_chance(25);
+      slot.trie.result = '{ecmp: 1'b1, value: 14'(urandom_chance(30) ? 17 : 40)};
       add_lookup(slot);
     end
     drain();
@@ -1011,7 +1001,7 @@ module tb;
     for (int n = 0; n < 40; n++) begin
       slot = make_lookup();
       add_lookup(slot);
-      add_read(chance(50) ? MemGroup : MemMember, $urandom_range(31));
+      add_read(urandom_chance(50) ? MemGroup : MemMember, $urandom_range(31));
     end
     drain();
   endtask
@@ -1032,7 +1022,7 @@ module tb;
       end
     end
     if (accepted != OutputDepth)
-      fail($sformatf("%0d lookups accepted with no response taken", accepted));
+      finish_test($sformatf("%0d lookups accepted with no response taken", accepted));
     for (int n = 0; n < 8; n++) add_read(MemGroup, $urandom_range(GroupDepth - 1));
     while (work.size() > 0) begin
       @(negedge clk);
@@ -1047,7 +1037,7 @@ module tb;
       @(negedge clk);
       drive_idle();
     end
-    if (exp_mretire.size() != 0) fail("maintenance held back by a full output fifo");
+    if (exp_mretire.size() != 0) finish_test("maintenance held back by a full output fifo");
     traffic_on = 1'b1;
     drain();
   endtask
@@ -1062,7 +1052,7 @@ module tb;
     late = hit_reset ? $urandom_range(slots / 4, slots) : slots + 1;
     while (issued < target) begin
       @(negedge clk);
-      if (chance(1)) begin
+      if (urandom_chance(1)) begin
         lookup_rate = $urandom_range(30, 100);
         maint_rate  = $urandom_range(10, 100);
         ready_mode  = $urandom_range(2);
@@ -1086,13 +1076,10 @@ module tb;
     drain();
   endtask
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  pnj_unit_clock #(.WatchdogCycles(WatchdogCycles)) u_clock (.clk_o(clk));
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = run_seed();
     void'($urandom(seed));
     cycle = 0;
     issued = 0;
@@ -1135,10 +1122,9 @@ module tb;
     $display("room low %0d, resets %0d", cov_room_low, cov_resets);
     if (cov_ecmp_hit < 100 || cov_group_perr == 0 || cov_member_perr == 0 ||
         cov_host_over_trie == 0 || cov_room_low == 0 || cov_resets < 3) begin
-      fail("a case was never exercised");
+      finish_test("a case was never exercised");
     end
-    $display("TEST PASSED");
-    $finish;
+    finish_test("");
   end
 
   /* verilator lint_on UNUSEDSIGNAL */
