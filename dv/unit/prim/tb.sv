@@ -1,4 +1,5 @@
 module tb;
+  import pnj_unit_pkg::*;
 
   localparam int unsigned Cycles = 20000;
   localparam int unsigned WatchdogCycles = 2 * Cycles;
@@ -6,7 +7,6 @@ module tb;
   logic        clk;
   logic        rst_n;
   int unsigned seed;
-  int unsigned cycle;
   int unsigned errors       [13];
   int unsigned activity     [13];
   int unsigned flips        [ 5];
@@ -144,23 +144,11 @@ module tb;
       .resets_o(activity[10])
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $finish;
-    end
-  end
+  pnj_unit_clock #(.WatchdogCycles(WatchdogCycles)) u_clock (.clk_o(clk));
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = run_seed();
     void'($urandom(seed));
-    cycle = 0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #2 rst_n = 1'b1;
@@ -185,9 +173,7 @@ module tb;
         "seed %0d: fifo transfers %0d %0d %0d, ram reads %0d %0d %0d %0d %0d, rf reads %0d %0d %0d",
         seed, activity[0], activity[1], activity[2], activity[3], activity[4], activity[5],
         activity[11], activity[12], activity[6], activity[7], activity[8]);
-    if (total_errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", total_errors);
-    $finish;
+    finish_test((total_errors == 0) ? "" : $sformatf("%0d errors", total_errors));
   end
 
 endmodule
