@@ -1,5 +1,6 @@
 module tb;
   import pnj_pkg::*;
+  import pnj_unit_pkg::*;
 
   localparam int unsigned NumPerr = 16;
   localparam int unsigned WatchdogCycles = 200000;
@@ -148,15 +149,9 @@ module tb;
     return (value > CounterMax) ? CounterMax : value;
   endfunction
 
-  function automatic bit chance(input int unsigned percent);
-    return ($urandom_range(99) < percent);
-  endfunction
-
   task automatic fail(input string reason);
     errors++;
-    $display("TEST FAILED: %s", reason);
-    $error("%s", reason);
-    $finish;
+    finish_test(reason);
   endtask
 
   // register map read as the reference sees it
@@ -362,12 +357,12 @@ module tb;
   // event sources; directed checks drive them while events_on is low
   always @(negedge clk) begin
     if (events_on) begin
-      lookup_accept <= chance(density);
-      stall <= chance(density / 2);
-      recirc <= chance(density / 4);
+      lookup_accept <= urandom_chance(density);
+      stall <= urandom_chance(density / 2);
+      recirc <= urandom_chance(density / 4);
       for (int k = 0; k < NumPerr; k++) begin
-        perr[k].valid <= chance(perr_density);
-        perr[k].mem <= chance(
+        perr[k].valid <= urandom_chance(perr_density);
+        perr[k].mem <= urandom_chance(
             60
         ) ? mem_id_t'($urandom_range(
             2
@@ -376,15 +371,15 @@ module tb;
         ));
         perr[k].addr <= ptr_t'($urandom);
       end
-      cpl_valid <= chance(density / 4);
+      cpl_valid <= urandom_chance(density / 4);
       cpl_status <= status_e'($urandom_range(NumStatus - 1));
-      lost_valid <= chance(density / 8);
-      lost_words <= chance(20) ? 16'hFFFF : 16'($urandom_range(40));
-      slots_valid <= chance(density / 4);
-      slots <= chance(10) ? 16'($urandom) : 16'($urandom_range(140));
-      if (chance(3)) sweep_done <= !sweep_done;
-      if (chance(3)) engine_busy <= !engine_busy;
-      if (chance(5)) occupancy[$urandom_range(NumAlloc-1)] <= $urandom;
+      lost_valid <= urandom_chance(density / 8);
+      lost_words <= urandom_chance(20) ? 16'hFFFF : 16'($urandom_range(40));
+      slots_valid <= urandom_chance(density / 4);
+      slots <= urandom_chance(10) ? 16'($urandom) : 16'($urandom_range(140));
+      if (urandom_chance(3)) sweep_done <= !sweep_done;
+      if (urandom_chance(3)) engine_busy <= !engine_busy;
+      if (urandom_chance(5)) occupancy[$urandom_range(NumAlloc-1)] <= $urandom;
     end
   end
 
@@ -697,15 +692,15 @@ module tb;
       else if (pick < 45) word = WordErrMem + $urandom_range(1);
       else if (pick < 60) word = WordCmdCount + $urandom_range(NumStatus - 1);
       else if (pick < 80)
-        word = WordParityCount + (chance(50) ? $urandom_range(2) : $urandom_range(NumMem - 1));
+        word = WordParityCount + (urandom_chance(50) ? $urandom_range(2) : $urandom_range(NumMem - 1));
       else if (pick < 90) word = WordOccupancy + $urandom_range(NumAlloc - 1);
       else word = $urandom_range(NumWords - 1);
-      if (chance(10)) begin
+      if (urandom_chance(10)) begin
         density = $urandom_range(100);
-        perr_density = chance(50) ? $urandom_range(3) : $urandom_range(40);
+        perr_density = urandom_chance(50) ? $urandom_range(3) : $urandom_range(40);
       end
-      if (chance(30)) begin
-        apb_write(12'(word * 4), chance(50) ? $urandom : 32'(1 << $urandom_range(NumIrq - 1)));
+      if (urandom_chance(30)) begin
+        apb_write(12'(word * 4), urandom_chance(50) ? $urandom : 32'(1 << $urandom_range(NumIrq - 1)));
       end else begin
         apb_read(12'(word * 4));
       end
@@ -713,18 +708,12 @@ module tb;
     end
   endtask
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  pnj_unit_clock #(.WatchdogCycles(WatchdogCycles)) u_clock (.clk_o(clk));
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) fail($sformatf("watchdog after %0d cycles", cycle));
-  end
+  always @(posedge clk) cycle <= cycle + 1;
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = run_seed();
     void'($urandom(seed));
     cycle = 0;
     checked_reads = 0;
@@ -764,14 +753,14 @@ module tb;
         random_traffic(RandomAccesses);
         begin
           repeat ($urandom_range(200, 1000)) @(negedge clk);
-          repeat (chance(50) ? $urandom_range(1, 4) : $urandom_range(6, 9)) #1;
+          repeat (urandom_chance(50) ? $urandom_range(1, 4) : $urandom_range(6, 9)) #1;
         end
       join_any
       disable fork;
       apb_idle();
       rst_n = 1'b0;
       @(negedge clk);
-      apb_begin(1'b0, chance(50) ? 12'(WordId * 4) : 12'(WordLookups * 4), '0);
+      apb_begin(1'b0, urandom_chance(50) ? 12'(WordId * 4) : 12'(WordLookups * 4), '0);
       @(negedge clk);
       rst_n = 1'b1;
       penable = 1'b1;
@@ -798,8 +787,7 @@ module tb;
         seen_saturated == 0 || seen_write_clear_with_event == 0) begin
       fail("a coincidence was never exercised");
     end
-    $display("TEST PASSED");
-    $finish;
+    finish_test("");
   end
 
 endmodule
