@@ -2,6 +2,7 @@
 /* verilator lint_off SYNCASYNCNET */
 module tb;
   import pnj_pkg::*;
+  import pnj_unit_pkg::*;
 
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned HostLimit = 24;
@@ -56,30 +57,11 @@ module tb;
       .credit_o      (credit)
   );
 
-  initial begin
-    clk   = 1'b0;
-    rst_n = 1'b0;
-  end
+  initial rst_n = 1'b0;
 
-  always #5 clk = ~clk;
+  pnj_unit_clock #(.WatchdogCycles(WatchdogCycles)) u_clock (.clk_o(clk));
 
-  // random numbers, the same stream in every simulator
-  longint unsigned rng_state;
-
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[47:16];
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return (rand32() % 100) < percent;
-  endfunction
-
-  function automatic int unsigned pick(int unsigned low, int unsigned high);
-    return low + rand32() % (high - low + 1);
-  endfunction
+  random_stream rng = new();
 
   // reference model, one record per sequence number
   reorder_out_t expected[ReorderDepth];
@@ -155,27 +137,27 @@ module tb;
   endfunction
 
   function automatic int unsigned entry_delay(int unsigned early, int unsigned late);
-    if (chance(early)) begin
-      return chance(50) ? 2 : pick(3, 8);
-    end else if (chance(late)) begin
-      return pick(40, 120);
+    if (rng.chance(early)) begin
+      return rng.chance(50) ? 2 : rng.pick(3, 8);
+    end else if (rng.chance(late)) begin
+      return rng.pick(40, 120);
     end
-    return pick(20, 36);
+    return rng.pick(20, 36);
   endfunction
 
   // inputs for the next cycle and the retirement they must cause
   function automatic void drive(phase_t phase, bit admit_allowed);
     quiet_inputs();
 
-    if (admit_allowed && model_credits != 0 && chance(phase.admit_percent)) begin
-      admit.kind = chance(85) ? SlotLookup : SlotMaint;
+    if (admit_allowed && model_credits != 0 && rng.chance(phase.admit_percent)) begin
+      admit.kind = rng.chance(85) ? SlotLookup : SlotMaint;
       admit.seq = model_tail;
-      admit.req.tag = tag_t'(rand32());
-      admit.req.family = family_e'(rand32() % 2);
-      admit.req.dst_addr = {rand32(), rand32(), rand32(), rand32()};
-      admit.hash = hash_t'(rand32());
+      admit.req.tag = tag_t'(rng.rand32());
+      admit.req.family = family_e'(rng.rand32() % 2);
+      admit.req.dst_addr = {rng.rand32(), rng.rand32(), rng.rand32(), rng.rand32()};
+      admit.hash = hash_t'(rng.rand32());
       if (admit.kind == SlotMaint) begin
-        admit.op = maint_op_t'({rand32(), rand32(), rand32()});
+        admit.op = maint_op_t'({rng.rand32(), rng.rand32(), rng.rand32()});
       end
       expected[model_tail] = '0;
       expected[model_tail].kind = admit.kind;
@@ -183,9 +165,9 @@ module tb;
       expected[model_tail].family = admit.req.family;
       expected[model_tail].hash = admit.hash;
       expected[model_tail].op = admit.op;
-      expected[model_tail].trie = trie_result_t'(rand32());
-      expected[model_tail].host = host_result_t'(rand32());
-      expected[model_tail].acl = acl_result_t'(rand32());
+      expected[model_tail].trie = trie_result_t'(rng.rand32());
+      expected[model_tail].host = host_result_t'(rng.rand32());
+      expected[model_tail].acl = acl_result_t'(rng.rand32());
       admit_time[model_tail] = cycle;
       book_entry(model_tail, cycle + entry_delay(phase.early_percent, phase.late_percent));
       model_tail++;
@@ -203,7 +185,7 @@ module tb;
     end
 
     if (host_next != model_tail && admit_time[host_next] < cycle
-        && (cycle - admit_time[host_next] >= HostLimit || chance(
+        && (cycle - admit_time[host_next] >= HostLimit || rng.chance(
             phase.side_percent
         ))) begin
       host_valid = 1'b1;
@@ -212,7 +194,7 @@ module tb;
       host_next++;
     end
     if (acl_next != model_tail && admit_time[acl_next] < cycle
-        && (cycle - admit_time[acl_next] >= HostLimit || chance(
+        && (cycle - admit_time[acl_next] >= HostLimit || rng.chance(
             phase.side_percent
         ))) begin
       acl_valid = 1'b1;
@@ -223,10 +205,10 @@ module tb;
 
     unique case (phase.room)
       RoomAlways: nh_room = 1'b1;
-      RoomRandom: nh_room = chance(60);
+      RoomRandom: nh_room = rng.chance(60);
       default: begin
         if (room_burst == 0) begin
-          room_burst = pick(1, 40);
+          room_burst = rng.pick(1, 40);
           room_mode  = (room_mode == RoomAlways) ? RoomRandom : RoomAlways;
         end
         room_burst--;
@@ -281,14 +263,14 @@ module tb;
 
   task automatic run_phase(phase_t phase);
     int unsigned reset_at;
-    reset_at = phase.reset_inside ? pick(phase.cycles / 4, phase.cycles / 2) : NoTime;
+    reset_at = phase.reset_inside ? rng.pick(phase.cycles / 4, phase.cycles / 2) : NoTime;
     for (int unsigned i = 0; i < phase.cycles; i++) begin
       drive(phase, 1'b1);
       @(negedge clk);
       cycle++;
       check();
       if (i == reset_at) begin
-        reset_dut(pick(1, 4));
+        reset_dut(rng.pick(1, 4));
       end
     end
   endtask
@@ -315,21 +297,11 @@ module tb;
     end
   endtask
 
-  // watchdog
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $error("watchdog: no end after %0d cycles", WatchdogCycles);
-    $display("TEST FAILED: watchdog");
-    $finish;
-  end
-
   initial begin
     int unsigned seed;
     phase_t phases[$];
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
+    seed = run_seed();
+    rng.state = mixed_seed(seed);
     $display("reorder test, seed %0d", seed);
     cycle = 0;
     errors = 0;
@@ -369,12 +341,7 @@ module tb;
     if (max_outstanding != ReorderDepth) begin
       fail("the buffer never filled");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d mismatches", errors);
-    end
-    $finish;
+    finish_test((errors == 0) ? "" : $sformatf("%0d mismatches", errors));
   end
 
 endmodule
