@@ -4,6 +4,7 @@
 /* verilator lint_off SYNCASYNCNET */
 module tb;
   import pnj_pkg::*;
+  import pnj_unit_pkg::*;
 
   localparam int unsigned InputDepth = 16;
   localparam int unsigned MaintDepth = 2;
@@ -156,34 +157,11 @@ module tb;
       .crc_o (check_crc)
   );
 
-  initial begin
-    clk   = 1'b0;
-    rst_n = 1'b0;
-  end
+  initial rst_n = 1'b0;
 
-  always #5 clk = ~clk;
+  pnj_unit_clock #(.WatchdogCycles(WatchdogCycles)) u_clock (.clk_o(clk));
 
-  // random numbers, the same stream in every simulator
-  longint unsigned rng_state;
-
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[47:16];
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return (rand32() % 100) < percent;
-  endfunction
-
-  function automatic int unsigned pick(int unsigned low, int unsigned high);
-    return low + rand32() % (high - low + 1);
-  endfunction
-
-  function automatic addr_t rand_addr();
-    return {rand32(), rand32(), rand32(), rand32()};
-  endfunction
+  random_stream rng = new();
 
   // bit-serial reference of the ecmp hash
   function automatic hash_t crc_step(hash_t crc, logic [7:0] data);
@@ -345,7 +323,7 @@ module tb;
           && burst_position % EnvelopeWindow < EnvelopeBurst;
       burst_position = (burst_position + 1) % (phase.burst_requests * 25 / 14);
     end else begin
-      choice = chance(phase.recirc_percent);
+      choice = rng.chance(phase.recirc_percent);
     end
     if (phase.capped && recent >= EnvelopeBurst) begin
       choice = 1'b0;
@@ -361,35 +339,35 @@ module tb;
     request_t request;
     request.req = '0;
     request.recirc = plan_recirc();
-    request.req.tag = tag_t'(rand32());
-    request.req.vrf = vrf_t'(rand32());
-    request.req.family = (request.recirc || chance(50)) ? FamIpv6 : FamIpv4;
-    request.req.dst_addr = rand_addr();
-    request.req.src_addr = rand_addr();
-    if (request.req.family == FamIpv4 && chance(50)) begin
+    request.req.tag = tag_t'(rng.rand32());
+    request.req.vrf = vrf_t'(rng.rand32());
+    request.req.family = (request.recirc || rng.chance(50)) ? FamIpv6 : FamIpv4;
+    request.req.dst_addr = rng.rand128();
+    request.req.src_addr = rng.rand128();
+    if (request.req.family == FamIpv4 && rng.chance(50)) begin
       request.req.dst_addr[127:32] = '0;
       request.req.src_addr[127:32] = '0;
     end
-    request.req.protocol = 8'(rand32());
-    request.req.src_port = 16'(rand32());
-    request.req.dst_port = 16'(rand32());
-    request.req.dscp = 6'(rand32());
+    request.req.protocol = 8'(rng.rand32());
+    request.req.src_port = 16'(rng.rand32());
+    request.req.dst_port = 16'(rng.rand32());
+    request.req.dscp = 6'(rng.rand32());
     request.accepted = NoTime;
     return request;
   endfunction
 
   function automatic maint_t new_maint();
     maint_t maint;
-    maint.op = maint_op_t'({rand32(), rand32(), rand32()});
-    maint.key.vrf = vrf_t'(rand32());
-    maint.key.family = family_e'(rand32() % 2);
-    maint.key.addr = rand_addr();
+    maint.op = maint_op_t'({rng.rand32(), rng.rand32(), rng.rand32()});
+    maint.key.vrf = vrf_t'(rng.rand32());
+    maint.key.family = family_e'(rng.rand32() % 2);
+    maint.key.addr = rng.rand128();
     maint.recirc = 1'b0;
-    if (chance(15)) begin
+    if (rng.chance(15)) begin
       maint.op.walk  = 1'b1;
       maint.op.rd_en = 1'b0;
       maint.op.wr_en = 1'b0;
-      maint.recirc   = phase.walk_recirc && chance(50);
+      maint.recirc   = phase.walk_recirc && rng.chance(50);
       if (maint.recirc) begin
         maint.key.family = FamIpv6;
       end
@@ -403,7 +381,7 @@ module tb;
   // bucket, so every window of w cycles holds at most rate * w + bucket requests
   function automatic bit arrival();
     if (phase.arrival == ArriveBernoulli) begin
-      return (rand32() % 1000) < phase.load_permille;
+      return (rng.rand32() % 1000) < phase.load_permille;
     end
     bucket_milli += phase.load_permille;
     if (bucket_milli > 1000 * phase.bucket) begin
@@ -411,7 +389,7 @@ module tb;
     end
     if (spell_left == 0) begin
       greedy = !greedy;
-      spell_left = greedy ? pick(20, 400) : pick(1, 60);
+      spell_left = greedy ? rng.pick(20, 400) : rng.pick(1, 60);
     end
     spell_left--;
     if (greedy && bucket_milli >= 1000) begin
@@ -429,15 +407,15 @@ module tb;
     end
     record = issued[slot.seq];
     if (slot.pass2) begin
-      slot.next.fmt = chance(50) ? FmtWide : FmtCompact;
+      slot.next.fmt = rng.chance(50) ? FmtWide : FmtCompact;
     end else if (record.recirc) begin
-      slot.next.fmt = chance(50) ? FmtWide : FmtCompact;
+      slot.next.fmt = rng.chance(50) ? FmtWide : FmtCompact;
     end else if (slot.key.family == FamIpv6 && (slot.kind == SlotLookup || slot.op.walk)) begin
       slot.next.fmt = FmtNone;
     end else begin
-      slot.next.fmt = node_fmt_e'(rand32() % 3);
+      slot.next.fmt = node_fmt_e'(rng.rand32() % 3);
     end
-    slot.next.ptr = ptr_t'(rand32());
+    slot.next.ptr = ptr_t'(rng.rand32());
     return slot;
   endfunction
 
@@ -599,10 +577,10 @@ module tb;
   function automatic bit room();
     unique case (phase.room)
       RoomAlways: return 1'b1;
-      RoomRandom: return chance(70);
+      RoomRandom: return rng.chance(70);
       default: begin
         if (blocked_left == 0) begin
-          blocked_left = pick(100, 400);
+          blocked_left = rng.pick(100, 400);
         end
         blocked_left--;
         return blocked_left > 150;
@@ -667,14 +645,14 @@ module tb;
       offered++;
     end
     if (!pending_maint_valid && (phase.maint == MaintAlways
-        || (phase.maint == MaintRandom && chance(
+        || (phase.maint == MaintRandom && rng.chance(
             phase.maint_percent
         )))) begin
       pending_maint = new_maint();
       pending_maint_valid = 1'b1;
     end
     req_valid = pending_req_valid;
-    req = pending_req_valid ? pending_req.req : lookup_req_t'(rand32());
+    req = pending_req_valid ? pending_req.req : lookup_req_t'(rng.rand32());
     maint_valid = pending_maint_valid;
     maint_op = pending_maint.op;
     maint_key = pending_maint.key;
@@ -730,7 +708,7 @@ module tb;
     credit = 1'b0;
     s0_slot = idle_slot();
     s10_slot = idle_slot();
-    repeat (pick(
+    repeat (rng.pick(
         1, 3
     )) begin
       #1;
@@ -739,7 +717,7 @@ module tb;
       cycle++;
     end
     clear_models();
-    sweep_delay = pick(0, 2) == 0 ? 0 : pick(1, 40);
+    sweep_delay = rng.pick(0, 2) == 0 ? 0 : rng.pick(1, 40);
     sweep_done = sweep_delay == 0;
     rst_n = 1'b1;
   endtask
@@ -748,8 +726,8 @@ module tb;
     phase = next;
     clear_measurements();
     bucket_milli = 1000 * phase.bucket;
-    reset_at = phase.reset_inside ? pick(phase.cycles / 4, 3 * phase.cycles / 4) : NoTime;
-    hash_seed = hash_t'(rand32());
+    reset_at = phase.reset_inside ? rng.pick(phase.cycles / 4, 3 * phase.cycles / 4) : NoTime;
+    hash_seed = hash_t'(rng.rand32());
     for (int unsigned i = 0; i < phase.cycles; i++) begin
       if (!sweep_done && sweep_delay != 0) begin
         sweep_delay--;
@@ -797,14 +775,6 @@ module tb;
     end
   endtask
 
-  // watchdog
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $error("watchdog: no end after %0d cycles", WatchdogCycles);
-    $display("TEST FAILED: watchdog");
-    $finish;
-  end
-
   function automatic phase_t make_phase(string name, int unsigned cycles, arrival_e arrive,
                                         int unsigned load_permille, recirc_e recirc_mode,
                                         int unsigned recirc_percent, bit capped, maint_mode_e maint,
@@ -838,9 +808,9 @@ module tb;
     logic [7:0] text[9];
     hash_t reference;
 
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = run_seed();
 
-    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
+    rng.state = mixed_seed(seed);
     $display("scheduler and recirculation test, seed %0d", seed);
     cycle = 0;
     errors = 0;
@@ -1036,12 +1006,7 @@ module tb;
       drain();
     end
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d mismatches", errors);
-    end
-    $finish;
+    finish_test((errors == 0) ? "" : $sformatf("%0d mismatches", errors));
   end
 
 endmodule
