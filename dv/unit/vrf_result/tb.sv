@@ -4,6 +4,7 @@
 /* verilator lint_off SYNCASYNCNET */
 module tb;
   import pnj_pkg::*;
+  import pnj_unit_pkg::*;
 
   localparam bit Reduced = 1'b1;
   localparam int unsigned VrfStored = VrfWordWidth + 1;
@@ -109,42 +110,23 @@ module tb;
       .perr_o       (result_perr)
   );
 
-  initial begin
-    clk   = 1'b0;
-    rst_n = 1'b0;
-  end
+  initial rst_n = 1'b0;
 
-  always #5 clk = ~clk;
+  pnj_unit_clock #(.WatchdogCycles(WatchdogCycles)) u_clock (.clk_o(clk));
 
-  // random numbers, the same stream in every simulator
-  longint unsigned rng_state;
-
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[47:16];
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return (rand32() % 100) < percent;
-  endfunction
-
-  function automatic int unsigned pick(int unsigned low, int unsigned high);
-    return low + rand32() % (high - low + 1);
-  endfunction
+  random_stream rng = new();
 
   // backdoor into the arrays: random contents and flipped bits
   function automatic void scribble_vrf();
     for (int i = 0; i < VrfDepth; i++) begin
-      u_vrf.u_ram.gen_flops.mem_q[i] = VrfStored'({rand32(), rand32()});
+      u_vrf.u_ram.gen_flops.mem_q[i] = VrfStored'({rng.rand32(), rng.rand32()});
     end
   endfunction
 
   function automatic void scribble_result();
     for (int i = 0; i < BankDepth; i++) begin
-      u_result.gen_bank[0].u_ram.gen_flops.mem_q[i] = ResultStored'(rand32());
-      u_result.gen_bank[1].u_ram.gen_flops.mem_q[i] = ResultStored'(rand32());
+      u_result.gen_bank[0].u_ram.gen_flops.mem_q[i] = ResultStored'(rng.rand32());
+      u_result.gen_bank[1].u_ram.gen_flops.mem_q[i] = ResultStored'(rng.rand32());
     end
   endfunction
 
@@ -229,17 +211,17 @@ module tb;
 
   function automatic key_t rand_key();
     key_t key;
-    key.vrf = vrf_t'(rand32());
-    key.family = family_e'(rand32() % 2);
-    key.addr = {rand32(), rand32(), rand32(), rand32()};
+    key.vrf = vrf_t'(rng.rand32());
+    key.family = family_e'(rng.rand32() % 2);
+    key.addr = {rng.rand32(), rng.rand32(), rng.rand32(), rng.rand32()};
     return key;
   endfunction
 
   function automatic maint_op_t other_op();
-    maint_op_t op = maint_op_t'({rand32(), rand32(), rand32()});
+    maint_op_t op = maint_op_t'({rng.rand32(), rng.rand32(), rng.rand32()});
     op.walk   = 1'b0;
-    op.rd_mem = MemRoot + mem_id_t'(rand32() % 20);
-    op.wr_mem = MemRoot + mem_id_t'(rand32() % 20);
+    op.rd_mem = MemRoot + mem_id_t'(rng.rand32() % 20);
+    op.wr_mem = MemRoot + mem_id_t'(rng.rand32() % 20);
     return op;
   endfunction
 
@@ -254,8 +236,8 @@ module tb;
   // Random entries name only copy words that exist when they are pushed, and so also when they
   // are popped.
   function automatic int unsigned random_source();
-    if (chance(50) || copies_seen == 0) return 0;
-    return pick(1, (copies_seen == 1) ? 2 : NumSources - 1);
+    if (rng.chance(50) || copies_seen == 0) return 0;
+    return rng.pick(1, (copies_seen == 1) ? 2 : NumSources - 1);
   endfunction
 
   // Write data bus: one push per cycle for any memory, at most four waiting per memory and
@@ -264,25 +246,25 @@ module tb;
   function automatic void drive_wdata(int unsigned vrf_percent, int unsigned result_percent,
                                       int unsigned vrf_held, int unsigned result_held);
     wdata = '0;
-    wdata.data = {32{rand32()}};
+    wdata.data = {32{rng.rand32()}};
     if (result_held < ResultWdataDepth && result_plan.size() != 0) begin
       wdata.valid = 1'b1;
       wdata.mem = MemResult;
       wdata.data[EntryWidth-1:0] = result_plan.pop_front();
       result_fifo.push_back(wdata.data[EntryWidth-1:0]);
-    end else if (vrf_held < WdataDepth && chance(vrf_percent)) begin
+    end else if (vrf_held < WdataDepth && rng.chance(vrf_percent)) begin
       wdata.valid = 1'b1;
       wdata.mem   = MemVrf;
       vrf_fifo.push_back(wdata.data[VrfWordWidth-1:0]);
-    end else if (result_held < ResultWdataDepth && chance(result_percent)) begin
+    end else if (result_held < ResultWdataDepth && rng.chance(result_percent)) begin
       wdata.valid = 1'b1;
       wdata.mem = MemResult;
       wdata.data[EntryWidth-1:0] =
           make_entry(random_source(), random_source(), wdata.data[ResultWordWidth:0]);
       result_fifo.push_back(wdata.data[EntryWidth-1:0]);
-    end else if (chance(30)) begin
+    end else if (rng.chance(30)) begin
       wdata.valid = 1'b1;
-      wdata.mem   = MemRoot + mem_id_t'(rand32() % 20);
+      wdata.mem   = MemRoot + mem_id_t'(rng.rand32() % 20);
     end
     if (result_fifo.size() == ResultWdataDepth) result_fifo_full++;
   endfunction
@@ -293,18 +275,18 @@ module tb;
     vrf_expect_t want;
     vrf_entry_t stored;
     int unsigned index;
-    int unsigned choice = rand32() % 100;
+    int unsigned choice = rng.rand32() % 100;
     want.busy = 1'b0;
     want.ret  = '0;
     want.perr = '0;
     slot.kind = SlotIdle;
     if (active && choice < 85) begin
-      slot.seq   = seq_t'(rand32());
+      slot.seq   = seq_t'(rng.rand32());
       slot.pass2 = 1'b0;
       slot.key   = rand_key();
-      slot.next  = node_ref_t'(rand32());
-      slot.best  = best_t'({rand32(), rand32()});
-      slot.perr  = chance(10);
+      slot.next  = node_ref_t'(rng.rand32());
+      slot.best  = best_t'({rng.rand32(), rng.rand32()});
+      slot.perr  = rng.chance(10);
       if (choice < 45) begin
         slot.kind = SlotLookup;
       end else begin
@@ -317,12 +299,12 @@ module tb;
         end else if (choice < 70) begin
           slot.op.rd_en   = 1'b1;
           slot.op.rd_mem  = MemVrf;
-          slot.op.rd_addr = ptr_t'(rand32() % VrfDepth);
+          slot.op.rd_addr = ptr_t'(rng.rand32() % VrfDepth);
         end else if (choice < 80 && fifo_ready != 0) begin
-          slot.op.rd_en   = chance(50);
+          slot.op.rd_en   = rng.chance(50);
           slot.op.wr_en   = 1'b1;
           slot.op.wr_mem  = MemVrf;
-          slot.op.wr_addr = ptr_t'(rand32() % VrfDepth);
+          slot.op.wr_addr = ptr_t'(rng.rand32() % VrfDepth);
           slot.op.wr_src  = WsrcFifo;
         end
       end
@@ -418,7 +400,7 @@ module tb;
   endfunction
 
   function automatic int unsigned known_word();
-    return known_words[rand32()%known_words.size()];
+    return known_words[rng.rand32()%known_words.size()];
   endfunction
 
   function automatic void learn(int unsigned word);
@@ -432,7 +414,7 @@ module tb;
     result_expect_t want;
     copy_word_t source;
     int unsigned word;
-    int unsigned choice = rand32() % 100;
+    int unsigned choice = rng.rand32() % 100;
     bit read_bank;
 
     slot = '0;
@@ -440,21 +422,21 @@ module tb;
     if (forced.kind != SlotIdle) begin
       slot = forced;
     end else if (active && choice < 85) begin
-      slot.seq = seq_t'(rand32());
-      slot.pass2 = chance(50);
+      slot.seq = seq_t'(rng.rand32());
+      slot.pass2 = rng.chance(50);
       slot.key = rand_key();
-      slot.next = node_ref_t'(rand32());
-      slot.perr = chance(10);
-      slot.best.len = len_t'(rand32());
+      slot.next = node_ref_t'(rng.rand32());
+      slot.perr = rng.chance(10);
+      slot.best.len = len_t'(rng.rand32());
       if (choice < 50) begin
         slot.kind = SlotLookup;
         if (choice < 35 && known_words.size() != 0) begin
           slot.best.valid = 1'b1;
-          slot.best.value = rptr_t'(2 * known_word() + rand32() % 2);
+          slot.best.value = rptr_t'(2 * known_word() + rng.rand32() % 2);
         end else if (choice < 45) begin
           slot.best.valid = 1'b1;
           slot.best.is_inline = 1'b1;
-          slot.best.value = rptr_t'(rand32() % (1 << ResultWidth));
+          slot.best.value = rptr_t'(rng.rand32() % (1 << ResultWidth));
         end
       end else begin
         slot.kind = SlotMaint;
@@ -463,24 +445,24 @@ module tb;
           slot.op.walk = 1'b1;
           slot.op.rd_en = 1'b0;
           slot.op.wr_en = 1'b0;
-          slot.best.valid = chance(80);
-          slot.best.value = rptr_t'(2 * known_word() + rand32() % 2);
+          slot.best.valid = rng.chance(80);
+          slot.best.value = rptr_t'(2 * known_word() + rng.rand32() % 2);
         end else begin
           if (choice < 72 && known_words.size() != 0) begin
             slot.op.rd_en   = 1'b1;
-            slot.op.rd_copy = chance(50);
+            slot.op.rd_copy = rng.chance(50);
             slot.op.rd_mem  = MemResult;
             slot.op.rd_addr = ptr_t'(known_word());
           end
-          if (chance(60)) begin
+          if (rng.chance(60)) begin
             slot.op.wr_en   = 1'b1;
             slot.op.wr_mem  = MemResult;
-            slot.op.wr_addr = ptr_t'(rand32() % ResultDepth);
+            slot.op.wr_addr = ptr_t'(rng.rand32() % ResultDepth);
             if (slot.op.rd_en && slot.op.rd_mem == MemResult
                 && slot.op.wr_addr[0] == slot.op.rd_addr[0]) begin
               slot.op.wr_addr[0] = !slot.op.wr_addr[0];
             end
-            slot.op.wr_src = wsrc_e'(rand32() % 3);
+            slot.op.wr_src = wsrc_e'(rng.rand32() % 3);
             if (slot.op.wr_src == WsrcCopyPrev && copies_seen < 2) slot.op.wr_src = WsrcFifo;
             if (slot.op.wr_src == WsrcCopyLast && copies_seen < 1) slot.op.wr_src = WsrcFifo;
             if (slot.op.wr_src == WsrcFifo && fifo_ready == 0) slot.op.wr_en = 1'b0;
@@ -646,14 +628,14 @@ module tb;
     int unsigned word;
     int unsigned position;
     for (int unsigned i = 0; i < count; i++) begin
-      index = rand32() % VrfDepth;
-      position = rand32() % VrfStored;
+      index = rng.rand32() % VrfDepth;
+      position = rng.rand32() % VrfStored;
       flip_vrf(index, position);
       if (position < VrfWordWidth) vrf_model[index][position] = !vrf_model[index][position];
       vrf_bad[index] = !vrf_bad[index];
       if (known_words.size() != 0) begin
         word = known_word();
-        position = rand32() % ResultStored;
+        position = rng.rand32() % ResultStored;
         flip_result(word, position);
         if (position <= FreeBit) result_model[word][position] = !result_model[word][position];
         result_bad[word] = !result_bad[word];
@@ -668,7 +650,7 @@ module tb;
     result_slot = idle_slot();
     wdata = '0;
     if (scribble) scribble_vrf();
-    repeat (pick(
+    repeat (rng.pick(
         1, 3
     )) begin
       @(negedge clk);
@@ -753,20 +735,20 @@ module tb;
     slot_t slot;
     int unsigned source;
     int unsigned target;
-    source = 2 * pick(0, ResultDepth / 2 - 70);
+    source = 2 * rng.pick(0, ResultDepth / 2 - 70);
     do begin
-      target = 2 * pick(0, ResultDepth / 2 - 70);
+      target = 2 * rng.pick(0, ResultDepth / 2 - 70);
     end while (target + 140 > source && source + 140 > target);
     for (int unsigned i = 0; i < length; i++) begin
-      store_result(source + i, result_word_t'(rand32()), chance(5));
+      store_result(source + i, result_word_t'(rng.rand32()), rng.chance(5));
     end
     while (result_fifo.size() == 0) step(1'b0, 1'b0, 100, idle_slot());
 
     for (int unsigned k = 0; k <= length + 1; k++) begin
       slot = '0;
       slot.kind = SlotMaint;
-      slot.seq = seq_t'(rand32());
-      slot.op.mtag = mtag_t'(rand32());
+      slot.seq = seq_t'(rng.rand32());
+      slot.op.mtag = mtag_t'(rng.rand32());
       if (k < length) begin
         slot.op.rd_en   = 1'b1;
         slot.op.rd_copy = 1'b1;
@@ -798,7 +780,7 @@ module tb;
       slot.seq = seq_t'(i);
       slot.best.valid = 1'b1;
       slot.best.len = len_t'(i);
-      slot.best.value = rptr_t'(2 * (target + i) + rand32() % 2);
+      slot.best.value = rptr_t'(2 * (target + i) + rng.rand32() % 2);
       step(1'b1, 1'b0, 0, slot);
     end
   endtask
@@ -909,11 +891,11 @@ module tb;
     while (result_fifo.size() != 0) begin
       slot = '0;
       slot.kind = SlotMaint;
-      slot.seq = seq_t'(rand32());
-      slot.op.mtag = mtag_t'(rand32());
+      slot.seq = seq_t'(rng.rand32());
+      slot.op.mtag = mtag_t'(rng.rand32());
       slot.op.wr_en = 1'b1;
       slot.op.wr_mem = MemResult;
-      slot.op.wr_addr = ptr_t'(rand32() % ResultDepth);
+      slot.op.wr_addr = ptr_t'(rng.rand32() % ResultDepth);
       slot.op.wr_src = WsrcFifo;
       step(1'b1, 1'b0, 0, slot);
     end
@@ -937,21 +919,21 @@ module tb;
     slot_t slot;
 
     drain_result_fifo();
-    source = pick(0, ResultDepth - MaxWords - 1);
+    source = rng.pick(0, ResultDepth - MaxWords - 1);
     do begin
-      target = pick(0, ResultDepth - MaxWords - 1);
+      target = rng.pick(0, ResultDepth - MaxWords - 1);
     end while (target % 2 != source % 2 ||
                (target < source + MaxWords && source < target + MaxWords));
 
     for (int unsigned w = 0; w < old_words; w++) begin
-      data = result_word_t'(rand32());
-      bad  = chance(4);
+      data = result_word_t'(rng.rand32());
+      bad  = rng.chance(4);
       store_result(source + w, data, bad);
       old_free[w] = data[FreeBit];
       results.push_back('{value: half(data, 1'b0), bad: bad});
       if (2 * w + 1 < length) results.push_back('{value: half(data, 1'b1), bad: bad});
     end
-    inserted = result_t'(rand32());
+    inserted = result_t'(rng.rand32());
     if (remove) results.delete(rank);
     else results.insert(rank, '{value: inserted, bad: 1'b0});
 
@@ -967,8 +949,8 @@ module tb;
     foreach (copy_steps[i]) begin
       slot = '0;
       slot.kind = SlotMaint;
-      slot.seq = seq_t'(rand32());
-      slot.op.mtag = mtag_t'(rand32());
+      slot.seq = seq_t'(rng.rand32());
+      slot.op.mtag = mtag_t'(rng.rand32());
       if (copy_steps[i].read) begin
         slot.op.rd_en   = 1'b1;
         slot.op.rd_copy = 1'b1;
@@ -1017,9 +999,9 @@ module tb;
     for (int unsigned k = 0; k < new_words; k++) begin
       slot = '0;
       slot.kind = SlotMaint;
-      slot.seq = seq_t'(rand32());
-      slot.pass2 = chance(50);
-      slot.op.mtag = mtag_t'(rand32());
+      slot.seq = seq_t'(rng.rand32());
+      slot.pass2 = rng.chance(50);
+      slot.op.mtag = mtag_t'(rng.rand32());
       slot.op.rd_en = 1'b1;
       slot.op.rd_mem = MemResult;
       slot.op.rd_addr = ptr_t'(target + k);
@@ -1028,7 +1010,7 @@ module tb;
     for (int unsigned j = 0; j < new_length; j++) begin
       slot = '0;
       slot.kind = SlotLookup;
-      slot.seq = seq_t'(rand32());
+      slot.seq = seq_t'(rng.rand32());
       slot.best.valid = 1'b1;
       slot.best.len = len_t'(j);
       slot.best.value = rptr_t'(2 * target + j);
@@ -1036,21 +1018,13 @@ module tb;
     end
   endtask
 
-  // watchdog
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $error("watchdog: no end after %0d cycles", WatchdogCycles);
-    $display("TEST FAILED: watchdog");
-    $finish;
-  end
-
   initial begin
     int unsigned seed;
     int unsigned length;
     int unsigned sources_missing;
     slot_t none;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'd2654435761;
+    seed = run_seed();
+    rng.state = mixed_seed(seed);
     $display("vrf table and result stage test, seed %0d", seed);
     cycle = 0;
     errors = 0;
@@ -1095,8 +1069,8 @@ module tb;
 
     stage = "copies";
     for (int unsigned i = 0; i < 40; i++) begin
-      length = pick(1, 64);
-      array_copy(length, pick(0, length));
+      length = rng.pick(1, 64);
+      array_copy(length, rng.pick(0, length));
     end
 
     stage = "result inserts";
@@ -1120,12 +1094,12 @@ module tb;
       step(1'b1, 1'b1, 40, none);
     end
     for (int unsigned i = 0; i < 20; i++) begin
-      length = pick(1, 64);
-      array_copy(length, pick(0, length));
+      length = rng.pick(1, 64);
+      array_copy(length, rng.pick(0, length));
     end
     for (int unsigned i = 0; i < 40; i++) begin
-      length = pick(2, MaxBlock - 1);
-      result_shift(length, pick(0, length - 1), chance(50));
+      length = rng.pick(2, MaxBlock - 1);
+      result_shift(length, rng.pick(0, length - 1), rng.chance(50));
     end
     repeat (4) idle_step();
 
@@ -1146,12 +1120,7 @@ module tb;
       fail("a half source, a forwarded half or a poisoned half never seen");
     end
     if (result_fifo_full == 0) fail("result fifo never full");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d mismatches", errors);
-    end
-    $finish;
+    finish_test((errors == 0) ? "" : $sformatf("%0d mismatches", errors));
   end
 
 endmodule
