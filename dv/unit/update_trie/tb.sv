@@ -1,5 +1,6 @@
 module tb;
   import pnj_pkg::*;
+  import pnj_unit_pkg::*;
 
   localparam int unsigned WatchdogCycles = 3000000;
   localparam int unsigned CmdTimeout = 20000;
@@ -75,12 +76,9 @@ module tb;
       .alloc_busy_i     (alloc_busy)
   );
 
-  initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
-  end
+  initial rst_n = 1'b0;
 
-  always #5 clk = ~clk;
+  pnj_unit_clock #(.WatchdogCycles(WatchdogCycles)) u_clock (.clk_o(clk));
 
   int unsigned errors = 0;
   bit verbose = 0;
@@ -97,27 +95,7 @@ module tb;
     end
   endfunction
 
-  // random numbers, the same stream in every simulator
-  longint unsigned rng_state;
-
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[47:16];
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return (rand32() % 100) < percent;
-  endfunction
-
-  function automatic int unsigned pick(int unsigned low, int unsigned high);
-    return low + rand32() % (high - low + 1);
-  endfunction
-
-  function automatic logic [127:0] rand128();
-    return {rand32(), rand32(), rand32(), rand32()};
-  endfunction
+  random_stream rng = new();
 
   // ---------------------------------------------------------------------------------------------
   // geometry, written from the interface contract
@@ -260,22 +238,22 @@ module tb;
       vrf_bad[i] = 0;
     end
     for (int unsigned i = 0; i < RootWords; i++) begin
-      root_mem[i] = {rand128(), rand128(), rand128(), rand128(), rand128(), rand128(), rand128(),
-                     rand128()}[RootWordWidth-1:0];
+      root_mem[i] = {rng.rand128(), rng.rand128(), rng.rand128(), rng.rand128(), rng.rand128(), rng.rand128(), rng.rand128(),
+                     rng.rand128()}[RootWordWidth-1:0];
       root_bad[i] = 0;
     end
     for (int unsigned s = 0; s < NumStage; s++) begin
       for (int unsigned i = 0; i < WideWords; i++) begin
-        wide_m[s][i] = {rand128(), rand128()}[WideWordWidth-1:0];
+        wide_m[s][i] = {rng.rand128(), rng.rand128()}[WideWordWidth-1:0];
         wide_bad[s][i] = 0;
       end
       for (int unsigned i = 0; i < CompactWords; i++) begin
-        compact_m[s][i] = rand128()[CompactWordWidth-1:0];
+        compact_m[s][i] = rng.rand128()[CompactWordWidth-1:0];
         compact_bad[s][i] = 0;
       end
     end
     for (int unsigned i = 0; i < ResultWords; i++) begin
-      result_mem[i] = rand128()[ResultWordWidth-1:0];
+      result_mem[i] = rng.rand128()[ResultWordWidth-1:0];
       result_bad[i] = 0;
     end
   endfunction
@@ -303,11 +281,11 @@ module tb;
   int unsigned pass2_latency;
 
   function automatic void draw_latencies();
-    latency[0] = pick(3, 5);
-    latency[1] = latency[0] + pick(2, 4);
+    latency[0] = rng.pick(3, 5);
+    latency[1] = latency[0] + rng.pick(2, 4);
     for (int unsigned p = 2; p < PortResult; p++) latency[p] = latency[p-1] + 2;
-    latency[PortResult] = pick(14, 40);
-    pass2_latency = latency[PortResult-1] + pick(2, 6);
+    latency[PortResult] = rng.pick(14, 40);
+    pass2_latency = latency[PortResult-1] + rng.pick(2, 6);
   endfunction
 
   function automatic int unsigned latency_of(int unsigned port, bit pass2);
@@ -321,7 +299,7 @@ module tb;
   longint unsigned commit_admit;
 
   function automatic void admit_slot();
-    slot_admit = cycle + (chance(50) ? 0 : pick(1, 16));
+    slot_admit = cycle + (rng.chance(50) ? 0 : rng.pick(1, 16));
     if (slot_admit <= last_admit) slot_admit = last_admit + 1;
     last_admit = slot_admit;
   endfunction
@@ -373,7 +351,7 @@ module tb;
     push_return(0, mtag, MemVrf, index, 1, 0, FmtNone, bad, data);
     entry = vrf_entry_t'(data[VrfWordWidth-1:0]);
     // a result-stage word that the walk reads on its way out; the updater does not use it
-    if (chance(50)) begin
+    if (rng.chance(50)) begin
       pending_ret_t extra;
       extra.due = slot_admit + 2 * pass2_latency + 8;
       extra.ret = '0;
@@ -381,7 +359,7 @@ module tb;
       extra.ret.mtag = mtag;
       extra.ret.mem = MemResult;
       extra.ret.walk = 1'b1;
-      extra.ret.data = 1024'(rand32());
+      extra.ret.data = 1024'(rng.rand32());
       ret_queue[PortResult].push_back(extra);
     end
     if (!entry.root_valid) return;
@@ -663,7 +641,7 @@ module tb;
       if (alloc_valid && alloc_ready) begin
         if (rsp_pending) fail("second allocation before the first response");
         rsp_next = do_alloc(alloc_req);
-        rsp_due = cycle + pick(1, 3);
+        rsp_due = cycle + rng.pick(1, 3);
         rsp_pending = 1;
       end
       if (cmd_abort) begin
@@ -697,10 +675,10 @@ module tb;
       alloc_rsp = rsp_next;
       rsp_pending = 0;
     end
-    req_ready = chance(75);
-    alloc_ready = chance(alloc_percent);
-    free_ready = chance(70);
-    alloc_busy = chance(10);
+    req_ready = rng.chance(75);
+    alloc_ready = rng.chance(alloc_percent);
+    free_ready = rng.chance(70);
+    alloc_busy = rng.chance(10);
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -1153,17 +1131,17 @@ module tb;
       logic [127:0] bits;
       match_t expect_match;
       match_t got;
-      if ((routes.size() != 0) && chance(80)) begin
-        route_t r = routes[pick(0, routes.size() - 1)];
-        int unsigned flip = (r.len == 0) ? 0 : pick(0, r.len - 1);
+      if ((routes.size() != 0) && rng.chance(80)) begin
+        route_t r = routes[rng.pick(0, routes.size() - 1)];
+        int unsigned flip = (r.len == 0) ? 0 : rng.pick(0, r.len - 1);
         vrf = r.vrf;
         family = r.family;
-        bits = r.bits | (rand128() >> r.len);
-        if (chance(30)) bits[127-flip] = ~bits[127-flip];
+        bits = r.bits | (rng.rand128() >> r.len);
+        if (rng.chance(30)) bits[127-flip] = ~bits[127-flip];
       end else begin
-        vrf = vrf_t'(pick(0, 3));
-        family = family_e'(pick(0, 1));
-        bits = rand128();
+        vrf = vrf_t'(rng.pick(0, 3));
+        family = family_e'(rng.pick(0, 1));
+        bits = rng.rand128();
       end
       if (family == FamIpv4) bits[95:0] = '0;
       expect_match = reference_lookup(vrf, family, bits);
@@ -1319,14 +1297,14 @@ module tb;
   function automatic bit resolve(inout item_t item);
     case (item.kind)
       ItemRandom: begin
-        vrf_t vrf = vrf_t'(pick(1, 2));
-        family_e family = item.ipv6 ? family_e'(pick(0, 1)) : FamIpv4;
+        vrf_t vrf = vrf_t'(rng.pick(1, 2));
+        family_e family = item.ipv6 ? family_e'(rng.pick(0, 1)) : FamIpv4;
         int unsigned len = random_len(family);
-        if (chance(item.param) || (routes.size() == 0)) begin
+        if (rng.chance(item.param) || (routes.size() == 0)) begin
           item = route_item(OpRouteAdd, vrf, family, len, random_bits(vrf, family, len),
-                            result_t'(rand32()), 1);
-        end else if (chance(92)) begin
-          route_t r = routes[pick(0, routes.size() - 1)];
+                            result_t'(rng.rand32()), 1);
+        end else if (rng.chance(92)) begin
+          route_t r = routes[rng.pick(0, routes.size() - 1)];
           item = route_item(OpRouteDelete, r.vrf, r.family, r.len, r.bits, '0, 1);
         end else begin
           item = route_item(OpRouteDelete, vrf, family, len, random_bits(vrf, family, len), '0, 1);
@@ -1341,7 +1319,7 @@ module tb;
         end
         special(ItemDeleteAll);
         items.insert(0, items.pop_back());
-        r = routes[pick(0, routes.size() - 1)];
+        r = routes[rng.pick(0, routes.size() - 1)];
         item = route_item(OpRouteDelete, r.vrf, r.family, r.len, r.bits, '0, routes.size() < 40);
         return 1;
       end
@@ -1534,11 +1512,11 @@ module tb;
           if (!poison_for(item)) fail("parity test set-up did not give a wide node");
         end
         ItemReset: begin
-          vrf_t vrf = vrf_t'(pick(1, 2));
+          vrf_t vrf = vrf_t'(rng.pick(1, 2));
           int unsigned len = random_len(FamIpv4);
           item = route_item(OpRouteAdd, vrf, FamIpv4, len, random_bits(vrf, FamIpv4, len), 15'h1, 1);
           item.kind = ItemReset;
-          reset_after = pick(1, 300);
+          reset_after = rng.pick(1, 300);
         end
         default: ;
       endcase
@@ -1554,30 +1532,30 @@ module tb;
 
   function automatic int unsigned random_len(family_e family);
     if (family == FamIpv4) begin
-      case (pick(0, 9))
-        0: return pick(1, 7);
-        1, 2: return pick(8, 16);
-        3, 4, 5: return pick(17, 26);
-        6, 7: return pick(26, 31);
+      case (rng.pick(0, 9))
+        0: return rng.pick(1, 7);
+        1, 2: return rng.pick(8, 16);
+        3, 4, 5: return rng.pick(17, 26);
+        6, 7: return rng.pick(26, 31);
         default: return 32;
       endcase
     end
-    case (pick(0, 9))
-      0: return pick(1, 20);
-      1, 2: return pick(20, 60);
-      3, 4: return pick(61, 70);
-      5, 6: return pick(70, 110);
-      default: return pick(110, 127);
+    case (rng.pick(0, 9))
+      0: return rng.pick(1, 20);
+      1, 2: return rng.pick(20, 60);
+      3, 4: return rng.pick(61, 70);
+      5, 6: return rng.pick(70, 110);
+      default: return rng.pick(110, 127);
     endcase
   endfunction
 
   // prefixes near a few bases, so that nodes are shared and shapes change often
   function automatic logic [127:0] random_bits(vrf_t vrf, family_e family, int unsigned len);
     logic [127:0] bits = bases[vrf][family];
-    int unsigned spread = pick(1, 10);
-    if (chance(10)) bits = rand128();
-    if (len > spread) bits ^= (rand128() >> (len - spread)) & ~({128{1'b1}} >> len);
-    else bits ^= rand128();
+    int unsigned spread = rng.pick(1, 10);
+    if (rng.chance(10)) bits = rng.rand128();
+    if (len > spread) bits ^= (rng.rand128() >> (len - spread)) & ~({128{1'b1}} >> len);
+    else bits ^= rng.rand128();
     return top_bits(bits, len);
   endfunction
 
@@ -1693,31 +1671,23 @@ module tb;
 
   function automatic void reset_in_traffic(int unsigned count);
     for (int unsigned i = 0; i < count; i++) begin
-      random_ops(pick(5, 20), 70, 1);
+      random_ops(rng.pick(5, 20), 70, 1);
       special(ItemReset);
       random_ops(3, 100, 0);
     end
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // watchdog
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $error("watchdog: no end after %0d cycles", WatchdogCycles);
-    $display("TEST FAILED: watchdog");
-    $finish;
-  end
-
   initial begin
     int unsigned seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = run_seed();
     verbose = $test$plusargs("verbose");
-    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
-    void'(rand32());
+    rng.state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
+    void'(rng.rand32());
     draw_latencies();
     for (int unsigned v = 0; v < 4; v++) begin
-      bases[v][0] = rand128() & ~({128{1'b1}} >> 32);
-      bases[v][1] = rand128();
+      bases[v][0] = rng.rand128() & ~({128{1'b1}} >> 32);
+      bases[v][1] = rng.rand128();
     end
     route_valid = 1'b0;
     route = '0;
@@ -1763,13 +1733,7 @@ module tb;
              total_cycles / longint'(commands_run));
     foreach (status_counts[s]) $display("  status %s: %0d", s.name(), status_counts[s]);
     foreach (shape_counts[k]) $display("  nodes checked as %s: %0d", k, shape_counts[k]);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $error("%0d errors", errors);
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test((errors == 0) ? "" : $sformatf("%0d errors", errors));
   end
 
 endmodule
