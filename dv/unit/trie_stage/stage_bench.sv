@@ -2,6 +2,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module stage_bench
   import pnj_pkg::*;
+  import pnj_unit_pkg::*;
 #(
     parameter int unsigned Stage     = 1,
     parameter bit          AllCopies = 1'b0
@@ -25,7 +26,6 @@ module stage_bench
   localparam int unsigned WideStored = WideWordWidth + 1;
   localparam int unsigned CompactStored = CompactWordWidth + 1;
   typedef logic [WideStored-1:0] word_t;
-  typedef logic [(($bits(slot_t) + 31) / 32)*32-1:0] slot_bits_t;
 
   // a stored word as the model sees it; compact words sit in the low bits
   typedef struct {
@@ -192,46 +192,11 @@ module stage_bench
     return 8 + 6 * (depth - 1);
   endfunction
 
-  function automatic int unsigned floor_log2(input int unsigned value);
-    /* verilator no_inline_task */
-    int unsigned result;
-    result = 0;
-    for (int unsigned k = 0; k < 32; k++) begin
-      if (value >= (32'd1 << k)) result = k;
-    end
-    return result;
-  endfunction
-
   function automatic word_t random_word();
     /* verilator no_inline_task */
     logic [8*32-1:0] bits;
     for (int i = 0; i < 8; i++) bits[i*32+:32] = $urandom();
     return word_t'(bits);
-  endfunction
-
-  // random bits at one of several densities
-  function automatic logic [63:0] random_map(input int unsigned density);
-    /* verilator no_inline_task */
-    logic [63:0] bits;
-    for (int half = 0; half < 2; half++) begin
-      logic [31:0] a;
-      logic [31:0] b;
-      logic [31:0] c;
-      logic [31:0] d;
-      a = $urandom();
-      b = $urandom();
-      c = $urandom();
-      d = $urandom();
-      case (density)
-        0: bits[half*32+:32] = '0;
-        1: bits[half*32+:32] = a & b & c & d;
-        2: bits[half*32+:32] = a & b;
-        3: bits[half*32+:32] = a;
-        4: bits[half*32+:32] = a | b;
-        default: bits[half*32+:32] = '1;
-      endcase
-    end
-    return bits;
   endfunction
 
   function automatic word_t random_wide_node();
@@ -283,35 +248,6 @@ module stage_bench
       bits[CompactWordWidth-1-:2] = 2'd3;
     end
     return word_t'(bits);
-  endfunction
-
-  function automatic slot_t random_slot();
-    /* verilator no_inline_task */
-    slot_bits_t bits;
-    for (int i = 0; i < $bits(slot_bits_t); i += 32) bits[i+:32] = $urandom();
-    return slot_t'(bits[$bits(slot_t)-1:0]);
-  endfunction
-
-  function automatic slot_t random_maint_slot();
-    /* verilator no_inline_task */
-    slot_t slot;
-    slot = random_slot();
-    slot.kind = SlotMaint;
-    slot.op.walk = 1'b0;
-    slot.op.rd_en = 1'b0;
-    slot.op.rd_copy = 1'b0;
-    slot.op.wr_en = 1'b0;
-    return slot;
-  endfunction
-
-  function automatic key_t random_key(input bit ipv4);
-    /* verilator no_inline_task */
-    key_t key;
-    key.vrf = vrf_t'($urandom());
-    key.family = ipv4 ? FamIpv4 : FamIpv6;
-    for (int i = 0; i < AddrWidth; i += 32) key.addr[i+:32] = $urandom();
-    if (ipv4) key.addr[AddrWidth-1:32] = '0;
-    return key;
   endfunction
 
   // window that leads the lookup towards something the node holds
@@ -838,7 +774,7 @@ module stage_bench
     foreach (cov[i]) cov[i] = 0;
     wdata   = '0;
     slot_in = '0;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = run_seed();
     void'($urandom(seed * 97 + Stage));
     forever begin
       slot_t slot;
