@@ -1,5 +1,6 @@
 module tb;
   import pnj_pkg::*;
+  import pnj_unit_pkg::*;
 
   localparam int unsigned RandomCommands = 4000;
   localparam int unsigned WatchdogCycles = 5000;
@@ -51,10 +52,6 @@ module tb;
     endfunction
     static logic [15:0] next_id;
 
-    static function bit chance(input int unsigned value);
-      return $urandom_range(0, 99) < value;
-    endfunction
-
     // random fields
     static function logic [63:0] random64();
       return {$urandom, $urandom};
@@ -91,7 +88,7 @@ module tb;
       logic [14:0] result;
       c = new(name, meant);
       if (opcode == 8'h02 || opcode == 8'h04) result = '0;
-      else if (chance(30)) result = {1'b1, 4'd0, 10'($urandom)};
+      else if (urandom_chance(30)) result = {1'b1, 4'd0, 10'($urandom)};
       else result = {1'b0, 14'($urandom)};
       prefix = cut_prefix(random128(), ipv6, length);
       c.beats.push_back(header(opcode, {ipv6, 12'($urandom), 8'(length), 4'd0, result}));
@@ -511,10 +508,6 @@ module tb;
       .busy_o            (busy)
   );
 
-  function automatic bit percent(input int unsigned value);
-    return $urandom_range(0, 99) < value;
-  endfunction
-
   function automatic void fail(input string message);
     if (errors == 0) first_error = $sformatf("cycle %0d: %s", cycle, message);
     if (errors < MaxErrorsShown) $display("cycle %0d: %s", cycle, message);
@@ -796,7 +789,7 @@ module tb;
       c = command::route(
           "random route",
           ReasonNone,
-          percent(
+          urandom_chance(
               50
           ) ? 8'h01 : 8'h02,
           1'($urandom),
@@ -804,7 +797,7 @@ module tb;
               0, 128)
       );
       3: begin
-        c = command::route("random host", ReasonNone, percent(50) ? 8'h03 : 8'h04, 1'($urandom), 0);
+        c = command::route("random host", ReasonNone, urandom_chance(50) ? 8'h03 : 8'h04, 1'($urandom), 0);
         c.beats[0][26:19] = c.beats[0][39] ? 8'd128 : 8'd32;
         foreach (c.beats[i])
         if (i > 0) c.beats[i] = c.beats[0][39] ? command::random64() : {32'd0, $urandom};
@@ -819,7 +812,7 @@ module tb;
       c = command::route("random route ipv4", ReasonNone, 8'h01, 1'b0, $urandom_range(0, 33));
     endcase
     c.intent_known = 1'b0;
-    if (percent(50)) begin
+    if (urandom_chance(50)) begin
       repeat ($urandom_range(
           1, 3
       )) begin
@@ -833,7 +826,7 @@ module tb;
           repeat ($urandom_range(
               1, 12
           ))
-          c.beats.push_back(percent(50) ? 64'd0 : command::random64());
+          c.beats.push_back(urandom_chance(50) ? 64'd0 : command::random64());
           2: begin
             logic [5:0] position;
             position = 6'($urandom);
@@ -1032,7 +1025,7 @@ module tb;
   task automatic drive();
     if (cmd_tvalid && !beat_taken) begin
       // a beat on offer stays until taken
-    end else if (current != null && !percent(gap_percent)) begin
+    end else if (current != null && !urandom_chance(gap_percent)) begin
       cmd_tvalid <= 1'b1;
       cmd_tdata  <= current.beats[next_beat];
       cmd_tlast  <= (next_beat == current.beats.size() - 1);
@@ -1041,20 +1034,20 @@ module tb;
       cmd_tdata  <= command::random64();
       cmd_tlast  <= 1'($urandom);
     end
-    cpl_tready   <= percent(cpl_ready_percent);
-    route_ready  <= percent(route_ready_percent);
+    cpl_tready   <= urandom_chance(cpl_ready_percent);
+    route_ready  <= urandom_chance(route_ready_percent);
     route_status <= status_e'($urandom_range(0, 7));
     route_detail <= 8'($urandom);
-    host_ready   <= percent(route_ready_percent);
+    host_ready   <= urandom_chance(route_ready_percent);
     host_status  <= status_e'($urandom_range(0, 7));
     host_detail  <= 8'($urandom);
-    acl_ready    <= percent(route_ready_percent);
+    acl_ready    <= urandom_chance(route_ready_percent);
     acl_status   <= status_e'($urandom_range(0, 7));
     acl_detail   <= 8'($urandom);
-    ecmp_ready   <= percent(route_ready_percent);
+    ecmp_ready   <= urandom_chance(route_ready_percent);
     ecmp_status  <= status_e'($urandom_range(0, 7));
     ecmp_detail  <= 8'($urandom);
-    answer_now = percent(25);
+    answer_now = urandom_chance(25);
   endtask
 
   // stub state moves only after the edge, so route_done holds through the cycle
@@ -1103,16 +1096,13 @@ module tb;
     stub_finish = 1'b0;
     cpl_seen = 1'b0;
     reset_hold = $urandom_range(1, 4);
-    sweep_countdown = percent(50) ? 0 : $urandom_range(1, 30);
+    sweep_countdown = urandom_chance(50) ? 0 : $urandom_range(1, 30);
   endtask
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  pnj_unit_clock u_clock (.clk_o(clk));
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = run_seed();
     void'($urandom(seed));
     cycle = 0;
     idle_cycles = 0;
@@ -1206,9 +1196,9 @@ module tb;
         generated++;
       end
       if (phase == 2 && $urandom_range(0, 199) == 0) begin
-        gap_percent = percent(30) ? 0 : $urandom_range(5, 80);
-        cpl_ready_percent = percent(30) ? 100 : $urandom_range(5, 95);
-        route_ready_percent = percent(30) ? 100 : $urandom_range(5, 95);
+        gap_percent = urandom_chance(30) ? 0 : $urandom_range(5, 80);
+        cpl_ready_percent = urandom_chance(30) ? 100 : $urandom_range(5, 95);
+        route_ready_percent = urandom_chance(30) ? 100 : $urandom_range(5, 95);
         max_answer_delay = $urandom_range(1, 40);
       end
 
@@ -1221,7 +1211,7 @@ module tb;
           sweep_done <= (sweep_countdown == 0);
           reset_countdown = $urandom_range(300, 3000);
           if (pending.size() != 0) current = pending.pop_front();
-          if (current != null && percent(70)) begin
+          if (current != null && urandom_chance(70)) begin
             cmd_tvalid <= 1'b1;
             cmd_tdata  <= current.beats[0];
             cmd_tlast  <= (current.beats.size() == 1);
@@ -1275,12 +1265,7 @@ module tb;
     if (resets_in_command == 0 || resets_in_execute == 0 || first_cycle_headers < 2) begin
       fail("resets not covered");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors, the first at %s", errors, first_error);
-    end
-    $finish;
+    finish_test((errors == 0) ? "" : $sformatf("%0d errors, the first at %s", errors, first_error));
   end
 
 endmodule
