@@ -2,6 +2,7 @@
 /* verilator lint_off SYNCASYNCNET */
 module tb;
   import pnj_pkg::*;
+  import pnj_unit_pkg::*;
 
   localparam int unsigned Requester = ReqEcmp;
   localparam int unsigned MemberWords = alloc_depth(AllocMember, 1'b1);
@@ -116,14 +117,7 @@ module tb;
       .alloc_busy_i     (alloc_busy)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  function automatic bit percent(input int unsigned value);
-    return $urandom_range(0, 99) < value;
-  endfunction
+  pnj_unit_clock u_clock (.clk_o(clk));
 
   // test state
   int unsigned seed;
@@ -278,14 +272,14 @@ module tb;
     cmd.count = pick_count();
     for (int k = 0; k < MaxMembers; k++) cmd.members[k] = (k < cmd.count) ? hop_t'($urandom) : '0;
     cmd.old_group = model[cmd.group];
-    if (percent(parity_percent)) group_bad[cmd.group] = 1'b1;
+    if (urandom_chance(parity_percent)) group_bad[cmd.group] = 1'b1;
     ecmp_cmd = '0;
     ecmp_cmd.group = GroupWidth'(cmd.group);
     ecmp_cmd.count = MemberCountWidth'(cmd.count);
     for (int k = 0; k < cmd.count; k++) ecmp_cmd.members[k] = cmd.members[k];
     cmd_open = 1'b1;
     cmd_offered = 1'b0;
-    gap = percent(50) ? 0 : $urandom_range(1, 30);
+    gap = urandom_chance(50) ? 0 : $urandom_range(1, 30);
   endfunction
 
   // the slot of the memory model that leaves the pipeline this cycle
@@ -325,12 +319,12 @@ module tb;
   task automatic drive();
     ret = '0;
     while (inflight.size() != 0 && inflight[0].due <= cycle) execute(inflight.pop_front());
-    if (!ret[RetNexthop].valid && percent(4)) begin
+    if (!ret[RetNexthop].valid && urandom_chance(4)) begin
       // returns of other requesters on the same port are not the updater's
       ret[RetNexthop].valid = 1'b1;
-      ret[RetNexthop].mtag = {RequesterWidth'(percent(50) ? ReqAlloc : ReqTrie),
+      ret[RetNexthop].mtag = {RequesterWidth'(urandom_chance(50) ? ReqAlloc : ReqTrie),
                               8'($urandom)};
-      ret[RetNexthop].mem = percent(50) ? MemMember : MemGroup;
+      ret[RetNexthop].mem = urandom_chance(50) ? MemMember : MemGroup;
       ret[RetNexthop].perr = 1'($urandom);
       ret[RetNexthop].data = RetDataWidth'({$urandom, $urandom});
       noise_returns++;
@@ -344,13 +338,13 @@ module tb;
       alloc_rsp.addr = alloc_due_ok ? ptr_t'(alloc_due_base) : '0;
     end
     if (alloc_due >= 0) alloc_due--;
-    alloc_ready = (alloc_due < 0) && percent(70);
-    free_ready = percent(60);
+    alloc_ready = (alloc_due < 0) && urandom_chance(70);
+    free_ready = urandom_chance(60);
     if (busy_left > 0) busy_left--;
-    alloc_busy = (busy_left > 0) || percent(5);
+    alloc_busy = (busy_left > 0) || urandom_chance(5);
 
     issued_mtag = {RequesterWidth'(Requester), tag_count};
-    req_ready = percent(ready_percent);
+    req_ready = urandom_chance(ready_percent);
     if (req_valid && req_op.wr_en && req_op.wr_src == WsrcFifo) begin
       if (req_op.wr_mem == MemGroup && credits_group == 0) req_ready = 1'b0;
       if (req_op.wr_mem == MemMember && credits_member == 0) begin
@@ -477,7 +471,7 @@ module tb;
                        alloc_req.mem, cmd.count));
       end
       cmd.alloc_asked = 1'b1;
-      base = percent(alloc_fail_percent) ? -1 : first_fit(int'(alloc_req.size));
+      base = urandom_chance(alloc_fail_percent) ? -1 : first_fit(int'(alloc_req.size));
       alloc_due_ok = (base >= 0);
       alloc_due_base = base;
       if (base >= 0) mark(base, int'(alloc_req.size), 1'b1);
@@ -557,7 +551,7 @@ module tb;
   endtask
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = run_seed();
     void'($urandom(seed));
     cycle = 0;
     idle_cycles = 0;
@@ -635,9 +629,9 @@ module tb;
       // traffic knobs, changed now and then
       if ($urandom_range(0, 499) == 0) begin
         latency = $urandom_range(4, 45);
-        ready_percent = percent(30) ? 100 : $urandom_range(10, 95);
-        alloc_fail_percent = percent(70) ? 3 : $urandom_range(0, 30);
-        parity_percent = percent(70) ? 5 : $urandom_range(0, 30);
+        ready_percent = urandom_chance(30) ? 100 : $urandom_range(10, 95);
+        alloc_fail_percent = urandom_chance(70) ? 3 : $urandom_range(0, 30);
+        parity_percent = urandom_chance(70) ? 5 : $urandom_range(0, 30);
       end
     end
 
@@ -659,12 +653,7 @@ module tb;
         rewrites == 0 || empties_of_valid == 0 || credit_stalls == 0 || busy_waits == 0) begin
       fail("a case was not covered");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors, the first at %s", errors, first_error);
-    end
-    $finish;
+    finish_test((errors == 0) ? "" : $sformatf("%0d errors, the first at %s", errors, first_error));
   end
 
 endmodule
