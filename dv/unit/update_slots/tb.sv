@@ -2,6 +2,7 @@ module tb #(
     parameter int unsigned NumReq = 2
 );
   import pnj_pkg::*;
+  import pnj_unit_pkg::*;
 
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned ResultFifoDepth = 16;
@@ -137,10 +138,6 @@ module tb #(
     return FifoDepth;
   endfunction
 
-  function automatic bit percent(input int unsigned value);
-    return $urandom_range(0, 99) < value;
-  endfunction
-
   function automatic logic [WdataWidth-1:0] random_data();
     logic [WdataWidth-1:0] data;
     for (int unsigned word = 0; word < WdataWidth / 32; word++) data[32*word+:32] = $urandom;
@@ -148,22 +145,22 @@ module tb #(
   endfunction
 
   function automatic mem_id_t pick_mem();
-    if (percent(70)) return hot[$urandom_range(0, NumHot-1)];
+    if (urandom_chance(70)) return hot[$urandom_range(0, NumHot-1)];
     return mem_id_t'($urandom_range(0, NumMem - 1));
   endfunction
 
   function automatic request_t random_request();
     request_t request;
     request.op.mtag = mtag_t'($urandom);
-    request.op.walk = percent(5);
-    request.op.rd_en = percent(50);
-    request.op.rd_copy = percent(30);
+    request.op.walk = urandom_chance(5);
+    request.op.rd_en = urandom_chance(50);
+    request.op.rd_copy = urandom_chance(30);
     request.op.rd_mem = pick_mem();
     request.op.rd_addr = ptr_t'($urandom);
-    request.op.wr_en = percent(write_percent);
+    request.op.wr_en = urandom_chance(write_percent);
     request.op.wr_mem = pick_mem();
     request.op.wr_addr = ptr_t'($urandom);
-    request.op.wr_src = percent(fifo_percent) ? WsrcFifo : wsrc_e'($urandom_range(1, 3));
+    request.op.wr_src = urandom_chance(fifo_percent) ? WsrcFifo : wsrc_e'($urandom_range(1, 3));
     request.key.vrf = vrf_t'($urandom);
     request.key.family = family_e'($urandom_range(0, 1));
     request.key.addr = {$urandom, $urandom, $urandom, $urandom};
@@ -384,7 +381,7 @@ module tb #(
       if (!req_valid[r] || taken[r]) begin
         request_t request;
         request = random_request();
-        valid_next[r] = percent(offer_percent[r]);
+        valid_next[r] = urandom_chance(offer_percent[r]);
         op_next[r] = request.op;
         key_next[r] = request.key;
         data_next[r] = request.data;
@@ -392,7 +389,7 @@ module tb #(
       taken[r] = 1'b0;
     end
     for (int i = 0; i < 2; i++) begin
-      rider_valid[i] <= percent(rider_percent);
+      rider_valid[i] <= urandom_chance(rider_percent);
       rider_mem[i] <= (i == 0) ? pick_mem() : mem_id_t'($urandom_range(0, NumMem - 1));
       rider_addr[i] <= ptr_t'($urandom);
     end
@@ -400,16 +397,16 @@ module tb #(
     req_op <= op_next;
     req_key <= key_next;
     req_wdata <= data_next;
-    maint_ready <= percent(ready_percent);
+    maint_ready <= urandom_chance(ready_percent);
 
     // memories pop in order after a random delay; one memory now and then stops popping
     if (frozen_cycles != 0) frozen_cycles--;
-    else if (percent(1)) begin
-      frozen_mem = percent(50) ? 32'(MemResult) : 32'(hot[$urandom_range(0, NumHot-1)]);
+    else if (urandom_chance(1)) begin
+      frozen_mem = urandom_chance(50) ? 32'(MemResult) : 32'(hot[$urandom_range(0, NumHot-1)]);
       frozen_cycles = $urandom_range(10, 200);
     end
     for (int unsigned m = 0; m < NumMem; m++) begin
-      pops[m] = fifo[m].size() != 0 && percent(pop_percent) &&
+      pops[m] = fifo[m].size() != 0 && urandom_chance(pop_percent) &&
           !(frozen_cycles != 0 && m == frozen_mem);
     end
     wdata_pop <= pops;
@@ -420,7 +417,7 @@ module tb #(
     if (cmd_timer != 0) begin
       cmd_timer--;
       if (cmd_timer == 0) cmd_done <= 1'b1;
-    end else if (percent(5)) begin
+    end else if (urandom_chance(5)) begin
       cmd_start <= 1'b1;
       cmd_timer = $urandom_range(1, 300);
     end
@@ -428,13 +425,13 @@ module tb #(
 
   task automatic new_mix();
     write_percent = 60;
-    foreach (offer_percent[r]) offer_percent[r] = percent(20) ? 100 : $urandom_range(5, 95);
+    foreach (offer_percent[r]) offer_percent[r] = urandom_chance(20) ? 100 : $urandom_range(5, 95);
     fifo_percent  = $urandom_range(20, 95);
-    rider_percent = percent(30) ? 0 : $urandom_range(10, 90);
-    ready_percent = percent(25) ? 100 : $urandom_range(5, 95);
+    rider_percent = urandom_chance(30) ? 0 : $urandom_range(10, 90);
+    ready_percent = urandom_chance(25) ? 100 : $urandom_range(5, 95);
     pop_percent   = $urandom_range(5, 90);
     foreach (hot[i]) hot[i] = mem_id_t'($urandom_range(0, NumMem - 1));
-    if (percent(50)) hot[0] = MemResult;
+    if (urandom_chance(50)) hot[0] = MemResult;
   endtask
 
   // the first cycles fill the result RAM's fifo with its pops held back
@@ -449,13 +446,10 @@ module tb #(
     frozen_cycles = 60;
   endtask
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  pnj_unit_clock u_clock (.clk_o(clk));
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = run_seed();
     void'($urandom(seed));
     cycle = 0;
     idle_cycles = 0;
@@ -543,13 +537,7 @@ module tb #(
     end
     if (commands < 10 || resets < 2) fail("commands or resets not covered");
     if (NumReq > 1 && carried == 0) fail("no read carried");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $error("%0d errors", errors);
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test((errors == 0) ? "" : $sformatf("%0d errors", errors));
   end
 
 endmodule
