@@ -1,7 +1,6 @@
 +incdir+rtl
 rtl/pnj_pkg.sv
-dv/common/pnj_unit_pkg.sv
-dv/common/pnj_unit_clock.sv
+-f dv/common/unit.f
 rtl/pnj_alloc_defer.sv
 rtl/pnj_alloc_class.sv
 rtl/pnj_alloc_release.sv

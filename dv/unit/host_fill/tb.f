@@ -1,7 +1,6 @@
 +incdir+rtl
 rtl/pnj_pkg.sv
-dv/common/pnj_unit_pkg.sv
-dv/common/pnj_unit_clock.sv
+-f dv/common/unit.f
 dv/common/pnj_unit_slots.sv
 rtl/pnj_host_pkg.sv
 rtl/pnj_update_host_pkg.sv

@@ -1,8 +1,7 @@
 +incdir+rtl
 +define+PNJ_ASAP7_MACROS
 rtl/pnj_pkg.sv
-dv/common/pnj_unit_pkg.sv
-dv/common/pnj_unit_clock.sv
+-f dv/common/unit.f
 rtl/pnj_rst_sync.sv
 rtl/pnj_fifo.sv
 rtl/pnj_ram_sp.sv

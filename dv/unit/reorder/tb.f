@@ -1,7 +1,6 @@
 +incdir+rtl
 rtl/pnj_pkg.sv
-dv/common/pnj_unit_pkg.sv
-dv/common/pnj_unit_clock.sv
+-f dv/common/unit.f
 rtl/pnj_rf_1r1w.sv
 rtl/pnj_reorder.sv
 dv/unit/reorder/tb.sv

@@ -1,7 +1,6 @@
 +incdir+rtl
 rtl/pnj_pkg.sv
-dv/common/pnj_unit_pkg.sv
-dv/common/pnj_unit_clock.sv
+-f dv/common/unit.f
 rtl/pnj_fifo.sv
 rtl/pnj_ram_sp.sv
 rtl/pnj_trie_count.sv

@@ -1,7 +1,6 @@
 +incdir+rtl
 rtl/pnj_pkg.sv
-dv/common/pnj_unit_pkg.sv
-dv/common/pnj_unit_clock.sv
+-f dv/common/unit.f
 rtl/pnj_update_trie_pkg.sv
 rtl/pnj_update_node.sv
 rtl/pnj_update_locate.sv

@@ -1,0 +1,2 @@
+dv/common/pnj_unit_pkg.sv
+dv/common/pnj_unit_clock.sv
