@@ -65,6 +65,12 @@ package pnj_unit_pkg;
     $finish;
   endfunction
 
+  function automatic slot_t idle_slot();
+    slot_t slot = '0;
+    slot.kind = SlotIdle;
+    return slot;
+  endfunction
+
   // host table entries and bucket hashes of the interface specification
   localparam int unsigned HostEntryBits = 157;
 

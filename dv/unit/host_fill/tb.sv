@@ -163,7 +163,7 @@ module tb;
     key_t key;
     key.vrf = vrf_t'(vrfs == 1 ? 1 : rng.rand32() % vrfs);
     key.family = family_e'(rng.rand32() % 2);
-    key.addr = {rng.rand32(), rng.rand32(), rng.rand32(), rng.rand32()};
+    key.addr = rng.rand128();
     if (key.family == FamIpv4) key.addr[127:32] = '0;
     return key;
   endfunction

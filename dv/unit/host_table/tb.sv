@@ -93,7 +93,7 @@ module tb;
     key_t key;
     key.vrf = rng.chance(50) ? vrf_t'(rng.rand32() % 4) : vrf_t'(rng.rand32());
     key.family = family_e'(rng.rand32() % 2);
-    key.addr = {rng.rand32(), rng.rand32(), rng.rand32(), rng.rand32()};
+    key.addr = rng.rand128();
     if (key.family == FamIpv4) key.addr[127:32] = '0;
     return key;
   endfunction

@@ -154,7 +154,7 @@ module tb;
       admit.seq = model_tail;
       admit.req.tag = tag_t'(rng.rand32());
       admit.req.family = family_e'(rng.rand32() % 2);
-      admit.req.dst_addr = {rng.rand32(), rng.rand32(), rng.rand32(), rng.rand32()};
+      admit.req.dst_addr = rng.rand128();
       admit.hash = hash_t'(rng.rand32());
       if (admit.kind == SlotMaint) begin
         admit.op = maint_op_t'({rng.rand32(), rng.rand32(), rng.rand32()});

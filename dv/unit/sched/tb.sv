@@ -264,12 +264,6 @@ module tb;
     $error("cycle %0d (%s): %s", cycle, phase.name, what);
   endfunction
 
-  function automatic slot_t idle_slot();
-    slot_t slot = '0;
-    slot.kind = SlotIdle;
-    return slot;
-  endfunction
-
   function automatic void clear_models();
     lookup_queue.delete();
     maint_queue.delete();

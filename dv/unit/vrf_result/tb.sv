@@ -189,12 +189,6 @@ module tb;
     $error("cycle %0d (%s): %s", cycle, stage, what);
   endfunction
 
-  function automatic slot_t idle_slot();
-    slot_t slot = '0;
-    slot.kind = SlotIdle;
-    return slot;
-  endfunction
-
   function automatic void clear_expectations();
     for (int i = 0; i < PipeSize; i++) begin
       vrf_expect[i].busy = 1'b0;
@@ -213,7 +207,7 @@ module tb;
     key_t key;
     key.vrf = vrf_t'(rng.rand32());
     key.family = family_e'(rng.rand32() % 2);
-    key.addr = {rng.rand32(), rng.rand32(), rng.rand32(), rng.rand32()};
+    key.addr = rng.rand128();
     return key;
   endfunction
 
