@@ -1,2 +1,2 @@
 dv/common/pnj_unit_pkg.sv
-dv/common/pnj_unit_clock.sv
+dv/common/pnj_unit_watchdog.sv

@@ -196,7 +196,7 @@ module tb #(
   endtask
 
   // clock, cycle count and watchdog, which the fill run turns off
-  pnj_unit_clock u_clock (.clk_o(clk));
+  `include "pnj_unit_clock.svh"
 
   always @(posedge clk) begin
     cycle <= cycle + 1;

@@ -123,9 +123,9 @@ module tb;
       .sweep_done_o(sweep_done)
   );
 
-  initial rst_n = 1'b0;
+  `include "pnj_unit_clock.svh"
 
-  pnj_unit_clock u_clock (.clk_o(clk));
+  initial rst_n = 1'b0;
 
   random_stream rng = new();
 

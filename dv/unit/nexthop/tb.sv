@@ -1076,7 +1076,9 @@ module tb;
     drain();
   endtask
 
-  pnj_unit_clock #(.WatchdogCycles(WatchdogCycles)) u_clock (.clk_o(clk));
+  `include "pnj_unit_clock.svh"
+
+  pnj_unit_watchdog #(.Cycles(WatchdogCycles)) u_watchdog ();
 
   initial begin
     seed = run_seed();

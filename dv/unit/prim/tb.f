@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/common
 +define+PNJ_ASAP7_MACROS
 rtl/pnj_pkg.sv
 -f dv/common/unit.f

@@ -708,7 +708,9 @@ module tb;
     end
   endtask
 
-  pnj_unit_clock #(.WatchdogCycles(WatchdogCycles)) u_clock (.clk_o(clk));
+  `include "pnj_unit_clock.svh"
+
+  pnj_unit_watchdog #(.Cycles(WatchdogCycles)) u_watchdog ();
 
   always @(posedge clk) cycle <= cycle + 1;
 

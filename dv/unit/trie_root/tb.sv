@@ -7,7 +7,9 @@ module tb;
   logic        done;
   int unsigned errors;
 
-  pnj_unit_clock #(.WatchdogCycles(CycleLimit)) u_clock (.clk_o(clk));
+  `include "pnj_unit_clock.svh"
+
+  pnj_unit_watchdog #(.Cycles(CycleLimit)) u_watchdog ();
 
   root_bench u_root (
       .clk_i   (clk),

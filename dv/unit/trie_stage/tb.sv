@@ -8,7 +8,9 @@ module tb;
   logic        [NumBenches-1:0] done;
   int unsigned                  errors       [NumBenches];
 
-  pnj_unit_clock #(.WatchdogCycles(CycleLimit)) u_clock (.clk_o(clk));
+  `include "pnj_unit_clock.svh"
+
+  pnj_unit_watchdog #(.Cycles(CycleLimit)) u_watchdog ();
 
   stage_bench #(
       .Stage    (1),

@@ -152,9 +152,11 @@ module tb;
       .sweep_done_o(sweep_done)
   );
 
-  initial rst_n = 1'b0;
+  `include "pnj_unit_clock.svh"
 
-  pnj_unit_clock #(.WatchdogCycles(WatchdogCycles)) u_clock (.clk_o(clk));
+  pnj_unit_watchdog #(.Cycles(WatchdogCycles)) u_watchdog ();
+
+  initial rst_n = 1'b0;
 
   // backdoor into the boundary and vector rams
   typedef struct {

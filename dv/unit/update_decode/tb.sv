@@ -1099,7 +1099,7 @@ module tb;
     sweep_countdown = urandom_chance(50) ? 0 : $urandom_range(1, 30);
   endtask
 
-  pnj_unit_clock u_clock (.clk_o(clk));
+  `include "pnj_unit_clock.svh"
 
   initial begin
     seed = run_seed();

@@ -117,7 +117,7 @@ module tb;
       .alloc_busy_i     (alloc_busy)
   );
 
-  pnj_unit_clock u_clock (.clk_o(clk));
+  `include "pnj_unit_clock.svh"
 
   // test state
   int unsigned seed;

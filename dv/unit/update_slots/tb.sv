@@ -446,7 +446,7 @@ module tb #(
     frozen_cycles = 60;
   endtask
 
-  pnj_unit_clock u_clock (.clk_o(clk));
+  `include "pnj_unit_clock.svh"
 
   initial begin
     seed = run_seed();

@@ -76,9 +76,11 @@ module tb;
       .alloc_busy_i     (alloc_busy)
   );
 
-  initial rst_n = 1'b0;
+  `include "pnj_unit_clock.svh"
 
-  pnj_unit_clock #(.WatchdogCycles(WatchdogCycles)) u_clock (.clk_o(clk));
+  pnj_unit_watchdog #(.Cycles(WatchdogCycles)) u_watchdog ();
+
+  initial rst_n = 1'b0;
 
   int unsigned errors = 0;
   bit verbose = 0;

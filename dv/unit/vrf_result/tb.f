@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/common
 rtl/pnj_pkg.sv
 -f dv/common/unit.f
 rtl/pnj_fifo.sv

@@ -110,9 +110,11 @@ module tb;
       .perr_o       (result_perr)
   );
 
-  initial rst_n = 1'b0;
+  `include "pnj_unit_clock.svh"
 
-  pnj_unit_clock #(.WatchdogCycles(WatchdogCycles)) u_clock (.clk_o(clk));
+  pnj_unit_watchdog #(.Cycles(WatchdogCycles)) u_watchdog ();
+
+  initial rst_n = 1'b0;
 
   random_stream rng = new();
 
