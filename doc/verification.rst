@@ -189,35 +189,40 @@ ACL updater    the updater, slot issuer and ACL with a stand-in scheduler:
 ============== ==============================================================
 
 The unit testbenches take the pieces below from ``dv/common``. Each
-``tb.f`` reads the package and the clock through ``dv/common/unit.f``, and the
-two testbenches with the slot issuer stand-in list ``pnj_unit_slots.sv`` as
-well.
+``tb.f`` reads the package and the watchdog through ``dv/common/unit.f`` and
+finds the clock include through ``+incdir+dv/common``, and the two testbenches
+with the slot issuer stand-in list ``pnj_unit_slots.sv`` as well.
 
-==================== =========================================================
-Piece                Use
-==================== =========================================================
-``pnj_unit_clock``   the clock, with a period of 10 time units, and the
-                     watchdog, which fails the run after ``WatchdogCycles``
-                     cycles unless the parameter is 0
-``run_seed``         the seed of ``+seed=N``, 1 when none is given
-``random_stream``    xorshift numbers from a 64-bit state, the same stream in
-                     both simulators, taken from bits 47:16 of the state or,
-                     in the ACL updater testbench, bits 31:0
-``mixed_seed``       the start state of a stream for a seed
-``urandom_chance``   a percentage drawn from ``$urandom``
-``finish_test``      the verdict, ``TEST PASSED`` or ``TEST FAILED:`` and the
-                     reason, as the last line of the log
-``pnj_unit_slots``   the slot issuer between one updater and one memory unit,
-                     with the other requesters quiet, used by the host fill
-                     and ACL updater testbenches
-``idle_slot``        an idle slot, for the scheduler and the VRF and result
-                     testbenches
-host table helpers   the entry layout and the bucket hashes of the interface
-                     specification, for the host table, host updater and host
-                     fill testbenches
-trie stimulus        random slots, maintenance slots, keys and child maps
-                     of the root and stage testbenches
-==================== =========================================================
+====================== =======================================================
+Piece                  Use
+====================== =======================================================
+``pnj_unit_clock``     the clock, with a period of 10 time units, included in
+                       the testbench module itself, because started from a
+                       submodule it changed the first cycle of the trie root
+                       testbench in Verilator
+``pnj_unit_watchdog``  fails the run ``Cycles`` clock periods after time 0
+``run_seed``           the seed of ``+seed=N``, 1 when none is given
+``random_stream``      xorshift numbers from a 64-bit state, the same stream
+                       in both simulators, taken from bits 47:16 of the state
+                       or, in the ACL updater testbench, bits 31:0
+``mixed_seed``         the start state of a stream for a seed
+``urandom_chance``     a percentage drawn from ``$urandom``
+``finish_test``        the verdict, ``TEST PASSED`` or ``TEST FAILED:`` and
+                       the reason, as the last line of the log
+``pnj_unit_slots``     the slot issuer between one updater and one memory
+                       unit, with the other requesters quiet, used by the host
+                       fill and ACL updater testbenches
+``idle_slot``          an idle slot, for the scheduler and the VRF and result
+                       testbenches
+host table helpers     the entry layout and the bucket hashes of the interface
+                       specification, for the host table, host updater and
+                       host fill testbenches
+trie stimulus          random slots, maintenance slots, keys and child maps of
+                       the root and stage testbenches
+``pnj_trie_drive``     the driver loop of the trie root and stage testbenches,
+                       included in both, each of which gives its own
+                       maintenance read for the first cycle out of reset
+====================== =======================================================
 
 The trie updater testbench starts its stream from the seed itself, without
 the mixing of ``mixed_seed``, and the allocator testbench keeps its own
