@@ -1,2 +1,3 @@
++incdir+dv/common
 dv/common/pnj_unit_pkg.sv
 dv/common/pnj_unit_watchdog.sv

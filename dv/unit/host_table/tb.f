@@ -1,5 +1,4 @@
 +incdir+rtl
-+incdir+dv/common
 rtl/pnj_pkg.sv
 -f dv/common/unit.f
 rtl/pnj_host_pkg.sv

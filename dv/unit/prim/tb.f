@@ -1,5 +1,4 @@
 +incdir+rtl
-+incdir+dv/common
 +define+PNJ_ASAP7_MACROS
 rtl/pnj_pkg.sv
 -f dv/common/unit.f
