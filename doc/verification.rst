@@ -189,8 +189,8 @@ ACL updater    the updater, slot issuer and ACL with a stand-in scheduler:
 ============== ==============================================================
 
 The unit testbenches take the pieces below from ``dv/common``. Each
-``tb.f`` reads the package and the watchdog through ``dv/common/unit.f`` and
-finds the clock include through ``+incdir+dv/common``, and the two testbenches
+``tb.f`` reads ``dv/common/unit.f``, which gives the include path of the
+clock and trie driver, the package and the watchdog, and the two testbenches
 with the slot issuer stand-in list ``pnj_unit_slots.sv`` as well.
 
 ====================== =======================================================

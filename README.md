@@ -524,10 +524,10 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   completions against the model but not the assertions and checkers of the RTL (see the verification
   plan, Gate-level test). No equivalence check of the whole block's netlist has been run. The
   routed netlist of every unit was proven equal to its RTL, except S1, which was not routed.
-- The trie root and stage testbenches repeat their record types, output checks, write-data pushes and
-  reset, which work on each testbench's own model, and the testbenches of units with the same ports
-  repeat the declarations and connections of those ports. The rest of the scaffolding that the unit testbenches
-  had in common is in `dv/common` (see the verification plan, Unit testbenches).
+- The trie root and stage testbenches repeat their record types, output checks, write-data pushes
+  and reset, which work on each testbench's own model, and the testbenches of units with the same
+  ports repeat the declarations and connections of those ports. The rest of the scaffolding that the
+  unit testbenches had in common is in `dv/common` (see the verification plan, Unit testbenches).
 - The interface specification states that a lookup sees a leading part of the updates in command order,
   but its checking rule lets each update in flight be applied or not on its own. The scoreboard of
   most cases checks the weaker rule. The leading-part check of the reference model runs only in the six
