@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/pnj_pkg.sv
+-f dv/common/unit.f
 rtl/pnj_alloc_defer.sv
 rtl/pnj_alloc_class.sv
 rtl/pnj_alloc_release.sv

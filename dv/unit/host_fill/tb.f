@@ -1,5 +1,7 @@
 +incdir+rtl
 rtl/pnj_pkg.sv
+-f dv/common/unit.f
+dv/common/pnj_unit_slots.sv
 rtl/pnj_host_pkg.sv
 rtl/pnj_update_host_pkg.sv
 rtl/pnj_crc16.sv

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/pnj_pkg.sv
+-f dv/common/unit.f
 rtl/pnj_fifo.sv
 rtl/pnj_crc16.sv
 rtl/pnj_sched.sv

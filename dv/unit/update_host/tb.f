@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/pnj_pkg.sv
+-f dv/common/unit.f
 rtl/pnj_host_pkg.sv
 rtl/pnj_update_host_pkg.sv
 rtl/pnj_crc16.sv

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/pnj_pkg.sv
+-f dv/common/unit.f
 rtl/pnj_update_trie_pkg.sv
 rtl/pnj_update_node.sv
 rtl/pnj_update_locate.sv

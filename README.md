@@ -620,8 +620,10 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   completions against the model but not the assertions and checkers of the RTL (see the verification
   plan, Gate-level test). No equivalence check of the whole block's netlist has been run. The
   routed netlist of every unit was proven equal to its RTL, except S1, which was not routed.
-- The testbench repeats some scaffolding between the unit testbenches that a shared package would
-  remove.
+- The trie root and stage testbenches repeat their record types, output checks, write-data pushes
+  and reset, which work on each testbench's own model, and the testbenches of units with the same
+  ports repeat the declarations and connections of those ports. The rest of the scaffolding that the
+  unit testbenches had in common is in `dv/common` (see the verification plan, Unit testbenches).
 - Every top-level case holds each answer to the leading-part rule, but the rule is skipped for a lookup
   while an update in flight may still fail, and for a lookup that read a bad word. `tb/cmd_recirc_train`
   runs host and route commands of one IPv6 address below a depth-10 node back to back under
