@@ -158,8 +158,8 @@ layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of one host update, most seen at full size | none set (derived: 71) | 71 | `make host-fill` |
 | Cycles of one host update, every slot taken at once (read latency 6 cycles) | none set (derived: 116) | 116 | `make host-fill` (every_slot) |
 | Setup slack of the whole block (full size) at 575 MHz | 0 or more | -28.5 ps (missed, see Synthesis) | `make synth` |
-| Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +15.1 ps | `make synth-stage` |
-| Setup slack of the root stage (full size) at 575 MHz | 0 or more | +42.0 ps | `make synth-stage` |
+| Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +35.6 ps | `make synth-stage` |
+| Setup slack of the root stage (full size) at 575 MHz | 0 or more | +64.7 ps | `make synth-stage` |
 | Setup slack of one stride-6 stage (S1, full size) after placement, WC | 0 or more | -4,791.6 ps (missed, not routed) | `make pnr` |
 | Setup slack of the scheduler at 575 MHz | 0 or more | +3.8 ps | `make synth-units` |
 | Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +41.3 ps | `make synth-units` |
@@ -401,8 +401,12 @@ well past its eight cores. The routed netlist of a unit is
 `build/pnr/UNIT/results/asap7/UNIT/base/6_final.v`, and the equivalence column gives the checks of the
 next section.
 
-Every unit but S1 was laid out from the RTL of this version, one at a time with `PNR_THREADS=2`. S1
-keeps its row from the RTL before the removal of constant registers and was not laid out again. The
+Every unit but S1 was laid out from the RTL of this version, one at a time with `PNR_THREADS=2`. The
+six units whose RAMs are macro arrays (the VRF table, the root stage, the result stage, the host table,
+the ACL search and the next-hop resolver) were laid out again and proven on commit a209123, which
+takes the read parity of a macro array per row before the row mux. The VRF table and the root stage
+gave the same figures as before to the last digit. S1 keeps its row from the RTL before the removal
+of constant registers and was not laid out again. The
 ACL rule updater and its two blocks were laid out on commit 8628c16 by `make pnr
 UNITS="pnj_update_acl_scan pnj_update_acl_stream pnj_update_acl"`, and again on commit 6a54ac2 with
 the same figures to the last digit. The slacks of the two blocks are
@@ -420,14 +424,14 @@ both nets connected (`tools/logs`).
 | `pnj_regs` | 25,501 | 0 | 8,171 | +48.8 | +67.4 | +757.2 | +27.7 | 0 | 2 | proven | `make pnr` |
 | `pnj_sched` | 30,087 | 0 | 9,186 | +425.5 | +65.7 | +948.9 | +17.2 | 0 | 3 | proven | `make pnr` |
 | `pnj_vrf_table` | 7,926 | 4 | 36,000 | +375.4 | +78.6 | +908.8 | +34.9 | 0 | 2 | proven | `make pnr` |
-| `pnj_trie_root` | 37,124 | 4 | 29,576 | +292.4 | +49.0 | +959.5 | +13.6 | 0 | 3 | proven | `make pnr` |
+| `pnj_trie_root` | 37,124 | 4 | 29,576 | +292.4 | +49.0 | +959.5 | +13.6 | 0 | 18 | proven | `make pnr` |
 | `pnj_recirc` | 12,784 | 0 | 3,540 | +716.2 | +53.5 | +884.2 | +19.2 | 0 | 2 | proven | `make pnr` |
-| `pnj_result_stage` | 9,317 | 10 | 93,600 | +116.4 | +88.9 | +771.9 | +40.1 | 0 | 2 | proven | `make pnr` |
-| `pnj_host_table` | 56,391 | 54 | 307,400 | +138.8 | +61.0 | +866.8 | +25.6 | 0 | 7 | proven | `make pnr` |
-| `pnj_acl_search` | 33,131 | 3 | 11,363 | +658.8 | +60.6 | +853.3 | +27.1 | 0 | 3 | proven | `make pnr` |
+| `pnj_result_stage` | 9,023 | 10 | 93,600 | +99.0 | +90.3 | +767.7 | +41.9 | 0 | 11 | proven | `make pnr` |
+| `pnj_host_table` | 58,326 | 54 | 307,400 | +27.6 | +63.1 | +808.9 | +15.7 | 0 | 15 | proven | `make pnr` |
+| `pnj_acl_search` | 35,206 | 3 | 11,363 | +369.9 | +55.9 | +913.5 | +23.1 | 0 | 3 | proven | `make pnr` |
 | `pnj_acl_first` | 199 | 0 | 52 | +580.0 | +124.6 | +821.3 | +80.5 | 0 | 2 | proven | `make pnr` |
 | `pnj_reorder` | 39,260 | 2 | 11,144 | +294.8 | +53.1 | +894.0 | +27.0 | 0 | 13 | proven | `make pnr` |
-| `pnj_nexthop` | 9,491 | 6 | 114,000 | +38.2 | +28.8 | +783.9 | +23.1 | 0 | 3 | proven | `make pnr` |
+| `pnj_nexthop` | 9,758 | 6 | 114,000 | +331.1 | +53.6 | +920.6 | +24.1 | 0 | 6 | proven | `make pnr` |
 | `pnj_update_decode` | 7,490 | 0 | 2,099 | +419.1 | +40.3 | +931.2 | +17.7 | 0 | 2 | proven | `make pnr` |
 | `pnj_update_walk` | 90,303 | 0 | 45,936 | +177.5 | +12.5 | +590.1 | +1.4 | 0 | 7 | proven | `make pnr` |
 | `pnj_update_plan` | 46,973 | 0 | 11,165 | +137.7 | +63.3 | +674.0 | +19.9 | 0 | 4 | proven | `make pnr` |
