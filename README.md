@@ -157,7 +157,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
 | Maintenance slots of one host update, most seen at full size | none set (derived: 71) | 71 | `make host-fill` |
 | Cycles of one host update, every slot taken at once (read latency 6 cycles) | none set (derived: 116) | 116 | `make host-fill` (every_slot) |
-| Setup slack of the whole block (full size) at 575 MHz | 0 or more | -28.5 ps (missed, see Synthesis) | `make synth` |
+| Setup slack of the whole block (full size) at 575 MHz | 0 or more | -20.2 ps (missed, see Synthesis) | `make synth` |
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +35.6 ps | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +64.7 ps | `make synth-stage` |
 | Setup slack of one stride-6 stage (S1, full size) after placement, WC | 0 or more | -4,791.6 ps (missed, not routed) | `make pnr` |
@@ -202,37 +202,37 @@ corner with RVT cells and the platform's RAM macros, constrained to 575 MHz by `
 lists the macros of every RAM (`syn/macro_table.py`). It is not part of CI, because the run takes over
 half an hour and about 8 GB. The commands and the run's own figures are in `tools/`.
 
-The last run was made after this version took out the member copy path of the next-hop resolver, the
-read enable of the register file and the constant bits of the return, parity-event, completion and slot
-op registers, but before the ECMP member RAM became one bank of five macros, where it had been two banks
-of three. The synthesis tool then reported 1,897 register bits as constant, where the run before the
-removals reported 4,886. The run has not been repeated since the bank change. A synthesis of the
-next-hop resolver alone gives five 2048x39 macros for the member RAM and one for the group RAM, and the
-reorder buffer alone gives the two 128x64 register files of its side RAM, as the macro map has them.
-The synthesis tool's own self-check of the netlist ended open, not as a proof, and no equivalence check
-of the whole netlist was run.
+Two runs were made on this version. The first, on commit c10f142, missed 575 MHz by 63.4 ps by the
+layout estimate, on the read of the root stage's RAM: from the row select register of its mux, through
+the mux of a whole bank of macros and the parity tree of the 257-bit word, into the parity event
+register. Commit a209123 then took the parity of each macro row before the mux, so that the row select
+drives only a one-bit mux on the parity path. The second run, on that commit, gave the figures below.
+The per-row parity trees added about 99,000 cells (16,600 um2) to the first run's 1,299,284 cells.
+The synthesis tool reported 1,902 register bits as constant in both runs. Its own self-check of the
+netlist ended open, not as a proof, and no equivalence check of the whole netlist was run.
 
 | Figure | Value |
 |---|---|
-| Cells | 1,289,739, of which 249,352 are registers |
-| Standard-cell area | 192,639 um2 |
-| Macros | 1,414 (944 x 2048x39, 462 x 256x256, 8 x 128x64 register file) |
-| Macro area | 4,439,613 um2 |
-| Total cell area | 4,632,251 um2 |
+| Cells | 1,398,653, of which 248,578 are registers |
+| Standard-cell area | 211,011 um2 |
+| Macros | 1,413 (943 x 2048x39, 462 x 256x256, 8 x 128x64 register file) |
+| Macro area | 4,436,259 um2 |
+| Total cell area | 4,647,269 um2 |
 | Macro bits | 105.7 Mbit, which hold the 78.3 Mbit of stored words of the macro map |
-| Worst setup slack, layout estimate | -28.5 ps |
-| Worst setup slack, netlist before buffer repair | -4,202.7 ps |
+| Worst setup slack, layout estimate | -20.2 ps |
+| Worst setup slack, netlist before buffer repair | -4,100.2 ps |
 
-The worst path by the layout estimate is the wide RAM read path of S1, from the row select register of
-the read mux through the bitmap count and the child address add into the stage output register
-(-28.5 ps). The next runs in the allocator, from the size register of one size class to the wait flag
-of another (-24.3 ps). In the run before the removals these two paths had +12.0 ps and +7.1 ps,
-although the logic of neither path has changed since. On the netlist before repair the worst paths run
-over nets that fan out to the macro rows of a bank, which placement buffers.
+The worst path by the layout estimate runs in the allocator, from the size register of one size class
+to the wait flag of another (-20.2 ps), the path on which the allocator alone meets the clock by
+15.0 ps. The next is the copy write of S1, from its copy read register to the write data of the macros
+of one bank (-1.1 ps). The macro list gives five 2048x39 macros for the ECMP member RAM and the two
+128x64 register files of the reorder buffer's side RAM, as the macro map has them. On the netlist
+before repair the worst paths run over nets that fan out to the macro rows of a bank, which placement
+buffers.
 
 ## Layout
 
-The whole block synthesizes to 1.3 million cells and 1,414 macros, far more than the 40,000 cells that
+The whole block synthesizes to 1.4 million cells and 1,413 macros, far more than the 40,000 cells that
 one layout can take, so `make pnr` places and routes it unit by unit. Each unit is synthesized alone at
 the slow corner and then laid out by the stock OpenROAD flow on ASAP7, with `syn/config.mk` as its
 configuration and `syn/pnj.sdc` as its constraints. The unit's module is the flow's `DESIGN_NAME`, and
@@ -513,10 +513,11 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   update on the large list it comes to 140 slots, over the limit of 128, and an ECMP write of 64 members
   to 54. A split that leaves more than 64 words of the large head in place costs less than a split of a
   size-list block. No case builds these shapes, and the measured maxima stay at 94 and 38.
-- The whole block misses 575 MHz by 28.5 ps by the layout estimate, on the S1 wide RAM read path and
-  in the allocator. Both paths met in the run before the removals of this version (by 12.0 ps and
-  7.1 ps) with the same logic, so the margin of the block is smaller than the change that a small edit
-  elsewhere makes to the synthesis result. Placement has not been run.
+- The whole block misses 575 MHz by 20.2 ps by the layout estimate (`make synth` on commit a209123),
+  in the allocator, on a path that meets the clock by 15.0 ps when the allocator is synthesized alone.
+  Runs on unchanged logic have moved such paths by 40 ps or more, so the margin of the block is
+  smaller than the change that an edit elsewhere makes to the synthesis result. The whole block has
+  not been placed.
 - S1 at its shipped size (438 macros on a die of 1.64 by 1.38 mm) misses 575 MHz by 4.8 ns after
   placement and was not routed, after two attempts (`make pnr`, log excerpt in `tools/logs`). The
   worst paths cross the macro field twice within one cycle. A copy write takes the word read in the
