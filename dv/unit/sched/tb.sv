@@ -18,7 +18,7 @@ module tb;
   localparam int unsigned NoTime = 32'hFFFF_FFFF;
   localparam int unsigned EnvelopeWindow = 16;
   localparam int unsigned EnvelopeBurst = 4;
-  localparam int unsigned QueueingBudget = 5;
+  localparam int unsigned QueueingBudget = 8;
   localparam int unsigned RecircWindow = 7;
 
   typedef enum int unsigned {
