@@ -300,7 +300,9 @@ module tb;
   task automatic stacked_parity_rounds(int unsigned rounds);
     flip_t  flipped[$];
     probe_t probe;
-    for (int unsigned round = 0; round < rounds; round++) begin
+    // more rounds while none has had a lookup through both words, since a deeper word drawn
+    // at random need not lie on any path
+    for (int unsigned round = 0; round < rounds || (stacked_lookups == 0 && round < 8 * rounds); round++) begin
       idle(Latency + 2);
       bench.plan_stacked_flips(flipped);
       backdoor();
