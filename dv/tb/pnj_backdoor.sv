@@ -502,6 +502,33 @@ module pnj_backdoor;
     return 0;
   endfunction
 
+  // allocator registers of each memory: items 0 to 9 as named below, 10 + k the blocks on list k
+  localparam int unsigned AllocItems = 10 + MaxBlock + 1;
+
+  int alloc_values[NumAlloc][AllocItems];
+
+  for (genvar a = 0; a < NumAlloc; a++) begin : gen_alloc
+    always_comb begin
+      alloc_values[a][0] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.gap_q);
+      alloc_values[a][1] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.free_q);
+      alloc_values[a][2] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.used_q);
+      alloc_values[a][3] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.bottom_q);
+      alloc_values[a][4] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.top_q);
+      alloc_values[a][5] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.reserve_q);
+      alloc_values[a][6] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.largest_q);
+      alloc_values[a][7] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.large_words_q);
+      alloc_values[a][8] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.large_size_q);
+      alloc_values[a][9] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.lost_words_q);
+      for (int k = 0; k <= MaxBlock; k++)
+        alloc_values[a][10+k] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.count_q[k]);
+    end
+  end
+
+  function automatic int alloc_value(input int index, input int item);
+    if (index < 0 || index >= NumAlloc || item < 0 || item >= AllocItems) return -1;
+    return alloc_values[index][item];
+  endfunction
+
   // word without free mark and parity; 1 when its parity is good
   function automatic bit read_word(input int mem_id, input int addr, output logic [1023:0] word);
     stored_t stored;

@@ -1332,6 +1332,7 @@ package pnj_tb_pkg;
   virtual class pnj_backdoor_port;
     pure virtual function bit read_word(int mem_id, int addr, output logic [1023:0] word);
     pure virtual function void flip_bit(int mem_id, int addr, int bit_index);
+    pure virtual function int alloc_value(int index, int item);
   endclass
 
   `include "pnj_tb_walker.svh"

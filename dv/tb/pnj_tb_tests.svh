@@ -845,6 +845,7 @@ class pnj_tests;
 
   int case_kind;
   int case_count;
+  bit report_no_memory;
 
   task load_case(string name, int count, bit with_lookups);
     int vrf;
@@ -871,6 +872,10 @@ class pnj_tests;
       pnj_gen_prefix(i, vrf, family, len, hi, lo, result);
       load(route_add(id(), 1'(family), vrf, len, {hi, lo}, result));
       if (with_lookups && env.auto_lookups < 4) env.auto_lookups += 8;
+      if (report_no_memory && env.no_memory_count > 0) begin
+        memory_table($sformatf("%s_first_no_memory", name), i + 1, 1'b0);
+        report_no_memory = 1'b0;
+      end
     end
   endtask
 
@@ -2073,6 +2078,50 @@ class pnj_tests;
       env.fail($sformatf("RECIRCULATIONS %0d, %0d lookups recirculate by the table", value, env.recirc_accepted));
   endtask
 
+  // every allocatable memory from its OCCUPANCY register and the allocator's own registers, with
+  // the memory named by the first NO_MEMORY marked. Commands are still in flight at the first
+  // NO_MEMORY, so the register and backdoor figures are read some cycles apart and are only
+  // checked against each other once the load has settled.
+  task memory_table(string name, int sent, bit settled);
+    int words[NumAlloc];
+    int failing = walker.alloc_index(env.no_memory_detail);
+    read_occupancy(words);
+    env.note($sformatf("%s: %0d adds sent, %0d OK, %0d NO_MEMORY, first in memory %0d", name, sent,
+                       env.status_count[StOk], env.no_memory_count, env.no_memory_detail));
+    if (failing >= 0)
+      figure(name, $sformatf("memory %0d at %0d of %0d words with a reserve of %0d", env.no_memory_detail,
+                             words[failing], alloc_depth(failing), walker.port.alloc_value(failing, 5)), "none");
+    for (int a = 0; a < NumAlloc; a++) begin
+      int gap = walker.port.alloc_value(a, 0);
+      int free = walker.port.alloc_value(a, 1);
+      int reserve = walker.port.alloc_value(a, 5);
+      int large_words = walker.port.alloc_value(a, 7);
+      int blocks = 0;
+      int longest = 0;
+      string lists = "";
+      for (int k = 0; k < pnj_pkg::MaxBlock; k++) begin
+        int count = walker.port.alloc_value(a, 10 + k);
+        if (count == 0) continue;
+        blocks += count;
+        longest = k + 1;
+        lists = {lists, $sformatf(" %0dx%0d", count, k + 1)};
+      end
+      if (large_words > 0) begin
+        blocks += walker.port.alloc_value(a, 10 + pnj_pkg::MaxBlock);
+        longest = walker.port.alloc_value(a, 8);
+        lists = {lists, $sformatf(" large %0d words, head %0d", large_words, longest)};
+      end
+      env.note($sformatf("%s memory index %0d%s: occupancy %0d, reserve %0d, depth %0d (%0.1f%% with the reserve), free %0d, gap %0d, listed %0d in %0d blocks, largest listed %0d, high-water mark %0d, lost %0d%s",
+                         name, a, a == failing ? " (failed)" : "", words[a], reserve, alloc_depth(a),
+                         100.0 * real'(words[a] + reserve) / real'(alloc_depth(a)), free, gap, free - gap, blocks,
+                         longest, walker.port.alloc_value(a, 6), walker.port.alloc_value(a, 9), lists == "" ? "" :
+                         {", lists", lists}));
+      if (settled && words[a] + free != alloc_depth(a) - walker.port.alloc_value(a, 9))
+        env.fail($sformatf("memory index %0d: OCCUPANCY %0d and %0d free words do not add up to its depth %0d", a,
+                           words[a], free, alloc_depth(a)));
+    end
+  endtask
+
   task test_memstats();
     int count = plusarg_int("count", 300);
     string only = plusarg_string("case", "");
@@ -2082,9 +2131,14 @@ class pnj_tests;
       if (only != "" && only != name) continue;
       start();
       pnj_model_config(819, 1, -1);
+      report_no_memory = 1'b1;
       load_case(name, count, 1'b0);
+      report_no_memory = 1'b0;
       settle();
-      if (env.no_memory_count > 0) env.fail($sformatf("case %s does not fit the configuration at %0d prefixes", name, count));
+      if (env.no_memory_count > 0) begin
+        memory_table($sformatf("%s_end", name), case_count, 1'b1);
+        env.fail($sformatf("case %s does not fit the configuration at %0d prefixes", name, count));
+      end
       if (walker.walk_tables() != 0) continue;
       bits = walker.trie_bits() / real'(walker.walk_prefixes[kind <= 8 ? 0 : 1]);
       figure($sformatf("bits_per_prefix_%s_%0d", name, case_count), $sformatf("%0.1f", bits),

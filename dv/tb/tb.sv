@@ -55,6 +55,11 @@ module tb;
     virtual function void flip_bit(int mem_id, int addr, int bit_index);
       $fatal(1, "backdoor bit flip in memory %0d at gate level", mem_id);
     endfunction
+
+    virtual function int alloc_value(int index, int item);
+      $fatal(1, "backdoor read of the allocator of memory index %0d at gate level", index);
+      return 0;
+    endfunction
   endclass
 `else
   pnj_backdoor u_backdoor ();
@@ -66,6 +71,10 @@ module tb;
 
     virtual function void flip_bit(int mem_id, int addr, int bit_index);
       u_backdoor.flip_bit(mem_id, addr, bit_index);
+    endfunction
+
+    virtual function int alloc_value(int index, int item);
+      return u_backdoor.alloc_value(index, item);
     endfunction
   endclass
 `endif
