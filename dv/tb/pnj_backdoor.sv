@@ -502,7 +502,7 @@ module pnj_backdoor;
     return 0;
   endfunction
 
-  // allocator registers of each memory: items 0 to 9 as named below, 10 + k the blocks on list k
+  // allocator registers of each memory: items 0 to 9 as read below, 10 + k the blocks on list k
   localparam int unsigned AllocItems = 10 + MaxBlock + 1;
 
   int alloc_values[NumAlloc][AllocItems];
@@ -527,6 +527,37 @@ module pnj_backdoor;
   function automatic int alloc_value(input int index, input int item);
     if (index < 0 || index >= NumAlloc || item < 0 || item >= AllocItems) return -1;
     return alloc_values[index][item];
+  endfunction
+
+  // first refused allocation since the last clear: the request, and its memory's registers as
+  // the refusal left the allocator
+  int refusals;
+  int refusal_request[3];
+  int refusal_values[AllocItems];
+
+  always @(posedge tb.u_dut.clk_i) begin
+    if (tb.u_dut.u_update.u_alloc.alloc_rsp_valid_o && !tb.u_dut.u_update.u_alloc.alloc_rsp_o.ok) begin
+      if (refusals == 0) begin
+        refusal_request[0] <= int'(tb.u_dut.u_update.u_alloc.waiting_req.mem);
+        refusal_request[1] <= int'(tb.u_dut.u_update.u_alloc.waiting_req.size);
+        refusal_request[2] <= int'(tb.u_dut.u_update.u_alloc.privileged);
+        refusal_values <= alloc_values[int'(tb.u_dut.u_update.u_alloc.waiting_req.mem)];
+      end
+      refusals <= refusals + 1;
+    end
+  end
+
+  function automatic void clear_refusals();
+    refusals = 0;
+  endfunction
+
+  // items -1 to -4 the refusals and the first request's memory index, size and privilege,
+  // 0 and up the registers of its memory as alloc_value
+  function automatic int refusal_value(input int item);
+    if (item == -1) return refusals;
+    if (item >= -4 && item <= -2) return refusal_request[-item-2];
+    if (item >= 0 && item < AllocItems) return refusal_values[item];
+    return -1;
   endfunction
 
   // word without free mark and parity; 1 when its parity is good

@@ -1333,6 +1333,8 @@ package pnj_tb_pkg;
     pure virtual function bit read_word(int mem_id, int addr, output logic [1023:0] word);
     pure virtual function void flip_bit(int mem_id, int addr, int bit_index);
     pure virtual function int alloc_value(int index, int item);
+    pure virtual function int refusal_value(int item);
+    pure virtual function void clear_refusals();
   endclass
 
   `include "pnj_tb_walker.svh"

@@ -2078,10 +2078,40 @@ class pnj_tests;
       env.fail($sformatf("RECIRCULATIONS %0d, %0d lookups recirculate by the table", value, env.recirc_accepted));
   endtask
 
-  // every allocatable memory from its OCCUPANCY register and the allocator's own registers, with
-  // the memory named by the first NO_MEMORY marked. Commands are still in flight at the first
-  // NO_MEMORY, so the register and backdoor figures are read some cycles apart and are only
-  // checked against each other once the load has settled.
+  // allocator register of a memory by occupancy index, or of the first refused request's memory
+  // as the refusal left it for index -1
+  function int alloc_register(int index, int item);
+    return index < 0 ? walker.port.refusal_value(item) : walker.port.alloc_value(index, item);
+  endfunction
+
+  // free space of one allocator: gap, lists, reserve and high-water mark
+  function string free_space(int index);
+    int free = alloc_register(index, 1);
+    int gap = alloc_register(index, 0);
+    int large_words = alloc_register(index, 7);
+    int blocks = 0;
+    string lists = "";
+    for (int k = 0; k < pnj_pkg::MaxBlock; k++) begin
+      int count = alloc_register(index, 10 + k);
+      if (count == 0) continue;
+      blocks += count;
+      lists = {lists, $sformatf(" %0dx%0d", count, k + 1)};
+    end
+    if (large_words > 0) begin
+      blocks += alloc_register(index, 10 + pnj_pkg::MaxBlock);
+      lists = {lists, $sformatf(" large %0d in %0d, head %0d", large_words,
+                                alloc_register(index, 10 + pnj_pkg::MaxBlock), alloc_register(index, 8))};
+    end
+    return $sformatf("free %0d, gap %0d (%0d to %0d), listed %0d in %0d blocks%s, reserve %0d, high-water mark %0d, lost %0d",
+                     free, gap, alloc_register(index, 3), alloc_register(index, 4), free - gap, blocks,
+                     lists == "" ? "" : {":", lists}, alloc_register(index, 5), alloc_register(index, 6),
+                     alloc_register(index, 9));
+  endfunction
+
+  // every allocatable memory from its OCCUPANCY register and the allocator's own registers, and
+  // the first refused request. Commands are still in flight at the first NO_MEMORY, so the
+  // register and backdoor figures are read some cycles apart and are only checked against each
+  // other once the load has settled.
   task memory_table(string name, int sent, bit settled);
     int words[NumAlloc];
     int failing = walker.alloc_index(env.no_memory_detail);
@@ -2091,34 +2121,18 @@ class pnj_tests;
     if (failing >= 0)
       figure(name, $sformatf("memory %0d at %0d of %0d words with a reserve of %0d", env.no_memory_detail,
                              words[failing], alloc_depth(failing), walker.port.alloc_value(failing, 5)), "none");
+    if (walker.port.refusal_value(-1) > 0)
+      env.note($sformatf("%s: %0d allocations refused, the first of %0d words in memory index %0d, %s, with %s", name,
+                         walker.port.refusal_value(-1), walker.port.refusal_value(-3), walker.port.refusal_value(-2),
+                         walker.port.refusal_value(-4) != 0 ? "privileged" : "ordinary", free_space(-1)));
     for (int a = 0; a < NumAlloc; a++) begin
-      int gap = walker.port.alloc_value(a, 0);
-      int free = walker.port.alloc_value(a, 1);
-      int reserve = walker.port.alloc_value(a, 5);
-      int large_words = walker.port.alloc_value(a, 7);
-      int blocks = 0;
-      int longest = 0;
-      string lists = "";
-      for (int k = 0; k < pnj_pkg::MaxBlock; k++) begin
-        int count = walker.port.alloc_value(a, 10 + k);
-        if (count == 0) continue;
-        blocks += count;
-        longest = k + 1;
-        lists = {lists, $sformatf(" %0dx%0d", count, k + 1)};
-      end
-      if (large_words > 0) begin
-        blocks += walker.port.alloc_value(a, 10 + pnj_pkg::MaxBlock);
-        longest = walker.port.alloc_value(a, 8);
-        lists = {lists, $sformatf(" large %0d words, head %0d", large_words, longest)};
-      end
-      env.note($sformatf("%s memory index %0d%s: occupancy %0d, reserve %0d, depth %0d (%0.1f%% with the reserve), free %0d, gap %0d, listed %0d in %0d blocks, largest listed %0d, high-water mark %0d, lost %0d%s",
-                         name, a, a == failing ? " (failed)" : "", words[a], reserve, alloc_depth(a),
-                         100.0 * real'(words[a] + reserve) / real'(alloc_depth(a)), free, gap, free - gap, blocks,
-                         longest, walker.port.alloc_value(a, 6), walker.port.alloc_value(a, 9), lists == "" ? "" :
-                         {", lists", lists}));
-      if (settled && words[a] + free != alloc_depth(a) - walker.port.alloc_value(a, 9))
-        env.fail($sformatf("memory index %0d: OCCUPANCY %0d and %0d free words do not add up to its depth %0d", a,
-                           words[a], free, alloc_depth(a)));
+      string mark = a == failing ? " (failed)" : "";
+      env.note($sformatf("%s memory index %0d%s: occupancy %0d of %0d (%0.1f%% with the reserve), %s", name, a, mark,
+                         words[a], alloc_depth(a), 100.0 * real'(words[a] + walker.port.alloc_value(a, 5)) /
+                         real'(alloc_depth(a)), free_space(a)));
+      if (settled && words[a] + walker.port.alloc_value(a, 1) + walker.port.alloc_value(a, 9) != alloc_depth(a))
+        env.fail($sformatf("memory index %0d: OCCUPANCY %0d, free and lost words do not add up to its depth %0d", a,
+                           words[a], alloc_depth(a)));
     end
   endtask
 
@@ -2132,6 +2146,7 @@ class pnj_tests;
       start();
       pnj_model_config(819, 1, -1);
       report_no_memory = 1'b1;
+      walker.port.clear_refusals();
       load_case(name, count, 1'b0);
       report_no_memory = 1'b0;
       settle();

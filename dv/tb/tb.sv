@@ -60,6 +60,14 @@ module tb;
       $fatal(1, "backdoor read of the allocator of memory index %0d at gate level", index);
       return 0;
     endfunction
+
+    virtual function int refusal_value(int item);
+      $fatal(1, "backdoor read of the allocator's refusals at gate level");
+      return 0;
+    endfunction
+
+    virtual function void clear_refusals();
+    endfunction
   endclass
 `else
   pnj_backdoor u_backdoor ();
@@ -75,6 +83,14 @@ module tb;
 
     virtual function int alloc_value(int index, int item);
       return u_backdoor.alloc_value(index, item);
+    endfunction
+
+    virtual function int refusal_value(int item);
+      return u_backdoor.refusal_value(item);
+    endfunction
+
+    virtual function void clear_refusals();
+      u_backdoor.clear_refusals();
     endfunction
   endclass
 `endif
