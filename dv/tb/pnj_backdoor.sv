@@ -534,9 +534,12 @@ module pnj_backdoor;
   int refusals;
   int refusal_request[3];
   int refusal_values[AllocItems];
+  int refusals_by_memory[NumAlloc];
 
   always @(posedge tb.u_dut.clk_i) begin
     if (tb.u_dut.u_update.u_alloc.alloc_rsp_valid_o && !tb.u_dut.u_update.u_alloc.alloc_rsp_o.ok) begin
+      refusals_by_memory[int'(tb.u_dut.u_update.u_alloc.waiting_req.mem)] <=
+          refusals_by_memory[int'(tb.u_dut.u_update.u_alloc.waiting_req.mem)] + 1;
       if (refusals == 0) begin
         refusal_request[0] <= int'(tb.u_dut.u_update.u_alloc.waiting_req.mem);
         refusal_request[1] <= int'(tb.u_dut.u_update.u_alloc.waiting_req.size);
@@ -549,12 +552,14 @@ module pnj_backdoor;
 
   function automatic void clear_refusals();
     refusals = 0;
+    refusals_by_memory = '{default: 0};
   endfunction
 
   // items -1 to -4 the refusals and the first request's memory index, size and privilege,
-  // 0 and up the registers of its memory as alloc_value
+  // 0 and up the registers of its memory as alloc_value, and -100 - a the refusals in memory a
   function automatic int refusal_value(input int item);
     if (item == -1) return refusals;
+    if (item <= -100 && item > -100 - int'(NumAlloc)) return refusals_by_memory[-100-item];
     if (item >= -4 && item <= -2) return refusal_request[-item-2];
     if (item >= 0 && item < AllocItems) return refusal_values[item];
     return -1;

@@ -2090,11 +2090,13 @@ class pnj_tests;
     int gap = alloc_register(index, 0);
     int large_words = alloc_register(index, 7);
     int blocks = 0;
+    int listed = large_words;
     string lists = "";
     for (int k = 0; k < pnj_pkg::MaxBlock; k++) begin
       int count = alloc_register(index, 10 + k);
       if (count == 0) continue;
       blocks += count;
+      listed += count * (k + 1);
       lists = {lists, $sformatf(" %0dx%0d", count, k + 1)};
     end
     if (large_words > 0) begin
@@ -2102,10 +2104,10 @@ class pnj_tests;
       lists = {lists, $sformatf(" large %0d in %0d, head %0d", large_words,
                                 alloc_register(index, 10 + pnj_pkg::MaxBlock), alloc_register(index, 8))};
     end
-    return $sformatf("free %0d, gap %0d (%0d to %0d), listed %0d in %0d blocks%s, reserve %0d, high-water mark %0d, lost %0d",
-                     free, gap, alloc_register(index, 3), alloc_register(index, 4), free - gap, blocks,
-                     lists == "" ? "" : {":", lists}, alloc_register(index, 5), alloc_register(index, 6),
-                     alloc_register(index, 9));
+    return $sformatf("free %0d, gap %0d (%0d to %0d), %0d in %0d listed blocks%s, %0d off the lists, reserve %0d, high-water mark %0d, lost %0d",
+                     free, gap, alloc_register(index, 3), alloc_register(index, 4), listed, blocks,
+                     lists == "" ? "" : {":", lists}, free - gap - listed, alloc_register(index, 5),
+                     alloc_register(index, 6), alloc_register(index, 9));
   endfunction
 
   // every allocatable memory from its OCCUPANCY register and the allocator's own registers, and
@@ -2127,9 +2129,9 @@ class pnj_tests;
                          walker.port.refusal_value(-4) != 0 ? "privileged" : "ordinary", free_space(-1)));
     for (int a = 0; a < NumAlloc; a++) begin
       string mark = a == failing ? " (failed)" : "";
-      env.note($sformatf("%s memory index %0d%s: occupancy %0d of %0d (%0.1f%% with the reserve), %s", name, a, mark,
-                         words[a], alloc_depth(a), 100.0 * real'(words[a] + walker.port.alloc_value(a, 5)) /
-                         real'(alloc_depth(a)), free_space(a)));
+      env.note($sformatf("%s memory index %0d%s: occupancy %0d of %0d (%0.1f%% with the reserve), %0d refused, %s", name,
+                         a, mark, words[a], alloc_depth(a), 100.0 * real'(words[a] + walker.port.alloc_value(a, 5)) /
+                         real'(alloc_depth(a)), walker.port.refusal_value(-100 - a), free_space(a)));
       if (settled && words[a] + walker.port.alloc_value(a, 1) + walker.port.alloc_value(a, 9) != alloc_depth(a))
         env.fail($sformatf("memory index %0d: OCCUPANCY %0d, free and lost words do not add up to its depth %0d", a,
                            words[a], alloc_depth(a)));
