@@ -541,13 +541,19 @@ configuration (``capacity_single_vrf``, ``capacity_spread_vrf``), and
 ``FULL_COUNT`` prefixes each (262,144 unless set), and capacity cases A and B
 at ``FULL_CAPACITY`` IPv4 prefixes (262,144 unless set, with a quarter as many
 IPv6 prefixes), all in the default configuration and loaded through the
-command port. A capacity case loads every IPv4 prefix first and prints the
-trie and result bits per IPv4 prefix at that point. It prints the occupancy of
-every memory against the capacity derivation of the architecture at 16,384
-prefixes and at each doubling, and at the end, where a memory past the
-derivation's occupancy by more than its rounding (0.05%) fails the case. It
-then looks up three addresses per prefix against the model and walks the
-tables.
+command port. A memory case that meets NO_MEMORY fails. At its first NO_MEMORY
+and again after the load it prints the memory named in the completion and, for
+every allocatable memory, the OCCUPANCY count against the depth and the
+current reserve, the free words in the gap, on each list and off the lists,
+and the high-water mark, with the first refused allocation (memory, size,
+privilege and the free space it met) and the refusals per memory. The free
+space comes from the allocator's registers through the backdoor. A capacity
+case loads every IPv4 prefix first and prints the trie and result bits per
+IPv4 prefix at that point. It prints the occupancy of every memory against the
+capacity derivation of the architecture at 16,384 prefixes and at each
+doubling, and at the end, where a memory past the derivation's occupancy by
+more than its rounding (0.05%) fails the case. It then looks up three
+addresses per prefix against the model and walks the tables.
 
 Formal properties
 -----------------
