@@ -536,17 +536,19 @@ module pnj_backdoor;
   int refusal_values[AllocItems];
   int refusals_by_memory[NumAlloc];
 
-  always @(posedge tb.u_dut.clk_i) begin
+  // sampled on the falling edge, where the allocator's registers are settled
+  always @(negedge tb.u_dut.clk_i) begin
+    int index;
     if (tb.u_dut.u_update.u_alloc.alloc_rsp_valid_o && !tb.u_dut.u_update.u_alloc.alloc_rsp_o.ok) begin
-      refusals_by_memory[int'(tb.u_dut.u_update.u_alloc.waiting_req.mem)] <=
-          refusals_by_memory[int'(tb.u_dut.u_update.u_alloc.waiting_req.mem)] + 1;
+      index = int'(tb.u_dut.u_update.u_alloc.waiting_req.mem);
+      refusals_by_memory[index]++;
       if (refusals == 0) begin
-        refusal_request[0] <= int'(tb.u_dut.u_update.u_alloc.waiting_req.mem);
-        refusal_request[1] <= int'(tb.u_dut.u_update.u_alloc.waiting_req.size);
-        refusal_request[2] <= int'(tb.u_dut.u_update.u_alloc.privileged);
-        refusal_values <= alloc_values[int'(tb.u_dut.u_update.u_alloc.waiting_req.mem)];
+        refusal_request[0] = index;
+        refusal_request[1] = int'(tb.u_dut.u_update.u_alloc.waiting_req.size);
+        refusal_request[2] = int'(tb.u_dut.u_update.u_alloc.privileged);
+        refusal_values = alloc_values[index];
       end
-      refusals <= refusals + 1;
+      refusals++;
     end
   end
 
