@@ -2123,10 +2123,12 @@ class pnj_tests;
     if (failing >= 0)
       figure(name, $sformatf("memory %0d at %0d of %0d words with a reserve of %0d", env.no_memory_detail,
                              words[failing], alloc_depth(failing), walker.port.alloc_value(failing, 5)), "none");
-    if (walker.port.refusal_value(-1) > 0)
+    if (walker.port.refusal_value(-1) > 0) begin
+      string kind = walker.port.refusal_value(-4) != 0 ? "privileged" : "ordinary";
       env.note($sformatf("%s: %0d allocations refused, the first of %0d words in memory index %0d, %s, with %s", name,
                          walker.port.refusal_value(-1), walker.port.refusal_value(-3), walker.port.refusal_value(-2),
-                         walker.port.refusal_value(-4) != 0 ? "privileged" : "ordinary", free_space(-1)));
+                         kind, free_space(-1)));
+    end
     for (int a = 0; a < NumAlloc; a++) begin
       string mark = a == failing ? " (failed)" : "";
       env.note($sformatf("%s memory index %0d%s: occupancy %0d of %0d (%0.1f%% with the reserve), %0d refused, %s", name,
