@@ -157,29 +157,41 @@ layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of the allocator (full size) at 575 MHz | 0 or more | +15.0 ps | `make build/synth/pnj_alloc.log` |
 
 The memory-per-prefix line of every one of the nine IPv4 cases and of the IPv6 cases is printed by the
-same run, at 200 prefixes each. `make figures-full FULL_COUNT=4096` gives the nine IPv4 cases at 4,096
-prefixes in the default configuration (run before the route update and ECMP merges of this version,
-which do not change the trie shape of a table without allocation failures):
+same run, at 200 prefixes each. The table gives them at 4,096 and 32,768 prefixes in the default
+configuration, with the adds that completed NO_MEMORY at 32,768 (see Known issues).
 
-| IPv4 case | Trie and result bits per prefix at 4,096 prefixes | At 32,768 prefixes |
-|---|---|---|
-| constant, one-sided | 32.2 | 32.0 |
-| constant, constant step | 66.9 | 178.5 |
-| constant, random step | 80.9 | 135.6 |
-| /24-concentrated, one-sided | 44.7 | 44.7 |
-| /24-concentrated, constant step | 66.8 | 159.6 |
-| /24-concentrated, random step | 79.1 | 127.4 |
-| random, one-sided | 63.6 | 55.6, with 800 adds failed NO_MEMORY (see Known issues) |
-| random, constant step | 59.2 | 83.8 |
-| random, random step | 63.7 | 87.4 |
-| IPv6 case | | 149.3 |
+| Case | Trie and result bits per prefix at 4,096 prefixes | At 32,768 prefixes | Adds failed NO_MEMORY at 32,768 |
+|---|---|---|---|
+| constant, one-sided | 32.2 | 32.0 | 0 |
+| constant, constant step | 66.9 | 178.5 | 0 |
+| constant, random step | 80.9 | 132.0 | 1,804 |
+| /24-concentrated, one-sided | 44.7 | 44.7 | 0 |
+| /24-concentrated, constant step | 66.8 | 159.6 | 0 |
+| /24-concentrated, random step | 79.1 | 126.9 | 250 |
+| random, one-sided | 63.6 | 55.7 | 771 |
+| random, constant step | 59.2 | 83.8 | 0 |
+| random, random step | 63.7 | 86.6 | 202 |
+| IPv6 | | 149.3 | 0 |
 
-The column at 32,768 prefixes comes from the memstats runs of `make figures-full
-FULL_SIMULATOR=verilator FULL_COUNT=32768`, in the default configuration, on the commit that added
-`FULL_THREADS` (before the allocator's reserve change, which does not change the trie shape). Four runs
-were made by that target and six, after it was stopped, by the same binary with the same arguments,
-each on one thread with 17 to 21 minutes of CPU. The 96-bit target applies to the /24-concentrated
-random-step case at 256k prefixes, which was not reached.
+The column at 4,096 prefixes comes from `make figures-full FULL_COUNT=4096`, run before the route
+update and ECMP merges of this version, which do not change the trie shape of a table without
+allocation failures. The columns at 32,768 prefixes come from one run on commit ad1659b, seed 1:
+
+```
+make -j2 figures-full JOBS=2 VERILATOR_JOBS=2 FULL_SIMULATOR=verilator FULL_COUNT=32768 \
+  FULL_RUNS="memstats_random_one_sided memstats_constant_one_sided memstats_constant_constant_step \
+  memstats_constant_random_step memstats_concentrated_one_sided memstats_concentrated_constant_step \
+  memstats_concentrated_random_step memstats_random_constant_step memstats_random_random_step \
+  memstats_ipv6"
+```
+
+`JOBS` and `VERILATOR_JOBS` only limit the parallel jobs. `FULL_THREADS` was left empty, so each run
+took one thread, and the runs took 755 to 1,245 s of CPU each, two at a time. The commits after ad1659b
+change only what a failing case reports. The bits of a case with failed adds are counted over the
+prefixes that it holds. On the RTL before the allocator's reserve change, the constant, /24-concentrated
+and random random-step cases gave 135.6, 127.4 and 87.4 bits with no failed adds, and the random
+one-sided case 55.6 with 800 adds failed. The 96-bit target applies to the /24-concentrated random-step
+case at 256k prefixes, which was not reached.
 
 ## Synthesis
 
@@ -488,7 +500,9 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   theirs, so the run may end over the derivation there. The shipped model ran 179,060 cycles in 24.9 s
   on one thread, 17.8 s on two and 13.6 s on four on a quiet machine. The IPv4 half of a run alone
   takes some 80 million cycles, and a whole run about four hours on two free cores. The nine IPv4 cases
-  and the IPv6 case at 32,768 prefixes are in Measured results. Of the nine
+  and the IPv6 case at 32,768 prefixes are in Measured results. On this version's RTL the
+  /24-concentrated random-step case already loses adds at 32,768 prefixes (see below), and the
+  capacity cases have not been run on it. Of the nine
   262,144-prefix memory runs only the /24-concentrated random-step case has been made, on the RTL
   before the splits and timing changes of the last three versions.
 - The ACL rule updater, the host updater, the route update planner, the allocator and the top level
@@ -539,8 +553,33 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 - The interface derives at most 5 cycles of queueing after acceptance inside the no-stall envelope,
   but the worst latency measured behind a recirculated lookup is 62 cycles against its 55, which is 7
   cycles of queueing. The 64-cycle target is met, but the derivation does not hold.
-- The random-length, one-sided case of the table generator does not fit the shipped configuration at
-  32,768 prefixes in one VRF: 800 of its adds completed NO_MEMORY (`make figures-full
-  FULL_SIMULATOR=verilator FULL_COUNT=32768`, memstats run of that case). The run does not say which
-  memory ran out, and the cause has not been looked at. The memories are sized by the two capacity
-  cases, which this case is not.
+- Four of the ten memory cases at 32,768 prefixes in one VRF lose adds to NO_MEMORY in the run of
+  Measured results, among them the /24-concentrated random-step case of the capacity derivation. Each
+  was first refused in a wide RAM that was at most a quarter full, with most of its free words on the
+  large list:
+
+  | Case | Memory | First failed add | Words in use then | Free words then | Refused request | Adds failed | Words in use after the load |
+  |---|---|---|---|---|---|---|---|
+  | random, one-sided | wide S4 (5), 512 words | 3,276 | 78 (15.2%) | 434: gap 51, large list 372 in 2 blocks (head 96), 11 in 1 block | 50 words, mark 49, reserve 51 | 771 | 445 (86.9%), full with its reserve of 54 |
+  | constant, random step | wide S2 (3), 22,016 words | 15,111 | 5,036 (22.9%) | 16,980: gap 52, large list 16,714 in 21 blocks (head 78), 179 in 22 blocks, 35 off the lists | 41 words, mark 51, reserve 53 | 1,804 | 9,765 (44.4%) |
+  | /24-concentrated, random step | wide S2 (3) | 15,640 | 4,705 (21.4%) | 17,311: gap 48, large list 16,947 in 25 blocks (head 78), 282 in 23 blocks, 34 off the lists | 47 words, mark 46, reserve 48 | 250 | 9,731 (44.2%) |
+  | random, random step | wide S2 (3) | 30,103 | 4,900 (22.3%) | 17,116: gap 45, large list 15,778 in 108 blocks (head 78), 1,277 in 76 blocks, 16 off the lists | 31 words, mark 44, reserve 46 | 202 | 5,563 (25.3%) |
+
+  The free space was read from the allocator's registers through the backdoor when the first NO_MEMORY
+  completed, and again, with the same figures, at the refusal itself by the memstats run of each case
+  alone on commit 2ebbc3c, stopped after its first NO_MEMORY (the binary of `make figures-full` in the
+  default configuration, run with `+case=NAME +count=32768 +max_cycles=N`). Each refused request was
+  ordinary, and the gap held no more than the reserve (the high-water mark plus 2). An ordinary request
+  must leave a free block that holds the reserve, and of the large list only the head counts, because
+  only the head is split. The heads of 78 and 96 words would have kept too few words after the split, so
+  the requests were refused while blocks of hundreds or thousands of words lay behind the head. The gap
+  had come down to the reserve because a growing array takes the bump pointer before any larger list, so
+  each growth moved an array to fresh words at the top of the region and left the old one behind, where
+  it merged with its free neighbours. The RTL follows the allocator's rules as the architecture gives
+  them, so the fault lies in those rules. It breaks the interface's capacity of 256k prefixes of the
+  /24-concentrated random-step case at an eighth of that count, and the occupancy of 85% at the first
+  NO_MEMORY, although that is stated for insert and delete churn. On the RTL before the reserve change
+  the three random-step cases had no failed adds at 32,768 prefixes, and the random one-sided case had
+  800. Of the four, only wide S4 in the random one-sided case was full at the end. It is one macro row
+  per bank, sized for the 113 words of capacity case A, and how many words the whole case needs there
+  was not measured.
