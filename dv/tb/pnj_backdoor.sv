@@ -502,6 +502,71 @@ module pnj_backdoor;
     return 0;
   endfunction
 
+  // allocator registers of each memory: items 0 to 9 as read below, 10 + k the blocks on list k
+  localparam int unsigned AllocItems = 10 + MaxBlock + 1;
+
+  int alloc_values[NumAlloc][AllocItems];
+
+  for (genvar a = 0; a < NumAlloc; a++) begin : gen_alloc
+    always_comb begin
+      alloc_values[a][0] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.gap_q);
+      alloc_values[a][1] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.free_q);
+      alloc_values[a][2] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.used_q);
+      alloc_values[a][3] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.bottom_q);
+      alloc_values[a][4] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.top_q);
+      alloc_values[a][5] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.reserve_q);
+      alloc_values[a][6] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.largest_q);
+      alloc_values[a][7] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.large_words_q);
+      alloc_values[a][8] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.large_size_q);
+      alloc_values[a][9] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.lost_words_q);
+      for (int k = 0; k <= MaxBlock; k++)
+        alloc_values[a][10+k] = int'(tb.u_dut.u_update.u_alloc.gen_class[a].u_class.count_q[k]);
+    end
+  end
+
+  function automatic int alloc_value(input int index, input int item);
+    if (index < 0 || index >= NumAlloc || item < 0 || item >= AllocItems) return -1;
+    return alloc_values[index][item];
+  endfunction
+
+  // first refused allocation since the last clear: the request, and its memory's registers as
+  // the refusal left the allocator
+  int refusals;
+  int refusal_request[3];
+  int refusal_values[AllocItems];
+  int refusals_by_memory[NumAlloc];
+
+  // sampled on the falling edge, where the allocator's registers are settled
+  always @(negedge tb.u_dut.clk_i) begin
+    int index;
+    if (tb.u_dut.u_update.u_alloc.alloc_rsp_valid_o && !tb.u_dut.u_update.u_alloc.alloc_rsp_o.ok) begin
+      index = int'(tb.u_dut.u_update.u_alloc.waiting_req.mem);
+      refusals_by_memory[index]++;
+      if (refusals == 0) begin
+        refusal_request[0] = index;
+        refusal_request[1] = int'(tb.u_dut.u_update.u_alloc.waiting_req.size);
+        refusal_request[2] = int'(tb.u_dut.u_update.u_alloc.privileged);
+        refusal_values = alloc_values[index];
+      end
+      refusals++;
+    end
+  end
+
+  function automatic void clear_refusals();
+    refusals = 0;
+    refusals_by_memory = '{default: 0};
+  endfunction
+
+  // items -1 to -4 the refusals and the first request's memory index, size and privilege,
+  // 0 and up the registers of its memory as alloc_value, and -100 - a the refusals in memory a
+  function automatic int refusal_value(input int item);
+    if (item == -1) return refusals;
+    if (item <= -100 && item > -100 - int'(NumAlloc)) return refusals_by_memory[-100-item];
+    if (item >= -4 && item <= -2) return refusal_request[-item-2];
+    if (item >= 0 && item < AllocItems) return refusal_values[item];
+    return -1;
+  endfunction
+
   // word without free mark and parity; 1 when its parity is good
   function automatic bit read_word(input int mem_id, input int addr, output logic [1023:0] word);
     stored_t stored;

@@ -943,6 +943,7 @@ class pnj_tests;
 
   int case_kind;
   int case_count;
+  bit report_no_memory;
 
   task load_case(string name, int count, bit with_lookups);
     int vrf;
@@ -969,6 +970,10 @@ class pnj_tests;
       pnj_gen_prefix(i, vrf, family, len, hi, lo, result);
       load(route_add(id(), 1'(family), vrf, len, {hi, lo}, result));
       if (with_lookups && env.auto_lookups < 4) env.auto_lookups += 8;
+      if (report_no_memory && env.no_memory_count > 0) begin
+        memory_table($sformatf("%s_first_no_memory", name), i + 1, 1'b0);
+        report_no_memory = 1'b0;
+      end
     end
   endtask
 
@@ -2171,6 +2176,68 @@ class pnj_tests;
       env.fail($sformatf("RECIRCULATIONS %0d, %0d lookups recirculate by the table", value, env.recirc_accepted));
   endtask
 
+  // allocator register of a memory by occupancy index, or of the first refused request's memory
+  // as the refusal left it for index -1
+  function int alloc_register(int index, int item);
+    return index < 0 ? walker.port.refusal_value(item) : walker.port.alloc_value(index, item);
+  endfunction
+
+  // free space of one allocator: gap, lists, reserve and high-water mark
+  function string free_space(int index);
+    int free = alloc_register(index, 1);
+    int gap = alloc_register(index, 0);
+    int large_words = alloc_register(index, 7);
+    int blocks = 0;
+    int listed = large_words;
+    string lists = "";
+    for (int k = 0; k < pnj_pkg::MaxBlock; k++) begin
+      int count = alloc_register(index, 10 + k);
+      if (count == 0) continue;
+      blocks += count;
+      listed += count * (k + 1);
+      lists = {lists, $sformatf(" %0dx%0d", count, k + 1)};
+    end
+    if (large_words > 0) begin
+      blocks += alloc_register(index, 10 + pnj_pkg::MaxBlock);
+      lists = {lists, $sformatf(" large %0d in %0d, head %0d", large_words,
+                                alloc_register(index, 10 + pnj_pkg::MaxBlock), alloc_register(index, 8))};
+    end
+    return $sformatf("free %0d, gap %0d (%0d to %0d), %0d in %0d listed blocks%s, %0d off the lists, reserve %0d, high-water mark %0d, lost %0d",
+                     free, gap, alloc_register(index, 3), alloc_register(index, 4), listed, blocks,
+                     lists == "" ? "" : {":", lists}, free - gap - listed, alloc_register(index, 5),
+                     alloc_register(index, 6), alloc_register(index, 9));
+  endfunction
+
+  // every allocatable memory from its OCCUPANCY register and the allocator's own registers, and
+  // the first refused request. Commands are still in flight at the first NO_MEMORY, so the
+  // register and backdoor figures are read some cycles apart and are only checked against each
+  // other once the load has settled.
+  task memory_table(string name, int sent, bit settled);
+    int words[NumAlloc];
+    int failing = walker.alloc_index(env.no_memory_detail);
+    read_occupancy(words);
+    env.note($sformatf("%s: %0d adds sent, %0d OK, %0d NO_MEMORY, first in memory %0d", name, sent,
+                       env.status_count[StOk], env.no_memory_count, env.no_memory_detail));
+    if (failing >= 0)
+      figure(name, $sformatf("memory %0d at %0d of %0d words with a reserve of %0d", env.no_memory_detail,
+                             words[failing], alloc_depth(failing), walker.port.alloc_value(failing, 5)), "none");
+    if (walker.port.refusal_value(-1) > 0) begin
+      string kind = walker.port.refusal_value(-4) != 0 ? "privileged" : "ordinary";
+      env.note($sformatf("%s: %0d allocations refused, the first of %0d words in memory index %0d, %s, with %s", name,
+                         walker.port.refusal_value(-1), walker.port.refusal_value(-3), walker.port.refusal_value(-2),
+                         kind, free_space(-1)));
+    end
+    for (int a = 0; a < NumAlloc; a++) begin
+      string mark = a == failing ? " (failed)" : "";
+      env.note($sformatf("%s memory index %0d%s: occupancy %0d of %0d (%0.1f%% with the reserve), %0d refused, %s", name,
+                         a, mark, words[a], alloc_depth(a), 100.0 * real'(words[a] + walker.port.alloc_value(a, 5)) /
+                         real'(alloc_depth(a)), walker.port.refusal_value(-100 - a), free_space(a)));
+      if (settled && words[a] + walker.port.alloc_value(a, 1) + walker.port.alloc_value(a, 9) != alloc_depth(a))
+        env.fail($sformatf("memory index %0d: OCCUPANCY %0d, free and lost words do not add up to its depth %0d", a,
+                           words[a], alloc_depth(a)));
+    end
+  endtask
+
   task test_memstats();
     int count = plusarg_int("count", 300);
     string only = plusarg_string("case", "");
@@ -2180,9 +2247,15 @@ class pnj_tests;
       if (only != "" && only != name) continue;
       start();
       pnj_model_config(819, 1, -1);
+      report_no_memory = 1'b1;
+      walker.port.clear_refusals();
       load_case(name, count, 1'b0);
+      report_no_memory = 1'b0;
       settle();
-      if (env.no_memory_count > 0) env.fail($sformatf("case %s does not fit the configuration at %0d prefixes", name, count));
+      if (env.no_memory_count > 0) begin
+        memory_table($sformatf("%s_end", name), case_count, 1'b1);
+        env.fail($sformatf("case %s does not fit the configuration at %0d prefixes", name, count));
+      end
       if (walker.walk_tables() != 0) continue;
       bits = walker.trie_bits() / real'(walker.walk_prefixes[kind <= 8 ? 0 : 1]);
       figure($sformatf("bits_per_prefix_%s_%0d", name, case_count), $sformatf("%0.1f", bits),
