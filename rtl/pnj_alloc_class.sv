@@ -205,6 +205,7 @@ module pnj_alloc_class
   logic                   gate_ok;
   logic                   gap_holds;
   logic                   large_holds;
+  logic                   large_second_holds;
   logic                   large_keeps;
   logic                   large_split;
   logic                   holds_ok;
@@ -258,6 +259,10 @@ module pnj_alloc_class
   assign gap_holds = (gap_q >= reserve_q) && (gap_q >= size_reserve_q);
   assign large_holds = nonempty[LargeList] && known_q[LargeList] &&
       (large_size_q >= hold_floor_q) && (large_size_q >= hold_own_floor_q);
+  // Every block of the large list is longer than MaxBlock, and the block after the head becomes
+  // the head once the head is split short, so a second block holds any reserve up to that length.
+  assign large_second_holds = (count_q[LargeList] >= count_t'(2)) &&
+      (hold_floor_q <= count_t'(MaxBlock + 1)) && (hold_own_floor_q <= count_t'(MaxBlock + 1));
   // what is left of a split head must still hold the reserve
   assign large_keeps = (large_size_q > keep_floor_q) && (large_size_q > keep_own_floor_q);
   // a block of a size list holds the reserve but for the word of the other pass. A pop never
@@ -269,7 +274,7 @@ module pnj_alloc_class
   assign split_shorter = (larger[LargeList-1:0] & ~holding_q) != '0;
   assign list_holds = !raise_q && any_holding;
   assign list_split_holds = !raise_q && (split_shorter ? any_holding : two_holding);
-  assign holds_ok = priv_q || gap_holds || large_holds || list_holds;
+  assign holds_ok = priv_q || gap_holds || large_holds || large_second_holds || list_holds;
 
   always_comb begin
     larger_mask = '0;
@@ -279,8 +284,9 @@ module pnj_alloc_class
   end
   assign larger = nonempty & larger_mask;
   assign large_split = !(|larger[LargeList-1:0]);
-  assign split_ok = large_split ? (priv_q || gap_holds || large_keeps || list_holds) :
-      (priv_q || gap_holds || large_holds || list_split_holds);
+  assign split_ok = large_split ?
+      (priv_q || gap_holds || large_keeps || large_second_holds || list_holds) :
+      (priv_q || gap_holds || large_holds || large_second_holds || list_split_holds);
 
   always_comb begin
     larger_found = 1'b0;
