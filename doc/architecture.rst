@@ -1107,10 +1107,22 @@ reserve. The gap holds it when it is at least the reserve. A listed block
 holds it when it has a word more than the reserve in a wide or compact RAM,
 because a block that starts on the odd bank loses a word to the lead of the
 array or to the rest of the other pass's single word, and when it is at least
-the reserve in the result and member RAMs. Of the large list only the head
-counts, because only the head is split, and only once its length has been
-read. What a split leaves of the large head counts by the same rule. A request
-that raises the high-water mark counts only the gap and the large head. While privileged
+the reserve in the result and member RAMs. Of the large list the head counts
+once its length has been read, and what a split leaves of it counts by the
+same rule. A second block of the large list holds any reserve that, with its
+spare word, is at most 65 words, whether or not the head's length is known.
+Every block of the large list is longer than 64 words, and the block after the
+head becomes the head once a split leaves 64 words of the head or fewer, so a
+privileged request that needs the reserve finds it there. Without this, a load
+of adds alone drew the gap down to the reserve, because growing arrays take
+the bump pointer first, and then refused ordinary requests at a fifth of the
+memory while the large list held most of it behind a short head. Each list
+keeps a count of its blocks: a push adds one, a pop or an unlink takes one, a
+bad link leaves only the head and a bad length of the large head leaves none.
+The second block counts before its own first word has been read, so a bad
+length there, met when it becomes head, loses the list and the reserve with
+it, and a later delete can then fail NO_MEMORY. A request that raises the
+high-water mark counts only the gap and the large list. While privileged
 requests have drawn the reserve down and no free block holds it, every other
 request in the memory is refused, so the blocks that the deletes free stay for
 the next delete. A privileged request ignores the reserve, but takes words of

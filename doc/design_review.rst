@@ -12,8 +12,10 @@ the allocator's reserve rule, and DR-35 to DR-42 from a review of its revision
 with the bounded large list, each given the specification and the change
 alone. DR-43 comes from a review, on the same terms, of a proposed read
 register after the bank mux of S1 to S3, with copy writes moved past the
-newest copy read of their stage. That proposal was not adopted. Each fault
-was fixed in the plan as stated, except where the table says otherwise.
+newest copy read of their stage. That proposal was not adopted. DR-44 to
+DR-47 come from a review, on the same terms, of the change that lets a second
+block of the large list hold the reserve. Each fault was fixed in the plan as
+stated, except where the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -396,3 +398,38 @@ was fixed in the plan as stated, except where the table says otherwise.
        least three cycles taken out of the path of a recirculated lookup
        elsewhere. The README lists the S1 timing as a known issue.
      - ``tb/latency``, ``tb/rate_burst``
+   * - DR-44
+     - The second block of the large list counts before its first word has
+       been read. If that word has bad parity when the block becomes head,
+       the list goes to LOST_WORDS with the reserve in it, and a later delete
+       that the head would have served fails NO_MEMORY.
+     - medium
+     - Not fixed. Knowing the second block's length needs a third refill read
+       per pop, one more slot on bounds that are already over the target. The
+       architecture states the exception beside the other effects of a bad
+       link, and the README lists it.
+     - none
+   * - DR-45
+     - The change relied on a block count of the large list that the
+       specification did not define, and a count left at two after a bad
+       link would let ordinary requests pass with nothing holding the reserve.
+     - medium
+     - The architecture now gives the count of each list and its updates: a
+       push adds one, a pop or unlink takes one, a bad link leaves one and a
+       bad head length none. The RTL kept this count already.
+     - ``unit/alloc`` (bad links and lost words)
+   * - DR-46
+     - Every add that the change serves spends free words that the old rule
+       kept, so a chain of deletes after it can fail NO_MEMORY one delete
+       earlier.
+     - low
+     - Inherent in any relaxation of the reserve. The reserve covers one
+       command, as the architecture says.
+     - none
+   * - DR-47
+     - A single list block of 65 words or more, whose length is not yet read
+       after a pop, does not count for a request served elsewhere, so such a
+       request can be refused.
+     - low
+     - Not adopted, because it relies on an unread block as DR-44 does.
+     - none
