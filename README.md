@@ -417,7 +417,8 @@ Every unit but S1 was laid out from the RTL of this version, one at a time with 
 six units whose RAMs are macro arrays (the VRF table, the root stage, the result stage, the host table,
 the ACL search and the next-hop resolver) were laid out again and proven on commit a209123, which
 takes the read parity of a macro array per row before the row mux. The VRF table and the root stage
-gave the same figures as before to the last digit. S1 keeps its row from the RTL before the removal
+gave the same figures as before to the last digit. The allocator's size class was laid out again and
+proven on commit d989ea7, which lets a second block of the large list hold the reserve. S1 keeps its row from the RTL before the removal
 of constant registers and was not laid out again. The
 ACL rule updater and its two blocks were laid out on commit 8628c16 by `make pnr
 UNITS="pnj_update_acl_scan pnj_update_acl_stream pnj_update_acl"`, and again on commit 6a54ac2 with
@@ -454,7 +455,7 @@ both nets connected (`tools/logs`).
 | `pnj_update_acl_stream` | 30,566 | 0 | 11,812 | +24.2 | +90.3 | +917.9 | +41.7 | 0 | 6 | proven | `make pnr` |
 | `pnj_update_ecmp` | 12,829 | 0 | 26,736 | +251.2 | +71.5 | +871.0 | +27.6 | 0 | 2 | proven | `make pnr` |
 | `pnj_update_slots` | 22,746 | 0 | 4,473 | +147.1 | +54.4 | +624.2 | +15.7 | 0 | 3 | proven | `make pnr` |
-| `pnj_alloc_class` | 32,239 | 0 | 10,966 | +66.2 | +74.9 | +637.0 | +31.7 | 0 | 4 | proven | `make pnr` |
+| `pnj_alloc_class` | 32,919 | 0 | 10,931 | +70.6 | +75.6 | +609.8 | +31.4 | 0 | 4 | proven | `make pnr` |
 | `pnj_alloc_serve` | 8,956 | 0 | 2,260 | +179.6 | +41.2 | +782.0 | +17.9 | 0 | 2 | proven | `make pnr` |
 | `pnj_alloc_relist` | 8,515 | 0 | 2,893 | +182.1 | +40.0 | +649.2 | +20.9 | 0 | 2 | proven | `make pnr` |
 | `pnj_alloc_defer` | 8,304 | 0 | 3,019 | +916.7 | +62.3 | +1150.3 | +21.7 | 0 | 2 | proven | `make pnr` |
