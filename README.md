@@ -168,7 +168,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of the ACL rule updater at 575 MHz | 0 or more | +65.8 ps | `make build/synth/pnj_update_acl.log` |
 | Setup slack of the ACL classifier and matcher (`pnj_acl`) at 575 MHz | 0 or more | +61.3 ps | `make build/synth/pnj_acl.log` |
 | Setup slack of the ECMP group updater at 575 MHz | 0 or more | +19.3 ps | `make build/synth/pnj_update_ecmp.log` |
-| Setup slack of the allocator (full size) at 575 MHz | 0 or more | +15.0 ps | `make build/synth/pnj_alloc.log` |
+| Setup slack of the allocator (full size) at 575 MHz | 0 or more | +25.6 ps | `make build/synth/pnj_alloc.log` |
 
 The memory-per-prefix line of every one of the nine IPv4 cases and of the IPv6 cases is printed by the
 same run, at 200 prefixes each. The table gives them at 4,096 and 32,768 prefixes in the default
@@ -235,8 +235,8 @@ netlist ended open, not as a proof, and no equivalence check of the whole netlis
 | Worst setup slack, netlist before buffer repair | -4,100.2 ps |
 
 The worst path by the layout estimate runs in the allocator, from the size register of one size class
-to the wait flag of another (-20.2 ps), the path on which the allocator alone meets the clock by
-15.0 ps. The next is the copy write of S1, from its copy read register to the write data of the macros
+to the wait flag of another (-20.2 ps), a path on which the allocator alone meets the clock by
+25.6 ps after the reserve change of commit d989ea7. The next is the copy write of S1, from its copy read register to the write data of the macros
 of one bank (-1.1 ps). The macro list gives five 2048x39 macros for the ECMP member RAM and the two
 128x64 register files of the reorder buffer's side RAM, as the macro map has them. On the netlist
 before repair the worst paths run over nets that fan out to the macro rows of a bank, which placement
@@ -527,7 +527,7 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   to 54. A split that leaves more than 64 words of the large head in place costs less than a split of a
   size-list block. No case builds these shapes, and the measured maxima stay at 94 and 38.
 - The whole block misses 575 MHz by 20.2 ps by the layout estimate (`make synth` on commit a209123),
-  in the allocator, on a path that meets the clock by 15.0 ps when the allocator is synthesized alone.
+  in the allocator, on a path that meets the clock by 25.6 ps when the allocator is synthesized alone.
   Runs on unchanged logic have moved such paths by 40 ps or more, so the margin of the block is
   smaller than the change that an edit elsewhere makes to the synthesis result. The whole block has
   not been placed.
@@ -614,9 +614,9 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   split it gave no answer within its budget, so only the tests show these two unchanged from the single
   modules. Their netlists are now proven equal to their own RTL (see Gate level and equivalence), which
   shows synthesis right but says nothing of the split.
-- The allocator meets 575 MHz by only 15.0 ps when synthesized alone, on the path from the request
-  size through the plan of every memory. The same logic before the split missed by 24.9 ps on that
-  path.
+- The allocator meets 575 MHz by only 25.6 ps when synthesized alone (`make build/synth/pnj_alloc.log`
+  on commit 35a90a2), on the path from the request size through the plan of every memory, and misses
+  by 20.2 ps on that path in the whole block.
 - Line coverage in Verilator adds about 64% to the run time of a top-level case (measured on a short
   ACL case), which still costs less than a second build with its own runs of the cases.
 - The formal proofs are bounded where the order of a queue or register file is checked. The
