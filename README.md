@@ -236,7 +236,8 @@ netlist ended open, not as a proof, and no equivalence check of the whole netlis
 
 The worst path by the layout estimate runs in the allocator, from the size register of one size class
 to the wait flag of another (-20.2 ps), a path on which the allocator alone meets the clock by
-25.6 ps after the reserve change of commit d989ea7. The next is the copy write of S1, from its copy read register to the write data of the macros
+25.6 ps on commit 35a90a2. The whole block was not synthesized again after the allocator's reserve
+change of commit d989ea7, which adds one term to the plan's reserve tests. The next is the copy write of S1, from its copy read register to the write data of the macros
 of one bank (-1.1 ps). The macro list gives five 2048x39 macros for the ECMP member RAM and the two
 128x64 register files of the reorder buffer's side RAM, as the macro map has them. On the netlist
 before repair the worst paths run over nets that fan out to the macro rows of a bank, which placement
