@@ -152,7 +152,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Cycles to load the random rules of tb/acl_random_scan | none set | 630,948 for 256 rules; 2,576,392 for 1,024 rules (539 s in Verilator, 538 s CPU) | `make test`, `make test-long` (tb/acl_random_scan) |
 | Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 84.8% to 87.8% (seed 4 missed at 84.8%) | `make figures` (alloc_fill) |
 | Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 95.2% to 96.3% | `make alloc-fill` |
-| Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=memstats_concentrated_random_step` |
+| Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator, in the IPv4 half of capacity case A on commit c10f142 (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=capacity_single_vrf VERILATOR_OPT=-O2` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
 | Maintenance slots of one host update, most seen at full size | none set (derived: 71) | 71 | `make host-fill` |
@@ -585,26 +585,32 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   until reset, because only a column pass would rewrite the word and no command reaches one (design
   review DR-26).
 - The capacity cases A and B have not been loaded at their full count (262,144 IPv4 and 65,536 IPv6
-  prefixes, 327,680 commands). Both runs (`make figures-full FULL_SIMULATOR=verilator
-  FULL_RUNS="capacity_single_vrf capacity_spread_vrf" FULL_THREADS=2 VERILATOR_OPT=-O2`, the fastest
-  of the builds tried) were started on the commit that added `FULL_THREADS`, before the allocator's
-  reserve change and the scheduler's hash change of this version, and had loaded 131,072 IPv4 prefixes
-  each (half the IPv4 count), every add completing OK, after about three hours, most of them on a
-  machine loaded far past its eight cores. Case A took 40,301,017 cycles for them and case B
-  39,251,024, about 307 and 299 a prefix. The fullest memories of case A were then wide S2 at 37.6%
-  (84.0% derived for the full count), the result RAM at 37.0% (7,539 words, 74.2% derived) and compact
-  S3 at 34.3% (84.4% derived), and of case B compact S1 at 34.4% (84.4% derived), wide S1 at 28.1%
-  (84.0%) and the root pool at 21.1% (84.2%), each percentage counting the memory's reserve. The words
-  in use about doubled from 65,536 to 131,072 prefixes. At that rate the result RAM of case A reaches
-  the derivation's 15,166 words with its IPv4 prefixes alone, before the 65,536 IPv6 prefixes add
-  theirs, so the run may end over the derivation there. The shipped model ran 179,060 cycles in 24.9 s
-  on one thread, 17.8 s on two and 13.6 s on four on a quiet machine. The IPv4 half of a run alone
-  takes some 80 million cycles, and a whole run about four hours on two free cores. The nine IPv4 cases
-  and the IPv6 case at 32,768 prefixes are in Measured results. On this version's RTL the
-  /24-concentrated random-step case already loses adds at 32,768 prefixes (see below), and the
-  capacity cases have not been run on it. Of the nine
-  262,144-prefix memory runs only the /24-concentrated random-step case has been made, on the RTL
-  before the splits and timing changes of the last three versions.
+  prefixes, 327,680 commands). Both runs (`make -j2 figures-full FULL_SIMULATOR=verilator
+  FULL_RUNS="capacity_single_vrf capacity_spread_vrf" VERILATOR_OPT=-O2`, one thread each) were made
+  on commit c10f142, before the allocator's reserve change of commit d989ea7, on an eight-core machine
+  that ran other work beside them. Each loaded its 262,144 IPv4 prefixes with every add completing OK:
+  case A in 80,107,328 cycles and case B in 78,173,684, about 306 and 298 a prefix, in about two and a
+  half hours each. The runs were still loading the IPv6 prefixes when the session that made them ended,
+  so no run has loaded the 65,536 IPv6 prefixes, sampled lookups against the model or judged the end
+  occupancy. A whole run needs some four hours on a free core, more than a session leaves after its
+  other work. Trie and result bits per IPv4 prefix at 262,144 prefixes were 62.5 in case A (the
+  /24-concentrated random-step case of the 96-bit target) and 82.5 in case B. The fullest memories after
+  the IPv4 prefixes, against the occupancy that the derivation gives for the whole case, each counting
+  its reserve:
+
+  | Case | Memory | Words in use | Occupancy | Derived for the whole case |
+  |---|---|---|---|---|
+  | A | compact S3 | 227,631 | 68.6% | 84.4% |
+  | A | wide S2 | 16,384 | 74.7% | 84.0% |
+  | A | result RAM | 15,064 | 73.7% | 74.2% |
+  | B | compact S1 | 228,296 | 68.8% | 84.4% |
+  | B | wide S1 | 16,262 | 55.9% | 84.0% |
+  | B | root pool | 4,096 | 42.1% | 84.2% |
+
+  The result RAM of case A holds, with the IPv4 prefixes alone, 15,064 of the 15,166 words that the
+  derivation gives for the whole case, so the IPv6 prefixes will take it past the derivation. Whether
+  they fit in its 20,480 words was not measured. Of the nine 262,144-prefix memory runs only case A's
+  IPv4 half has been made on this version.
 - The ACL rule updater, the host updater, the route update planner, the allocator and the top level
   were split into sub-modules, so that no RTL file is over 600 lines of logic. The equivalence checker
   proved the host split and the top-level split equivalent to the single modules, the latter with every
