@@ -98,16 +98,20 @@ reference model.
 simulator, and `make test SEEDS="1 2"` runs both seeds in both. Every job prints its wall and CPU
 seconds, and `.ci/run` ends with `make times`, which sums them per target.
 
-`.ci/run` on a fresh clone of commit 71f4520 with an empty HOME and eight jobs took 28.6 minutes and
-141.2 CPU minutes, user and system time, on an eight-core machine that also ran two long simulations at
-low priority (load average 17 to 36). By target, from `make times`: lint 0.7 CPU minutes, test 127.3
-(238 jobs), elab 0.1, formal 3.7 (9 proofs passed), mutants 9.2 (62 rows, 60 killed and 2 waived) and
-coverage 0.1. The later commits change documents and layout settings, and add 18 rows to the
-mutation table with the unit testbench checks that kill them. `make mutants` on commit b317259 ran
-its 80 rows, 78 killed and 2 waived, in 9.0 CPU minutes, against 6.3 for the 62 rows of commit
-2f57196 run beside it (one job each, load average 16 to 22). At the CPU time of the whole run a
-two-core machine needs a little over an hour, inside CI's limit of 120 minutes, but no run on two cores
-has been made. The largest jobs are the two Verilator builds of the top-level testbench (about 7 CPU
+`.ci/run` on a fresh clone of commit 35a90a2 with an empty HOME and eight jobs took 32.9 minutes and
+165.9 CPU minutes, user and system time, on an eight-core machine that also ran two long simulations at
+high priority and a synthesis (load average 13 to 15). By target, from `make times`: lint 0.8 CPU
+minutes, test 145.8 (246 jobs, 224 passed, 0 failed, the two runs of `tb/worst_queueing` failing as
+listed), elab 0.1, formal 5.4 (10 proofs passed), mutants 13.7 and coverage 0.1 (99.0% of lines and
+98.0% of branches after exclusions, 75 of 75 cover points). Mutants failed on one row whose line the
+RAM wrapper's parity change had moved. The row was realigned, and `make mutants` on a fresh clone of
+commit f936100 killed 78 rows and waived 2 in 12.7 CPU minutes. The later commits change only the
+README. At the CPU time of the whole run a two-core machine needs about an hour and a half, inside
+CI's limit of 120 minutes, but no run on two cores has been made. The wall time is over the 30
+minutes aimed at: two of the eight cores were held by the capacity runs at a higher priority
+throughout, and no run of this commit on a free machine was made. The run before, on commit 71f4520
+with 62 mutation rows and 9 proofs, took 28.6 minutes and 141.2 CPU minutes on a machine loaded at
+low priority. The largest jobs are the two Verilator builds of the top-level testbench (about 7 CPU
 minutes each). The build of the ACL updater's unit testbench took 17 to 23 CPU minutes before its
 model and stimulus became a class, because Verilator copies the tasks and functions of a module into
 every call, and takes 1.4 now.
