@@ -182,18 +182,22 @@ configuration, with the adds that completed NO_MEMORY at 32,768 (see Known issue
 |---|---|---|---|
 | constant, one-sided | 32.2 | 32.0 | 0 |
 | constant, constant step | 66.9 | 178.5 | 0 |
-| constant, random step | 80.9 | 132.0 | 1,804 |
+| constant, random step | 80.9 | 135.6 | 0 |
 | /24-concentrated, one-sided | 44.7 | 44.7 | 0 |
 | /24-concentrated, constant step | 66.8 | 159.6 | 0 |
-| /24-concentrated, random step | 79.1 | 126.9 | 250 |
-| random, one-sided | 63.6 | 55.7 | 771 |
+| /24-concentrated, random step | 79.1 | 127.4 | 0 |
+| random, one-sided | 63.6 | 55.7 | 784 |
 | random, constant step | 59.2 | 83.8 | 0 |
-| random, random step | 63.7 | 86.6 | 202 |
+| random, random step | 63.7 | 87.4 | 0 |
 | IPv6 | | 149.3 | 0 |
 
 The column at 4,096 prefixes comes from `make figures-full FULL_COUNT=4096`, run before the route
 update and ECMP merges of this version, which do not change the trie shape of a table without
-allocation failures. The columns at 32,768 prefixes come from one run on commit ad1659b, seed 1:
+allocation failures. The columns at 32,768 prefixes come from one run on commit ad1659b, seed 1, in
+which four cases lost adds to a fault of the allocator's reserve rule (see Known issues). Those four
+were run again on commit d989ea7, which fixes it, by the same command with `FULL_RUNS` naming them, and
+their rows give that run. A case with no refused allocation takes the same path through either rule,
+so the other six rows stand for both commits:
 
 ```
 make -j2 figures-full JOBS=2 VERILATOR_JOBS=2 FULL_SIMULATOR=verilator FULL_COUNT=32768 \
@@ -679,10 +683,10 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   needs the idle slots in flight between the scheduler and S1 counted against the merge FIFO, and it
   has not been designed. One simpler rule, an idle slot owed only when the root stage delivers a slot,
   was tried in the cycle model and gave 65 on another pattern.
-- Four of the ten memory cases at 32,768 prefixes in one VRF lose adds to NO_MEMORY in the run of
-  Measured results, among them the /24-concentrated random-step case of the capacity derivation. Each
-  was first refused in a wide RAM that was at most a quarter full, with most of its free words on the
-  large list:
+- Fixed in this version: before commit d989ea7, four of the ten memory cases at 32,768 prefixes in one
+  VRF lost adds to NO_MEMORY (run on commit ad1659b), among them the /24-concentrated random-step case
+  of the capacity derivation. Each was first refused in a wide RAM that was at most a quarter full,
+  with most of its free words on the large list:
 
   | Case | Memory | First failed add | Words in use then | Free words then | Refused request | Adds failed | Words in use after the load |
   |---|---|---|---|---|---|---|---|
@@ -702,10 +706,11 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   had come down to the reserve because a growing array takes the bump pointer before any larger list, so
   each growth moved an array to fresh words at the top of the region and left the old one behind, where
   it merged with its free neighbours. The RTL follows the allocator's rules as the architecture gives
-  them, so the fault lies in those rules. It breaks the interface's capacity of 256k prefixes of the
-  /24-concentrated random-step case at an eighth of that count, and the occupancy of 85% at the first
-  NO_MEMORY, although that is stated for insert and delete churn. On the RTL before the reserve change
-  the three random-step cases had no failed adds at 32,768 prefixes, and the random one-sided case had
-  800. Of the four, only wide S4 in the random one-sided case was full at the end. It is one macro row
-  per bank, sized for the 113 words of capacity case A, and how many words the whole case needs there
-  was not measured.
+  them, so the fault lay in those rules. Commit d989ea7 lets a second block of the large list hold the
+  reserve (architecture, Reserve, failure and lost words; design review DR-44 to DR-47). Run again on
+  it, the three random-step cases load all 32,768 prefixes.
+  The random one-sided case still loses 784 adds, now from add 14,323, in wide S4 with 369 of its 512
+  words in use and a reserve of 54: that memory is one macro row per bank, sized for the 113 words of
+  capacity case A, and the case is not one that the memories are sized for. How many words the whole
+  case needs there was not measured. The capacity runs of cases A and B were made on the RTL before
+  the fix.
