@@ -683,6 +683,18 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   needs the idle slots in flight between the scheduler and S1 counted against the merge FIFO, and it
   has not been designed. One simpler rule, an idle slot owed only when the root stage delivers a slot,
   was tried in the cycle model and gave 65 on another pattern.
+- A second block of the large list holds the allocator's reserve before its own first word has been
+  read. If that word has bad parity when the block becomes head, the large list goes to LOST_WORDS with
+  the reserve in it, and a later route delete can fail NO_MEMORY (design review DR-44). No case makes
+  this sequence.
+- The team simulator gave different scenario counts for the same unit testbench, seed and sources at
+  two times of this version (seed 2 of `unit/alloc`, `unit/nexthop` and `unit/regs`, for example
+  64,284 and 61,525 slots in the next-hop bench). Both runs passed. The cause was not found, so two runs
+  of that simulator cannot show that a change left a bench's behaviour as it was.
+- `unit/sched` with seed 3, which CI does not run, failed in both simulators on the queueing budget of
+  its envelope phase, 5 cycles, with a lookup that waited 6. The interface now derives 8 cycles of
+  waiting in the input FIFO inside the envelope, the bench's budget follows it, and seeds 1 to 5 pass
+  in both simulators.
 - Fixed in this version: before commit d989ea7, four of the ten memory cases at 32,768 prefixes in one
   VRF lost adds to NO_MEMORY (run on commit ad1659b), among them the /24-concentrated random-step case
   of the capacity derivation. Each was first refused in a wide RAM that was at most a quarter full,
