@@ -30,6 +30,11 @@ ordering), `architecture.rst` (units, node formats, slot protocol, updaters, all
 `verification.rst` (test plan) and `design_review.rst`. Software sees the block through
 `sw/pnj_regs.h`. The team tools and the step each runs are described in `tools/README.rst`.
 
+The block is not released. S1 at its shipped size has not been routed at 575 MHz, six modules that join
+laid-out units are not laid out, a derived worst case inside the no-stall envelope takes 65 cycles
+against the 64-cycle latency target, and the capacity cases have been loaded to their IPv4 count only.
+Known issues lists these and the rest.
+
 ## Features
 
 Built and tested at the top level:
