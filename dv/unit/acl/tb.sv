@@ -260,6 +260,21 @@ module tb;
 
   // A few words at a time get bad parity, so that lookups meet each kind alone. Lookups aimed
   // at them and reads of them follow, then the words are written again.
+  // a lookup planned along the path of a probed word, in an idle admission slot
+  task automatic aimed_lookup(probe_t probe);
+    admit = bench.idle_admit();
+    wdata = '0;
+    bench.plan_lookup(probe, admit);
+  endtask
+
+  // the flipped words written again from the model, with traffic drained before and after
+  task automatic restore_words();
+    finish_queue(40);
+    load_vectors();
+    bench.queue_load(0);
+    finish_queue(40);
+  endtask
+
   task automatic parity_rounds(int unsigned rounds);
     flip_t  flipped[$];
     flip_t  flip;
@@ -278,18 +293,13 @@ module tb;
       for (int unsigned i = 0; i < 400; i++) begin
         flip = flipped[bench.rng.rand32()%flipped.size()];
         if (bench.rng.chance(50) && bench.word_probe(flip.mem, flip.addr, probe)) begin
-          admit = bench.idle_admit();
-          wdata = '0;
-          bench.plan_lookup(probe, admit);
+          aimed_lookup(probe);
           step();
         end else begin
           drive(60, 20, 3);
         end
       end
-      finish_queue(40);
-      load_vectors();
-      bench.queue_load(0);
-      finish_queue(40);
+      restore_words();
     end
   endtask
 
@@ -308,19 +318,14 @@ module tb;
       backdoor();
       for (int unsigned i = 0; i < 100; i++) begin
         if (bench.rng.chance(50) && bench.word_probe(flipped[1].mem, flipped[1].addr, probe)) begin
-          admit = bench.idle_admit();
-          wdata = '0;
-          bench.plan_lookup(probe, admit);
+          aimed_lookup(probe);
           stacked_lookups++;
           step();
         end else begin
           drive(60, 20, 3);
         end
       end
-      finish_queue(40);
-      load_vectors();
-      bench.queue_load(0);
-      finish_queue(40);
+      restore_words();
     end
   endtask
 
