@@ -110,8 +110,10 @@ minutes, test 145.8 (246 jobs, 224 passed, 0 failed, the two runs of `tb/worst_q
 listed), elab 0.1, formal 5.4 (10 proofs passed), mutants 13.7 and coverage 0.1 (99.0% of lines and
 98.0% of branches after exclusions, 75 of 75 cover points). Mutants failed on one row whose line the
 RAM wrapper's parity change had moved. The row was realigned, and `make mutants` on a fresh clone of
-commit f936100 killed 78 rows and waived 2 in 12.7 CPU minutes. The later commits change only the
-README. At the CPU time of the whole run a two-core machine needs about an hour and a half, inside
+commit f936100 killed 78 rows and waived 2 in 12.7 CPU minutes. The later commits change the README
+and share two pieces of the ACL unit bench between its parity cases, after which that bench passed
+seeds 1 to 4 in both simulators and its mutation rows of the first-match encoder and the search were
+killed again. No whole CI run was made on the final commit. At the CPU time of the whole run a two-core machine needs about an hour and a half, inside
 CI's limit of 120 minutes, but no run on two cores has been made. The wall time is over the 30
 minutes aimed at: two of the eight cores were held by the capacity runs at a higher priority
 throughout, and no run of this commit on a free machine was made. The run before, on commit 71f4520
