@@ -70,13 +70,52 @@ output register                 1              34 (55)
 
 Figures in parentheses are for a recirculated lookup. A stride-6 stage spends
 one cycle on the RAM read and one on the bitmap count and address add. The
-masks below the lookup's position are decoded from its own address bits
-while the read is in flight, and the count reaches the adder in carry-save
-form. The root stage takes a third cycle for its 64-bit chunk count.
+root stage spends one on the read, one on selecting the chunk of the lookup's
+position and one on the count and add.
 
 The host table and the ACL read in parallel with the trie and hand their
 results to in-order FIFOs in ``pnj_reorder`` at most 24 cycles after
 admission, ahead of the trie result at cycle 27.
+
+Field crossings
+~~~~~~~~~~~~~~~
+
+The larger stage memories are fields of macros as large as the units around
+them. S1 holds 438 macros on about 1.6 by 1.4 mm, S3 holds 362 and the root
+pool 152 macros of a 1,001-bit word, and a wire across such a field takes a
+good part of a cycle. A cycle of a stage therefore crosses its field at most
+once, and carries little logic ahead of that crossing:
+
+* In the read cycle the address and the request go out to the tiles of both
+  banks (see `Tiles`_), and each tile decodes its own row enables as the
+  address arrives. The address leaves the output register of the unit before
+  through the stage's choice of lookup, read or write address and of bank,
+  and never through an adder. A write sends its address and word out in the
+  same way in its own cycle, with the word from the write-data FIFO or the
+  copy register.
+* In the count cycle each tile muxes its own rows under its own copy of the
+  row select, registered with the read. The tile outputs are combined on the
+  way to the node logic, which decodes the node, counts and adds, and the
+  next address is written to the stage's output register. In the root this is
+  the chunk select cycle, and its count and add run from registers in the
+  third cycle.
+
+The masks below the lookup's position are decoded from its own address bits
+while the read is in flight. Every count of a stage or of the root runs over
+the positions or heap indices below the lookup's own within one 64-bit node
+or chunk, so it is at most 63, and only the low six bits of a base take a
+real add. Beside the popcount, the upper bits of the base and the upper bits
+plus one are formed from the node word, and the carry out of the six-bit add
+picks one of them:
+
+.. code-block:: text
+
+   low  = base[5:0] + count          7 bits
+   next = {low[6] ? base[W-1:6] + 1 : base[W-1:6], low[5:0]}
+
+``W`` is 19 for a child address and 20 for a result index. The count reaches
+the six-bit add in carry-save form. None of this adds a cycle to the figures
+above.
 
 Scheduler
 ~~~~~~~~~
@@ -1323,3 +1362,60 @@ member           10,240    512
 
 The reduced configuration keeps 256 host buckets per way. Tests that fill a
 memory use it.
+
+Tiles
+~~~~~
+
+Every RAM built of 2048x39 or 256x256 macros (``pnj_ram_macro_array``) is a
+set of tiles (``pnj_ram_tile``), each holding four macro rows of the array,
+with the rows of its columns placed together. The last tile of an array holds
+the rows left over. A tile takes the request, write enable, address and write
+word of its bank, and its own number on an input that is tied at the array,
+so every full tile of a memory is the same block. It compares the row's upper
+bits with its number and decodes the enables of its own rows from the row's
+two low bits. Every tile registers a hit in every cycle, set when the cycle
+reads one of its rows, and on such a read it registers the row's two low
+bits as its own copy of the row select. In the next cycle the tile muxes its
+rows under that copy and ANDs the result with its hit, so a tile that was not
+read drives zeros, and the array ORs the outputs of its tiles. The parity of
+each row is taken before the tile's mux and reaches the array's parity output
+through the same mux, AND and OR. The wrapper keeps its ports and its read
+latency of one cycle. Its output is defined only in the cycle after a read,
+as the macros' output is, and is zero in the cycle after a write or an idle
+cycle.
+
+Four rows to a tile keep the tile's own logic small and short: a 4:1 mux, a
+two-bit decode and one compare, over 8 compact macros (two columns of
+2048x39, each macro 20 by 167 um), 4 wide macros or 16 root macros (each 33 by
+84 um). Fewer rows would add tiles, copies of the select and
+inputs to the OR, and more would spread one tile's mux and enables over half
+a column of S1. The row select never reaches more than four rows, and the OR
+of a bank is at most 21 tiles wide.
+
+=================== ============ =============== =============== ============
+Memory              Rows a bank  Tiles a bank    Rows of last    Layout
+=================== ============ =============== =============== ============
+root pool           38           10              2               tiles
+wide S1             57           15              1               tiles
+wide S2             43           11              3               tiles
+wide S3             19           5               3               tiles
+compact S1, S3      81           21              1               tiles
+compact S2          27           7               3               tiles
+compact S4          15           4               3               whole
+result              5            2               1               whole
+ECMP member         5            2               1               whole
+=================== ============ =============== =============== ============
+
+Every other RAM of macros is a single tile: the VRF table (4 rows), the host
+ways (3 rows of 9 macros), the ACL class vectors (2 rows of 5 macros), the
+protocol and DSCP vectors, the ACL levels and action, the ECMP group RAM, the
+wide RAMs of S4 to S10 and the compact RAMs of S5 to S10. The read rules of
+`Field crossings`_ hold for the host table and the ACL class vectors as for
+the stages: the address of each leaves a register through a mux alone. The
+reorder buffer's side RAM is a pair of register files and is not tiled.
+
+A memory of more than four tiles is laid out with its tiles as hard blocks,
+so that no single layout holds the whole field. The full tiles of a memory are
+one block, and a shorter last tile another. The parent places the tiles of a
+bank and runs the address and request to them, and the tile outputs, the OR
+and the bank mux to the node logic, each crossing in its own cycle.

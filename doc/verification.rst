@@ -143,7 +143,17 @@ trie stage     every node format at every position and heap index, tails of
                every length, compact and wide children, parity on every read
                with the word treated as empty, copy reads and writes from
                the copy register with forwarding, poisoned copies, one read
-               and one write per slot in different banks, returns
+               and one write per slot in different banks, returns, child
+               and result bases whose low six bits carry into the upper bits
+trie root      every position of random root words in both families, child
+               and result counts in every chunk, parity, maintenance reads
+               and writes beside other memories, resets, and bases whose low
+               six bits carry into the upper bits
+RAM wrapper    flops and each macro kind against a model, with bits flipped
+               inside the macros; arrays of several tiles with a short last
+               tile: random reads and writes, reads of every tile back to
+               back, a write between two reads of different tiles, and the
+               hit and row-select copy of every tile after each read
 next-hop       member choice against the C hash, empty and unwritten groups,
                group rewrite while lookups use it, parity, response
                backpressure, ``mretire_o`` order
