@@ -73,6 +73,8 @@ module root_bench
     CovMaintRead,
     CovReset,
     CovForeign,
+    CovChildCarry,
+    CovResultCarry,
     CovCount
   } cov_e;
 
@@ -246,6 +248,8 @@ module root_bench
           ptr_t'(count);
       cov[is_compact?CovChildCompact : CovChildWide]++;
       cov[CovChildChunk0+chunk]++;
+      if (32'((is_compact ? node.compact_base[chunk] : node.wide_base[chunk]) & 63) + count > 63)
+        cov[CovChildCarry]++;
     end else begin
       cov[CovNoChild]++;
     end
@@ -272,6 +276,7 @@ module root_bench
         };
         found = 1'b1;
         cov[CovLen1+len-1]++;
+        if (32'(node.result_base[result_chunk] & 63) + count > 63) cov[CovResultCarry]++;
         cov[CovResultChunk0+result_chunk]++;
       end
     end
@@ -515,6 +520,50 @@ module root_bench
     wait_cycles(5);
   endtask
 
+  // low six bits near the top and a run of ones above them, so the carry ripples far or wraps
+  function automatic logic [ResultPtrWidth-1:0] carry_base(input int unsigned width);
+    /* verilator no_inline_task */
+    logic [ResultPtrWidth-1:0] upper;
+    int unsigned run;
+    run   = $urandom_range(width - 6, 1);
+    upper = (ResultPtrWidth'($urandom()) << run) | ((ResultPtrWidth'(1) << run) - 1'b1);
+    upper = upper & ((ResultPtrWidth'(1) << (width - 6)) - 1'b1);
+    return {upper[ResultPtrWidth-7:0], 6'($urandom_range(63, 34))};
+  endfunction
+
+  // dense root words with carrying bases in every chunk, every position of each
+  task automatic carry_bases();
+    for (int node = 0; node < 4; node++) begin
+      root_node_t value;
+      logic [255:0] internal;
+      ptr_t addr;
+      addr = ptr_t'($urandom_range(Depth - 1));
+      for (int chunk = 0; chunk < 4; chunk++) begin
+        value.child_map[chunk*ChunkBits+:ChunkBits] = random_map(4);
+        value.compact_map[chunk*ChunkBits+:ChunkBits] =
+            value.child_map[chunk*ChunkBits+:ChunkBits] & random_map($urandom_range(5));
+        internal[chunk*ChunkBits+:ChunkBits] = random_map(4);
+        value.wide_base[chunk] = ptr_t'(carry_base(PtrWidth));
+        value.compact_base[chunk] = ptr_t'(carry_base(PtrWidth));
+        value.result_base[chunk] = carry_base(ResultPtrWidth);
+      end
+      value.internal_map = internal[254:0];
+      program_q.push_back(write_item(addr, word_t'(value)));
+      drain();
+      for (int unsigned position = 0; position < 256; position++) begin
+        slot_t slot;
+        slot = random_slot();
+        slot.kind = SlotLookup;
+        slot.pass2 = 1'b0;
+        slot.key = set_position(random_key($urandom_range(1) == 0), position);
+        slot.next = '{fmt: FmtWide, ptr: addr};
+        lookup_q.push_back(slot);
+        while (lookup_q.size() > 16) @(posedge clk_i);
+      end
+      drain();
+    end
+  endtask
+
   // every position of a few words, both families
   task automatic sweep_positions();
     for (int node = 0; node < 8; node++) begin
@@ -630,6 +679,7 @@ module root_bench
 
     lookup_pct = 30;
     sweep_positions();
+    carry_bases();
     random_traffic(RandomCycles);
 
     check_coverage();

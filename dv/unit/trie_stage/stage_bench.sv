@@ -93,6 +93,8 @@ module stage_bench
     CovCopyDone,
     CovReset,
     CovForeign,
+    CovChildCarry,
+    CovResultCarry,
     CovCount
   } cov_e;
 
@@ -408,6 +410,9 @@ module stage_bench
         result.next.fmt = is_compact ? FmtCompact : FmtWide;
         result.next.ptr = (is_compact ? node.compact_base : node.wide_base) + ptr_t'(count);
         cov[is_compact?CovChildCompact : CovChildWide]++;
+        if (32'((is_compact ? node.compact_base : node.wide_base) & 63) + count > 63) begin
+          cov[CovChildCarry]++;
+        end
       end else begin
         cov[CovNoChild]++;
       end
@@ -429,6 +434,7 @@ module stage_bench
           };
           found = 1'b1;
           cov[CovWideLen0+len]++;
+          if (32'(node.result_base & 63) + count > 63) cov[CovResultCarry]++;
         end
       end
       if (!found) cov[CovWideNoMatch]++;
@@ -847,6 +853,49 @@ module stage_bench
     drain();
   endtask
 
+  // low six bits near the top and a run of ones above them, so the carry ripples far or wraps
+  function automatic logic [ResultPtrWidth-1:0] carry_base(input int unsigned width);
+    /* verilator no_inline_task */
+    logic [ResultPtrWidth-1:0] upper;
+    int unsigned run;
+    run   = $urandom_range(width - 6, 1);
+    upper = (ResultPtrWidth'($urandom()) << run) | ((ResultPtrWidth'(1) << run) - 1'b1);
+    upper = upper & ((ResultPtrWidth'(1) << (width - 6)) - 1'b1);
+    return {upper[ResultPtrWidth-7:0], 6'($urandom_range(63, 34))};
+  endfunction
+
+  // dense wide nodes with carrying bases, every chunk of each
+  task automatic carry_bases();
+    for (int node = 0; node < 6; node++) begin
+      wide_node_t value;
+      ptr_t addr;
+      addr = ptr_t'($urandom_range(WideDepth - 1));
+      value = wide_node_t'(random_wide_node());
+      value.child_map = random_map(4);
+      value.compact_map = value.child_map & random_map($urandom_range(5));
+      value.internal_map = 63'(random_map(4));
+      value.wide_base = ptr_t'(carry_base(PtrWidth));
+      value.compact_base = ptr_t'(carry_base(PtrWidth));
+      value.result_base = carry_base(ResultPtrWidth);
+      program_q.push_back(write_item(1'b1, addr, word_t'(value)));
+      drain();
+      for (int unsigned chunk = 0; chunk < 64; chunk++) begin
+        slot_t slot;
+        logic [TailBits-1:0] window;
+        slot = random_slot();
+        slot.kind = SlotLookup;
+        slot.key = random_key(Stage <= Ipv4Depth && $urandom_range(1) == 0);
+        slot.pass2 = 1'b0;
+        slot.next = '{fmt: FmtWide, ptr: addr};
+        window = TailBits'($urandom());
+        window[TailBits-1-:Stride] = Stride'(chunk);
+        slot.key = set_window(slot.key, offset_of(depth_of(slot)), window);
+        lookup_q.push_back(slot);
+      end
+      drain();
+    end
+  endtask
+
   // every chunk against a few nodes of each memory, for each way this stage is reached
   task automatic sweep_chunks();
     for (int mode = 0; mode < 3; mode++) begin
@@ -1128,6 +1177,7 @@ module stage_bench
 
     lookup_pct = 30;
     sweep_chunks();
+    carry_bases();
 
     random_traffic(RandomCycles);
 
