@@ -91,8 +91,10 @@ once, and carries little logic ahead of that crossing:
   address arrives. The address leaves the output register of the unit before
   through the stage's choice of lookup, read or write address and of bank,
   and never through an adder. A write sends its address and word out in the
-  same way in its own cycle, with the word from the write-data FIFO or the
-  copy register.
+  same way in its own cycle. Its word comes from the write-data FIFO or from
+  the copy register and never from a read of the cycle before, so a copy read
+  runs at least two slots ahead of the write that takes its word (see `Copy
+  register`_).
 * In the count cycle each tile muxes its own rows under its own copy of the
   row select, registered with the read. The tile outputs are combined on the
   way to the node logic, which decodes the node, counts and adds, and the

@@ -14,8 +14,11 @@ alone. DR-43 comes from a review, on the same terms, of a proposed read
 register after the bank mux of S1 to S3, with copy writes moved past the
 newest copy read of their stage. That proposal was not adopted. DR-44 to
 DR-47 come from a review, on the same terms, of the change that lets a second
-block of the large list hold the reserve. Each fault was fixed in the plan as
-stated, except where the table says otherwise.
+block of the large list hold the reserve. DR-T0 comes from a review of the
+plan for the physical structure of the large memories, and DR-T1 on from a
+review, on the same terms, of the change that tiles the macro arrays and
+takes the address add of the stages by carry select. Each fault was fixed in
+the plan as stated, except where the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -433,3 +436,35 @@ stated, except where the table says otherwise.
      - low
      - Not adopted, because it relies on an unread block as DR-44 does.
      - none
+   * - DR-T0
+     - An add moved behind the stage register lands in front of the next
+       field's crossing. With S1's output register moved ahead of its add,
+       S2's read cycle carries a 19-bit carry-propagate add (about 1 ns at
+       the slow corner) before the upper bits, the tile and row select, can
+       cross S2's 194-macro field, and S2 into S3 (324 compact macros) is
+       worse.
+     - high
+     - The address leaves a register with no adder behind it. A count is at
+       most 63, so the upper bits of the base and of the base plus one are
+       formed from the node word beside the popcount and the carry of a
+       six-bit add picks one, all in the count cycle (architecture, Field
+       crossings).
+     - ``unit/trie_stage`` and ``unit/trie_root`` (bases whose low six bits
+       carry into the upper bits). The layout of S1 and the root at their
+       shipped size was not made in this change.
+   * - DR-T1
+     - The rule that a write takes its word from the write-data FIFO or the
+       copy register contradicted the copy protocol as the Copy register
+       section gave it. In a plain copy of two compact words in S1, slot 0
+       reads old word 0 at cycle c, and slot 1 writes new word 0 at c + 1
+       from the newest copy word, which at c + 1 is still on the tiles' OR.
+       The write either forwards the RAM output across the other bank's
+       field or takes a stale word.
+     - low if the copy order of the Copy register section changes with or
+       before the tiles, high if not
+     - Field crossings states that a copy read runs at least two slots ahead
+       of the write that takes its word and cites the Copy register section.
+       The copy order there, and the forward in the trie stage, are changed
+       with the copy register of the stage, and must land with or before the
+       tiles. The RTL of the tiles keeps the stage's forward as it is.
+     - ``unit/trie_stage`` with the copy order of the copy register change
