@@ -434,7 +434,7 @@ if ! grep -q -s "^module $(1)\b" $(call list_files,rtl/lpm.f) rtl/$(1).sv; then 
 fi; \
 mkdir -p $$folder; \
 if ! $(call SYNTH,$(1),$$folder,rtl/lpm.f syn/macros.f \
-    $(if $(filter rtl/$(1).sv,$(call list_files,rtl/lpm.f)),,rtl/$(1).sv),$(2) -yrtl) > $$folder.log 2>&1; then \
+    $(if $(filter rtl/$(1).sv,$(call list_files,rtl/lpm.f syn/macros.f)),,rtl/$(1).sv),$(2) -yrtl) > $$folder.log 2>&1; then \
   tail -n 30 $$folder.log; echo "synthesis of $(1): FAILED"; exit 1; \
 fi; \
 report=$$(grep '^worst setup slack' $$folder.log || true); \
@@ -488,8 +488,8 @@ block_ports = $(BUILD)/pnr/$(call block_parent,$(1))/ports/$(1)
 pnr_role = $(if $(filter $(1),$(BLOCK_UNITS)),BLOCK_ABSTRACT=1 SDC_FILE=$(abspath $(call block_ports,$(1)).sdc) \
   BLOCK_PINS=$(abspath $(call block_ports,$(1))_pins.tcl)) $(if $(PNR_BLOCKS_$(1)),BLOCK_VIEWS=$(call pnr_views,$(1)))
 pnr_targets = finish $(if $(filter $(1),$(BLOCK_UNITS)),generate_abstract)
-PNR_SOURCES := $(call list_files,rtl/lpm.f) $(wildcard rtl/*.svh) syn/macros.f rtl/pnj_ram_macro_array.sv \
-  rtl/pnj_rf_macro_array.sv syn/pnj.sdc tools/synth.tcl
+PNR_SOURCES := $(call list_files,rtl/lpm.f) $(wildcard rtl/*.svh) syn/macros.f $(call list_files,syn/macros.f) \
+  syn/pnj.sdc tools/synth.tcl
 PNR_SETTINGS := syn/config.mk syn/pnj.sdc $(wildcard syn/*.tcl)
 
 # one unit after the other, each on PNR_THREADS threads, keeping every netlist and status

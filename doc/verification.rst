@@ -152,8 +152,9 @@ trie root      every position of random root words in both families, child
 RAM wrapper    flops and each macro kind against a model, with bits flipped
                inside the macros; arrays of several tiles with a short last
                tile: random reads and writes, reads of every tile back to
-               back, a write between two reads of different tiles, and the
-               hit and row-select copy of every tile after each read
+               back, a write between two reads of different tiles, the hit
+               and row-select copy of every tile in every cycle, and zeros
+               after a cycle without a read
 next-hop       member choice against the C hash, empty and unwritten groups,
                group rewrite while lookups use it, parity, response
                backpressure, ``mretire_o`` order

@@ -1,6 +1,7 @@
 module pnj_ram_macro_array #(
     parameter int unsigned Depth = 4096,
     parameter int unsigned Width = 40,
+    parameter int unsigned TileRows = 4,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk_i,
@@ -24,26 +25,27 @@ module pnj_ram_macro_array #(
   localparam int unsigned Kind = (Width < 128 && Depth <= 256) ? KindRegfile :
       (WideCount * 2752 < NarrowCount * 3354) ? KindWide : KindNarrow;
 
-  // tiling
+  // macro rows, grouped in tiles
   localparam int unsigned MacroDepth = (Kind == KindNarrow) ? 2048 : (Kind == KindWide) ? 256 : 128;
   localparam int unsigned MacroWidth = (Kind == KindNarrow) ? 39 : (Kind == KindWide) ? 256 : 64;
   localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
-  localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
-  localparam int unsigned MuxRows = (Rows > 1) ? 2 ** RowWidth : 1;
   localparam int unsigned TiledWidth = Columns * MacroWidth;
+  localparam int unsigned SelectWidth = $clog2(TileRows);
+  localparam int unsigned Tiles = (Rows + TileRows - 1) / TileRows;
+  localparam int unsigned IndexWidth = (Tiles > 1) ? $clog2(Tiles) : 1;
+  localparam int unsigned RowWidth = SelectWidth + IndexWidth;
 
   logic [MacroAddrWidth-1:0] macro_addr;
   logic [      RowWidth-1:0] row;
-  logic [          Rows-1:0] row_enable;
   logic [    TiledWidth-1:0] tiled_wdata;
-  logic [    TiledWidth-1:0] row_rdata   [MuxRows];
-  logic [       MuxRows-1:0] row_parity;
+  logic [         Width-1:0] tile_rdata  [Tiles];
+  logic [         Tiles-1:0] tile_parity;
 
   if (Rows > 1) begin : gen_row_select
     assign macro_addr = addr_i[MacroAddrWidth-1:0];
-    assign row = addr_i[AddrWidth-1:MacroAddrWidth];
+    assign row = RowWidth'(addr_i[AddrWidth-1:MacroAddrWidth]);
   end else begin : gen_single_row
     assign macro_addr = MacroAddrWidth'(addr_i);
     assign row = '0;
@@ -51,70 +53,44 @@ module pnj_ram_macro_array #(
 
   assign tiled_wdata = TiledWidth'(wdata_i);
 
-  for (genvar r = 0; r < Rows; r++) begin : gen_row
-    assign row_enable[r] = req_i && (row == RowWidth'(r));
+  // Every tile takes the whole address and decodes its own rows, and its number is an input tied
+  // here, so that the full tiles of an array are one block when laid out.
+  for (genvar t = 0; t < Tiles; t++) begin : gen_tile
+    localparam int unsigned TileRowCount = (t + 1 < Tiles) ? TileRows : Rows - t * TileRows;
 
-    for (genvar c = 0; c < Columns; c++) begin : gen_column
-      if (Kind == KindWide) begin : gen_wide
-        fakeram7_256x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_enable[r]),
-            .we_in  (we_i),
-            .addr_in(macro_addr),
-            .wd_in  (tiled_wdata[c*MacroWidth+:MacroWidth]),
-            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
-        );
-      end else if (Kind == KindRegfile) begin : gen_regfile
-        fakeregfile_128x64 u_macro (
-            .wclk     (clk_i),
-            .wen_in   (row_enable[r] && we_i),
-            .waddr_in (macro_addr),
-            .wdata_in (tiled_wdata[c*MacroWidth+:MacroWidth]),
-            .wmask_in ('1),
-            .rclk     (clk_i),
-            .ren_in   (row_enable[r] && !we_i),
-            .raddr_in (macro_addr),
-            .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth])
-        );
-      end else begin : gen_narrow
-        fakeram7_2048x39 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_enable[r]),
-            .we_in  (we_i),
-            .addr_in(macro_addr),
-            .wd_in  (tiled_wdata[c*MacroWidth+:MacroWidth]),
-            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
-        );
-      end
+    pnj_ram_tile #(
+        .Kind       (Kind),
+        .Rows       (TileRowCount),
+        .Columns    (Columns),
+        .Width      (Width),
+        .SelectWidth(SelectWidth),
+        .IndexWidth (IndexWidth)
+    ) u_tile (
+        .clk_i    (clk_i),
+        .req_i    (req_i),
+        .we_i     (we_i),
+        .index_i  (IndexWidth'(t)),
+        .tile_i   (row[RowWidth-1:SelectWidth]),
+        .row_i    (row[SelectWidth-1:0]),
+        .addr_i   (macro_addr),
+        .wdata_i  (tiled_wdata),
+        .rdata_o  (tile_rdata[t]),
+        .rparity_o(tile_parity[t])
+    );
+  end
+
+  // only the tile read in the cycle before drives ones
+  always_comb begin
+    rdata_o = '0;
+    for (int t = 0; t < Tiles; t++) begin
+      rdata_o = rdata_o | tile_rdata[t];
     end
   end
 
-  // The parity of each row is taken before the mux, so that the row select drives only a one-bit
-  // mux on the parity path and the parity trees run beside the data mux.
-  for (genvar r = 0; r < MuxRows; r++) begin : gen_row_parity
-    assign row_parity[r] = ^row_rdata[r][Width-1:0];
-  end
+  assign rparity_o = |tile_parity;
 
-  // rows past the last macro read as zero, so the mux is defined for every select value
-  if (Rows > 1) begin : gen_read_mux
-    logic [RowWidth-1:0] read_row_q;
-
-    for (genvar r = Rows; r < MuxRows; r++) begin : gen_empty_row
-      assign row_rdata[r] = '0;
-    end
-
-    // no reset: the select only steers data that is valid the cycle after a read
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        read_row_q <= row;
-      end
-    end
-
-    assign rdata_o = row_rdata[read_row_q][Width-1:0];
-    assign rparity_o = row_parity[read_row_q];
-  end else begin : gen_read_direct
-    assign rdata_o = row_rdata[0][Width-1:0];
-    assign rparity_o = row_parity[0];
+  if (TileRows < 2 || (2 ** SelectWidth) != TileRows) begin : gen_tile_rows_check
+    $error("tile rows must be a power of two of at least 2");
   end
 
 endmodule

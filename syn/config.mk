@@ -7,7 +7,8 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export PLATFORM = asap7
 
 export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell sed -e 's://.*::' -e '/^[[:space:]]*[+-]/d' \
-  -e '/^[[:space:]]*$$/d' $(PROJECT_ROOT)/rtl/lpm.f) rtl/pnj_ram_macro_array.sv rtl/pnj_rf_macro_array.sv)
+  -e '/^[[:space:]]*$$/d' $(PROJECT_ROOT)/rtl/lpm.f) rtl/pnj_ram_tile.sv rtl/pnj_ram_macro_array.sv \
+  rtl/pnj_rf_macro_array.sv)
 export VERILOG_INCLUDE_DIRS = $(PROJECT_ROOT)/rtl
 export VERILOG_DEFINES = -DPNJ_ASAP7_MACROS
 export SDC_FILE = $(PROJECT_ROOT)/syn/pnj.sdc

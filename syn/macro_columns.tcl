@@ -26,7 +26,7 @@ proc by_name {insts} {
   return $sorted
 }
 
-# macros by array: the instance path without row and column indices
+# macros by array: the instance path without tile, row and column indices
 set arrays [dict create]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -34,7 +34,7 @@ foreach inst [$block getInsts] {
     continue
   }
   set name [$inst getName]
-  regsub -all {gen_(row|column)\\?\[[0-9]+\\?\]} $name {} array
+  regsub -all {gen_(tile|row|column)\\?\[[0-9]+\\?\]} $name {} array
   dict lappend arrays "[$master getName] $array" $inst
 }
 

@@ -7,9 +7,11 @@ module tb;
   logic        clk;
   logic        rst_n;
   int unsigned seed;
-  int unsigned errors       [13];
-  int unsigned activity     [13];
+  int unsigned errors       [15];
+  int unsigned activity     [15];
   int unsigned flips        [ 5];
+  int unsigned sweeps       [ 2];
+  int unsigned between      [ 2];
   int unsigned total_errors;
 
   tb_fifo #(
@@ -98,6 +100,33 @@ module tb;
       .flips_o (flips[4])
   );
 
+  // several tiles: wide 10 rows (tiles of 4, 4 and 2), narrow 9 rows of two columns (4, 4 and 1)
+  tb_tiles #(
+      .Depth(2560),
+      .Width(250),
+      .Kind (2)
+  ) u_tiles_wide (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .errors_o (errors[13]),
+      .reads_o  (activity[13]),
+      .sweeps_o (sweeps[0]),
+      .between_o(between[0])
+  );
+
+  tb_tiles #(
+      .Depth(18000),
+      .Width(60),
+      .Kind (1)
+  ) u_tiles_narrow (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .errors_o (errors[14]),
+      .reads_o  (activity[14]),
+      .sweeps_o (sweeps[1]),
+      .between_o(between[1])
+  );
+
   tb_rf #(
       .Depth(16),
       .Width(8)
@@ -165,6 +194,13 @@ module tb;
         total_errors++;
       end
     end
+    foreach (sweeps[i]) begin
+      if (sweeps[i] == 0 || between[i] == 0) begin
+        $display("tiles %0d: %0d back-to-back reads of two tiles, %0d writes between reads", i,
+                 sweeps[i], between[i]);
+        total_errors++;
+      end
+    end
     foreach (flips[i]) begin
       if (flips[i] == 0) begin
         $display("ram %0d saw no flipped bit", i);
@@ -175,6 +211,8 @@ module tb;
         "seed %0d: fifo transfers %0d %0d %0d, ram reads %0d %0d %0d %0d %0d, rf reads %0d %0d %0d",
         seed, activity[0], activity[1], activity[2], activity[3], activity[4], activity[5],
         activity[11], activity[12], activity[6], activity[7], activity[8]);
+    $display("tile reads %0d %0d, across tiles %0d %0d, write between %0d %0d", activity[13],
+             activity[14], sweeps[0], sweeps[1], between[0], between[1]);
     finish_test((total_errors == 0) ? "" : $sformatf("%0d errors", total_errors));
   end
 

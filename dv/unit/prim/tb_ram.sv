@@ -57,17 +57,20 @@ module tb_ram #(
     endfunction
   end else if (Kind == 1) begin : gen_flip
     function automatic void flip_array(input int unsigned address, input int unsigned position);
-      u_ram.gen_macro.u_array.gen_row[0].gen_column[0].gen_narrow.u_macro.flip_bit(address,
-                                                                                   position);
+      u_ram.gen_macro.u_array.gen_tile[0].u_tile.gen_row[0].gen_column[0].gen_narrow.u_macro
+          .flip_bit(
+          address, position);
     endfunction
   end else if (Kind == 2) begin : gen_flip
     function automatic void flip_array(input int unsigned address, input int unsigned position);
-      u_ram.gen_macro.u_array.gen_row[0].gen_column[0].gen_wide.u_macro.flip_bit(address, position);
+      u_ram.gen_macro.u_array.gen_tile[0].u_tile.gen_row[0].gen_column[0].gen_wide.u_macro.flip_bit(
+          address, position);
     endfunction
   end else begin : gen_flip
     function automatic void flip_array(input int unsigned address, input int unsigned position);
-      u_ram.gen_macro.u_array.gen_row[0].gen_column[0].gen_regfile.u_macro.flip_bit(address,
-                                                                                    position);
+      u_ram.gen_macro.u_array.gen_tile[0].u_tile.gen_row[0].gen_column[0].gen_regfile.u_macro
+          .flip_bit(
+          address, position);
     endfunction
   end
 
