@@ -22,6 +22,7 @@ module pnj_trie_root
   localparam int unsigned NumChunks = (1 << RootStride) / ChunkBits;
   localparam int unsigned ChunkWidth = $clog2(NumChunks);
   localparam int unsigned ChunkPosWidth = $clog2(ChunkBits);
+  localparam int unsigned CountBits = ChunkBits - 1;
   localparam int unsigned LenBits = $clog2(RootStride);
   localparam int unsigned Ipv4Width = 32;
 
@@ -36,7 +37,7 @@ module pnj_trie_root
   logic                                 maint_wr;
   ptr_t                                 access_addr;
   logic       [         RootStride-1:0] position;
-  logic       [          ChunkBits-1:0] below;
+  logic       [          CountBits-1:0] below;
 
   // memory
   root_word_t                           fifo_data;
@@ -56,7 +57,7 @@ module pnj_trie_root
   slot_t                                slot2_q;
   ptr_t                                 addr2_q;
   logic       [         RootStride-1:0] position2_q;
-  logic       [          ChunkBits-1:0] below2_q;
+  logic       [          CountBits-1:0] below2_q;
 
   // select cycle
   root_node_t                           node;
@@ -70,7 +71,7 @@ module pnj_trie_root
   logic       [            LenBits-1:0] match_len;
   logic       [         RootStride-1:0] match_index;
   logic       [    (1<<RootStride)-1:0] internal_padded;
-  logic       [          ChunkBits-1:0] internal_below;
+  logic       [          CountBits-1:0] internal_below;
 
   // count cycle register
   slot_kind_e                           kind3_q;
@@ -79,11 +80,11 @@ module pnj_trie_root
   slot_t                                slot3_q;
   logic                                 child_hit3_q;
   logic                                 compact_hit3_q;
-  logic       [          ChunkBits-1:0] child_bits3_q;
+  logic       [          CountBits-1:0] child_bits3_q;
   ptr_t                                 child_base3_q;
   logic                                 match3_q;
   logic       [            LenBits-1:0] match_len3_q;
-  logic       [          ChunkBits-1:0] result_bits3_q;
+  logic       [          CountBits-1:0] result_bits3_q;
   rptr_t                                result_base3_q;
 
   // count cycle
@@ -123,8 +124,9 @@ module pnj_trie_root
   assign position = (slot_i.key.family == FamIpv6) ? slot_i.key.addr[AddrWidth-1-:RootStride] :
       slot_i.key.addr[Ipv4Width-1-:RootStride];
 
+  // the last bit of a chunk is below no position, so a count fits six bits
   always_comb begin
-    for (int pos = 0; pos < ChunkBits; pos++) begin
+    for (int pos = 0; pos < CountBits; pos++) begin
       below[pos] = (pos < int'(position[ChunkPosWidth-1:0]));
     end
   end
@@ -224,7 +226,7 @@ module pnj_trie_root
   assign internal_padded = {1'b0, node.internal_map};
 
   always_comb begin
-    for (int pos = 0; pos < ChunkBits; pos++) begin
+    for (int pos = 0; pos < CountBits; pos++) begin
       internal_below[pos] = (pos < int'(match_index[ChunkPosWidth-1:0]));
     end
   end
@@ -244,18 +246,19 @@ module pnj_trie_root
     perr3_q <= rperr;
     child_hit3_q <= child_hit;
     compact_hit3_q <= compact_hit;
-    child_bits3_q <= child_chunk & below2_q & (compact_hit ? compact_chunk : ~compact_chunk);
+    child_bits3_q <= child_chunk[CountBits-1:0] & below2_q &
+        (compact_hit ? compact_chunk[CountBits-1:0] : ~compact_chunk[CountBits-1:0]);
     child_base3_q <= compact_hit ? node.compact_base[chunk] : node.wide_base[chunk];
     match3_q <= |on_path;
     match_len3_q <= match_len;
-    result_bits3_q <= internal_padded[match_index[RootStride-1-:ChunkWidth]*ChunkBits+:ChunkBits] &
+    result_bits3_q <= internal_padded[match_index[RootStride-1-:ChunkWidth]*ChunkBits+:CountBits] &
         internal_below;
     result_base3_q <= node.result_base[match_index[RootStride-1-:ChunkWidth]];
   end
 
   // count cycle
   pnj_trie_count #(
-      .Width   (ChunkBits),
+      .Width   (CountBits),
       .SumWidth(PtrWidth)
   ) u_child_count (
       .bits_i(child_bits3_q),
@@ -264,7 +267,7 @@ module pnj_trie_root
   );
 
   pnj_trie_count #(
-      .Width   (ChunkBits),
+      .Width   (CountBits),
       .SumWidth(ResultPtrWidth)
   ) u_result_count (
       .bits_i(result_bits3_q),

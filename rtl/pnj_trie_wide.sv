@@ -15,23 +15,26 @@ module pnj_trie_wide
     output rptr_t                      result_o
 );
 
-  logic                 child_hit;
-  logic                 compact_hit;
-  logic [Positions-1:0] child_bits;
-  ptr_t                 child_base;
-  ptr_t                 child_ptr;
-  logic [   Stride-1:0] on_path;
-  logic [ HeapBits-1:0] result_mask;
+  logic                child_hit;
+  logic                compact_hit;
+  logic [HeapBits-1:0] child_bits;
+  logic                unused_below;
+  ptr_t                child_base;
+  ptr_t                child_ptr;
+  logic [  Stride-1:0] on_path;
+  logic [HeapBits-1:0] result_mask;
 
   // child address
   assign child_hit = node_i.child_map[chunk_i];
   assign compact_hit = node_i.compact_map[chunk_i];
-  assign child_bits = node_i.child_map & below_i &
-      (compact_hit ? node_i.compact_map : ~node_i.compact_map);
+  // position 63 is below no chunk value, so its bit never counts and the count fits six bits
+  assign child_bits = HeapBits'(node_i.child_map & below_i &
+                                (compact_hit ? node_i.compact_map : ~node_i.compact_map));
+  assign unused_below = below_i[Positions-1];
   assign child_base = compact_hit ? node_i.compact_base : node_i.wide_base;
 
   pnj_trie_count #(
-      .Width   (Positions),
+      .Width   (HeapBits),
       .SumWidth(PtrWidth)
   ) u_child_count (
       .bits_i(child_bits),
