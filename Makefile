@@ -465,7 +465,7 @@ PNR_UNITS := pnj_rst_sync pnj_regs pnj_sched pnj_vrf_table pnj_trie_root pnj_rec
   pnj_result_stage pnj_host_table pnj_acl_search pnj_acl_first pnj_reorder pnj_nexthop pnj_update_decode \
   pnj_update_walk pnj_update_plan pnj_update_blocks pnj_update_build pnj_update_host pnj_update_acl_scan \
   pnj_update_acl_stream pnj_update_ecmp pnj_update_slots pnj_alloc_class pnj_alloc_serve pnj_alloc_relist \
-  pnj_alloc_defer pnj_alloc_release pnj_alloc_issue pnj_alloc_lost pnj_update_acl
+  pnj_alloc_defer pnj_alloc_release pnj_alloc_issue pnj_alloc_lost pnj_update_acl pnj_ram_tile_s1c
 UNITS ?= $(PNR_UNITS)
 PNR_THREADS ?= 4
 PNR_PARAMS_pnj_regs := -GNumPerr=17
@@ -473,12 +473,14 @@ PNR_PARAMS_pnj_trie_root := -GReduced=1
 PNR_PARAMS_pnj_acl_search := -GValueWidth=16
 PNR_PARAMS_pnj_update_slots := -GNumReq=5 -GCarrier=0 -GRider=2
 PNR_PARAMS_pnj_alloc_class := -GDepth=331776 -GBanked=1 -GReserve=64
+# a full tile of the compact RAM of S1: four rows of two 2048x39 macros, one of 21 tiles a bank
+PNR_PARAMS_pnj_ram_tile_s1c := -GKind=0 -GRows=4 -GColumns=2 -GWidth=51 -GSelectWidth=2 -GIndexWidth=5
 # A joining module is laid out with the routed units of PNR_BLOCKS_MODULE as blocks. It is
 # synthesized with them as black boxes, and each unit that a parent takes writes its abstract and
 # timing models after its own layout.
 PNR_BLOCKS_pnj_update_acl := pnj_update_acl_scan pnj_update_acl_stream
 BLOCK_UNITS := $(sort $(foreach unit,$(PNR_UNITS),$(PNR_BLOCKS_$(unit))))
-pnr_module = $(if $(filter pnj_trie_stage_s%,$(1)),pnj_trie_stage,$(1))
+pnr_module = $(if $(filter pnj_trie_stage_s%,$(1)),pnj_trie_stage,$(if $(filter pnj_ram_tile_%,$(1)),pnj_ram_tile,$(1)))
 pnr_params = $(if $(filter pnj_trie_stage_s%,$(1)),-GStage=$(patsubst pnj_trie_stage_s%,%,$(1))) $(PNR_PARAMS_$(1)) \
   $(addprefix -b,$(PNR_BLOCKS_$(1)))
 pnr_results = $(abspath $(BUILD))/pnr/$(1)/results/asap7/$(1)/base
@@ -607,7 +609,8 @@ class_params = -GDepth=$(call class_value,$(1),1) -GBanked=$(call class_value,$(
 $(foreach class,$(ALLOC_CLASSES),$(eval EQUIV_PARAMS_pnj_alloc_class__$(class) := $(call class_params,$(class))))
 
 EQUIV_UNITS ?= pnj_update_acl $(ALLOC_SPLIT)
-equiv_module = $(if $(filter pnj_trie_stage_s%,$(1)),pnj_trie_stage,$(firstword $(subst __, ,$(1))))
+equiv_module = $(if $(filter pnj_trie_stage_s%,$(1)),pnj_trie_stage,$(if $(filter pnj_ram_tile_%,$(1)),pnj_ram_tile,\
+  $(firstword $(subst __, ,$(1)))))
 equiv_params = $(if $(filter pnj_trie_stage_s%,$(1)),-GStage=$(patsubst pnj_trie_stage_s%,%,$(1))) \
   $(PNR_PARAMS_$(1)) $(addprefix -b,$(PNR_BLOCKS_$(1)))
 routed_netlist = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v

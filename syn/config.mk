@@ -70,7 +70,7 @@ export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/unit_report.tcl
 # Every unit with macros has them placed in columns (syn/macro_columns.tcl). The channel between two
 # facing pin edges is sized for the read and write buses of a 256x256 macro.
 MACRO_UNITS := pnj_vrf_table pnj_trie_root pnj_trie_stage_s1 pnj_result_stage pnj_host_table pnj_acl_search \
-  pnj_reorder pnj_nexthop
+  pnj_reorder pnj_nexthop pnj_ram_tile_s1c
 export MACRO_CHANNEL ?= 14
 export MACRO_GAP ?= 1
 
@@ -84,6 +84,11 @@ ifeq ($(DESIGN_NICKNAME),pnj_trie_stage_s1)
   # routing can be judged.
   export SKIP_CTS_REPAIR_TIMING = 1
   export SKIP_INCREMENTAL_REPAIR = 1
+endif
+# a tile of S1's compact RAM takes two columns of two 2048x39 on each side
+ifeq ($(DESIGN_NICKNAME),pnj_ram_tile_s1c)
+  export DIE_AREA = 0 0 170 361
+  export CORE_AREA = 10.044 10.260 160.056 350.460
 endif
 ifeq ($(DESIGN_NICKNAME),pnj_host_table)
   export DIE_AREA = 0 0 580 530
