@@ -3,7 +3,8 @@
 # liberty files come in $SYNTH_LIBS, macros last; threads in $SYNTH_THREADS; the wall budget in
 # seconds in $EQUIV_BUDGET and the memory budget in GB in $EQUIV_MEMORY; STAGES is the --stages
 # folder of the synthesis, or - for none; each MODULE is a black box of the netlist, compared at
-# its pins; rst_ni is held low for $EQUIV_RESET_CYCLES cycles, 1 unless given
+# its pins; rst_ni is held low for $EQUIV_RESET_CYCLES cycles, 1 unless given, and a top without
+# rst_ni (a RAM tile) is compared from any start
 
 import os
 import re
@@ -38,6 +39,13 @@ def findings(path):
             if words and words[0] in OPEN_FINDINGS:
                 kinds.setdefault(words[0], []).append(words[1].strip() if len(words) > 1 else "")
     return kinds
+
+
+def has_reset(netlist, top):
+    with open(netlist) as handle:
+        text = handle.read()
+    header = re.search(r"\bmodule\s+" + re.escape(top) + r"\b(.*?);", text, re.S)
+    return bool(header and re.search(r"\brst_ni\b", header.group(1)))
 
 
 def quoted(items):
@@ -96,7 +104,8 @@ def main():
         job.write(f"liberty_files: {quoted(libs)}\n")
         job.write(f"mode: replace\ngolden_x: {golden_x}\ncoarse_cells: true\n")
         job.write("clock: ['clk_i']\n")
-        job.write(f"reset: {{rst_ni: 0}}\nreset_cycles: {reset_cycles}\n")
+        if has_reset(netlist, top):
+            job.write(f"reset: {{rst_ni: 0}}\nreset_cycles: {reset_cycles}\n")
         if hints:
             job.write(f"hints: {quoted(hints)}\n")
         if ignored:
