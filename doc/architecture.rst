@@ -1368,8 +1368,8 @@ memory use it.
 Tiles
 ~~~~~
 
-Every RAM built of 2048x39 or 256x256 macros (``pnj_ram_macro_array``) is a
-set of tiles (``pnj_ram_tile``), each holding four macro rows of the array,
+Every single-port RAM of macros (``pnj_ram_macro_array``, of 2048x39,
+256x256 or 128x64 register files) is a set of tiles (``pnj_ram_tile``), each holding four macro rows of the array,
 with the rows of its columns placed together. The last tile of an array holds
 the rows left over. A tile takes the request, write enable, address and write
 word of its bank, and its own number on an input that is tied at the array,
@@ -1410,8 +1410,9 @@ ECMP member         5            2               1               whole
 
 Every other RAM of macros is a single tile: the VRF table (4 rows), the host
 ways (3 rows of 9 macros), the ACL class vectors (2 rows of 5 macros), the
-protocol and DSCP vectors, the ACL levels and action, the ECMP group RAM, the
-wide RAMs of S4 to S10 and the compact RAMs of S5 to S10. The read rules of
+protocol and DSCP vectors, the ACL address and port levels and the action,
+the ECMP group RAM, the wide RAMs of S4 to S10 and the compact RAMs of S5 to
+S10. The read rules of
 `Field crossings`_ hold for the host table and the ACL class vectors as for
 the stages: the address of each leaves a register through a mux alone. The
 reorder buffer's side RAM is a pair of register files and is not tiled.

@@ -169,8 +169,8 @@ layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of one host update, most seen at full size | none set (derived: 71) | 71 | `make host-fill` |
 | Cycles of one host update, every slot taken at once (read latency 6 cycles) | none set (derived: 116) | 116 | `make host-fill` (every_slot) |
 | Setup slack of the whole block (full size) at 575 MHz | 0 or more | -20.2 ps (missed, see Synthesis) | `make synth` |
-| Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +35.6 ps | `make synth-stage` |
-| Setup slack of the root stage (full size) at 575 MHz | 0 or more | +64.7 ps | `make synth-stage` |
+| Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +44.1 ps (commit d64cbe1) | `make synth-stage` |
+| Setup slack of the root stage (full size) at 575 MHz | 0 or more | +5.4 ps (commit d64cbe1) | `make synth-stage` |
 | Setup slack of one stride-6 stage (S1, full size) after placement, WC | 0 or more | -4,791.6 ps (missed, not routed) | `make pnr` |
 | Setup slack of the scheduler at 575 MHz | 0 or more | +3.8 ps | `make synth-units` |
 | Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +41.3 ps | `make synth-units` |
@@ -399,6 +399,7 @@ that fits in one layout.
 | `pnj_alloc_issue` | | slot bursts of the allocator and its refill reads | 0 |
 | `pnj_alloc_lost` | | reports of lost words, lowest memory first | 0 |
 | `pnj_update_acl` | | ACL rule updater, its rule write and delete sequencing, with the scan and stream as blocks | 0, and 2 blocks |
+| `pnj_ram_tile_s1c` | `Kind = 0`, `Rows = 4`, `Columns = 2`, `Width = 51`, `SelectWidth = 2`, `IndexWidth = 5` | one full tile of S1's compact RAM, of 21 a bank, with its row decode, hit, row select and mux | 8 x 2048x39 |
 
 ### Not laid out
 
@@ -429,7 +430,11 @@ well past its eight cores. The routed netlist of a unit is
 `build/pnr/UNIT/results/asap7/UNIT/base/6_final.v`, and the equivalence column gives the checks of the
 next section.
 
-Every unit but S1 was laid out from the RTL of this version, one at a time with `PNR_THREADS=2`. The
+Every unit but S1 was laid out from the RTL before the tiled macro arrays (commit d1c87ae), one at
+a time with `PNR_THREADS=2`. The six units whose RAMs are macro arrays have not been laid out or
+proven again on the tiles, so their rows stand for the wrapper before them. The tile of S1's compact
+RAM, which has no reset, was laid out on commit 886f238 and proven equal to its RTL with its
+registers free at the start. The
 six units whose RAMs are macro arrays (the VRF table, the root stage, the result stage, the host table,
 the ACL search and the next-hop resolver) were laid out again and proven on commit a209123, which
 takes the read parity of a macro array per row before the row mux. The VRF table and the root stage
@@ -480,6 +485,7 @@ both nets connected (`tools/logs`).
 | `pnj_alloc_lost` | 876 | 0 | 162 | +492.8 | +29.9 | +778.4 | +25.3 | 0 | 2 | proven | `make pnr` |
 | `pnj_update_acl` | 13,515 | 0, and 2 blocks | 44,607 | +32.2 | +97.0 | +773.3 | +27.3 | 0 | 3 | proven | `make pnr` |
 | `pnj_trie_stage_s1` | 30,942 before layout | 438 | 2,263,200 | -4,791.6 after placement | not timed | not timed | not timed | not routed | 97, stopped | not run | `make pnr` |
+| `pnj_ram_tile_s1c` | 1,756 | 8 | 61,370 | +268.4 | +107.5 | +771.8 | +39.5 | 0 | 2 | proven, from any start | `make pnr` |
 
 ## Gate level and equivalence
 
@@ -507,7 +513,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 | allocator logic outside its sub-modules | 8,435 | proven | 44 s | `make equiv-synth` |
 | allocator sub-modules, six, each alone | 370 to 7,729 | proven | 8 to 32 s | `make equiv-synth` |
 | allocator size class, 13 sets of parameters, each alone | 14,510 to 26,213 | proven | 58 to 532 s | `make equiv-synth` |
-| routed netlists of the 29 laid-out units, each alone, the ACL scan and stream as laid out for their parent on commits 8628c16 and 6a54ac2 | 10 to 90,303 | proven against this version's RTL | 2 to 94 s | `make equiv UNITS="..."` |
+| routed netlists of the 29 laid-out units, each alone, the ACL scan and stream as laid out for their parent on commits 8628c16 and 6a54ac2 | 10 to 90,303 | proven against the RTL before the tiled macro arrays, and not again for the six units with macro arrays | 2 to 94 s | `make equiv UNITS="..."` |
+| routed netlist of one tile of S1's compact RAM, commit 886f238 | 1,756 | proven, with the registers free at the start, since the tile has no reset | 3 s | `make equiv UNITS=pnj_ram_tile_s1c` |
 | routed netlist of `pnj_update_acl`, commits 8628c16 and 6a54ac2, its scan and stream compared at their pins | 13,515 and 2 blocks | proven | 11 s and 5 s | `make equiv UNITS=pnj_update_acl` |
 
 ## Known issues
@@ -571,6 +578,21 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   after placement, and the best figure of any attempt is -3,774.4 ps, not routed. A fix needs a registered row-enable and address fan-out as well,
   which costs a further cycle per stage and pass, and cycles taken out of the path of a recirculated
   lookup elsewhere (at least three for the read register alone), or fewer macros per bank.
+  Since then every macro array is built of tiles of four macro rows, each with its own row decode
+  and its own registered hit and row select, and the stages and the root add a base by carry select
+  (architecture, Field crossings and Tiles), with no cycle added. Synthesized alone, S1 meets the
+  clock by 44.1 ps and the root by 5.4 ps (`make synth-stage` on commit d64cbe1), against 35.6 ps
+  and 64.7 ps on the commit before. The worst path of S1 now runs from the hit register of a tile of
+  the wide RAM through the OR of the tiles, the bank mux and the child count into the output
+  register. The worst path of the root is the write of a root word, from the read pointer of its
+  write-data FIFO through the parity tree of the 1,000-bit word to the macros, logic that the change
+  did not touch, and its count cycle keeps 78.9 ps. S1 has not been laid out again. Its tiles are to
+  be laid out as blocks of the stage, which the Makefile does not do yet, and its copy write still
+  takes the word read in the cycle before until the copy register changes (design review DR-T1).
+  One full tile of S1's compact RAM, 8 of its 324 macros, was laid out alone on commit 886f238
+  (`make pnr UNITS=pnj_ram_tile_s1c PNR_THREADS=2`) and passed with +268.4 ps of setup slack at WC.
+  That says nothing yet of the stage, whose wires between the tiles and the node logic are the ones
+  at risk.
 - `pnj_update_ecmp` missed hold after routing in its first layout, by 111.7 ps at WC and 61.4 ps at
   BC, because the flow's hold repair stops at a fifth of the unit's cells and the unit takes a register
   input at nearly every one of its ports. With hold repaired once more after the clock tree it passes.
@@ -661,7 +683,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 - Only one short gate-level case has been run, on one seed. The gate-level run checks lookups and
   completions against the model but not the assertions and checkers of the RTL (see the verification
   plan, Gate-level test). No equivalence check of the whole block's netlist has been run. The
-  routed netlist of every unit was proven equal to its RTL, except S1, which was not routed.
+  routed netlist of every unit was proven equal to its RTL, except S1, which was not routed, but the six
+  units with macro arrays were proven on the wrapper before the tiles and not again.
 - The trie root and stage testbenches repeat their record types, output checks, write-data pushes
   and reset, which work on each testbench's own model, and the testbenches of units with the same
   ports repeat the declarations and connections of those ports. The rest of the scaffolding that the
