@@ -434,7 +434,7 @@ if ! grep -q -s "^module $(1)\b" $(call list_files,rtl/lpm.f) rtl/$(1).sv; then 
 fi; \
 mkdir -p $$folder; \
 if ! $(call SYNTH,$(1),$$folder,rtl/lpm.f syn/macros.f \
-    $(if $(filter rtl/$(1).sv,$(call list_files,rtl/lpm.f)),,rtl/$(1).sv),$(2) -yrtl) > $$folder.log 2>&1; then \
+    $(if $(filter rtl/$(1).sv,$(call list_files,rtl/lpm.f syn/macros.f)),,rtl/$(1).sv),$(2) -yrtl) > $$folder.log 2>&1; then \
   tail -n 30 $$folder.log; echo "synthesis of $(1): FAILED"; exit 1; \
 fi; \
 report=$$(grep '^worst setup slack' $$folder.log || true); \
@@ -465,7 +465,7 @@ PNR_UNITS := pnj_rst_sync pnj_regs pnj_sched pnj_vrf_table pnj_trie_root pnj_rec
   pnj_result_stage pnj_host_table pnj_acl_search pnj_acl_first pnj_reorder pnj_nexthop pnj_update_decode \
   pnj_update_walk pnj_update_plan pnj_update_blocks pnj_update_build pnj_update_host pnj_update_acl_scan \
   pnj_update_acl_stream pnj_update_ecmp pnj_update_slots pnj_alloc_class pnj_alloc_serve pnj_alloc_relist \
-  pnj_alloc_defer pnj_alloc_release pnj_alloc_issue pnj_alloc_lost pnj_update_acl
+  pnj_alloc_defer pnj_alloc_release pnj_alloc_issue pnj_alloc_lost pnj_update_acl pnj_ram_tile_s1c
 UNITS ?= $(PNR_UNITS)
 PNR_THREADS ?= 4
 PNR_PARAMS_pnj_regs := -GNumPerr=17
@@ -473,12 +473,14 @@ PNR_PARAMS_pnj_trie_root := -GReduced=1
 PNR_PARAMS_pnj_acl_search := -GValueWidth=16
 PNR_PARAMS_pnj_update_slots := -GNumReq=5 -GCarrier=0 -GRider=2
 PNR_PARAMS_pnj_alloc_class := -GDepth=331776 -GBanked=1 -GReserve=64
+# a full tile of the compact RAM of S1: four rows of two 2048x39 macros, one of 21 tiles a bank
+PNR_PARAMS_pnj_ram_tile_s1c := -GKind=0 -GRows=4 -GColumns=2 -GWidth=51 -GSelectWidth=2 -GIndexWidth=5
 # A joining module is laid out with the routed units of PNR_BLOCKS_MODULE as blocks. It is
 # synthesized with them as black boxes, and each unit that a parent takes writes its abstract and
 # timing models after its own layout.
 PNR_BLOCKS_pnj_update_acl := pnj_update_acl_scan pnj_update_acl_stream
 BLOCK_UNITS := $(sort $(foreach unit,$(PNR_UNITS),$(PNR_BLOCKS_$(unit))))
-pnr_module = $(if $(filter pnj_trie_stage_s%,$(1)),pnj_trie_stage,$(1))
+pnr_module = $(if $(filter pnj_trie_stage_s%,$(1)),pnj_trie_stage,$(if $(filter pnj_ram_tile_%,$(1)),pnj_ram_tile,$(1)))
 pnr_params = $(if $(filter pnj_trie_stage_s%,$(1)),-GStage=$(patsubst pnj_trie_stage_s%,%,$(1))) $(PNR_PARAMS_$(1)) \
   $(addprefix -b,$(PNR_BLOCKS_$(1)))
 pnr_results = $(abspath $(BUILD))/pnr/$(1)/results/asap7/$(1)/base
@@ -488,8 +490,8 @@ block_ports = $(BUILD)/pnr/$(call block_parent,$(1))/ports/$(1)
 pnr_role = $(if $(filter $(1),$(BLOCK_UNITS)),BLOCK_ABSTRACT=1 SDC_FILE=$(abspath $(call block_ports,$(1)).sdc) \
   BLOCK_PINS=$(abspath $(call block_ports,$(1))_pins.tcl)) $(if $(PNR_BLOCKS_$(1)),BLOCK_VIEWS=$(call pnr_views,$(1)))
 pnr_targets = finish $(if $(filter $(1),$(BLOCK_UNITS)),generate_abstract)
-PNR_SOURCES := $(call list_files,rtl/lpm.f) $(wildcard rtl/*.svh) syn/macros.f rtl/pnj_ram_macro_array.sv \
-  rtl/pnj_rf_macro_array.sv syn/pnj.sdc tools/synth.tcl
+PNR_SOURCES := $(call list_files,rtl/lpm.f) $(wildcard rtl/*.svh) syn/macros.f $(call list_files,syn/macros.f) \
+  syn/pnj.sdc tools/synth.tcl
 PNR_SETTINGS := syn/config.mk syn/pnj.sdc $(wildcard syn/*.tcl)
 
 # one unit after the other, each on PNR_THREADS threads, keeping every netlist and status
@@ -607,7 +609,8 @@ class_params = -GDepth=$(call class_value,$(1),1) -GBanked=$(call class_value,$(
 $(foreach class,$(ALLOC_CLASSES),$(eval EQUIV_PARAMS_pnj_alloc_class__$(class) := $(call class_params,$(class))))
 
 EQUIV_UNITS ?= pnj_update_acl $(ALLOC_SPLIT)
-equiv_module = $(if $(filter pnj_trie_stage_s%,$(1)),pnj_trie_stage,$(firstword $(subst __, ,$(1))))
+equiv_module = $(if $(filter pnj_trie_stage_s%,$(1)),pnj_trie_stage,$(if $(filter pnj_ram_tile_%,$(1)),pnj_ram_tile,\
+  $(firstword $(subst __, ,$(1)))))
 equiv_params = $(if $(filter pnj_trie_stage_s%,$(1)),-GStage=$(patsubst pnj_trie_stage_s%,%,$(1))) \
   $(PNR_PARAMS_$(1)) $(addprefix -b,$(PNR_BLOCKS_$(1)))
 routed_netlist = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
