@@ -326,24 +326,27 @@ from a copy word with bad parity is written with bad parity. Lookups ignore
 the free mark. The FIFO is 16 entries deep, because every word of a shifted
 copy from the change on passes through it.
 
-A shifted copy keeps the new array at the bank parity of the old one, and
-each slot reads the old word one ahead of the new word it writes, in the
-direction of the copy, so the banks alternate. An insert runs upward: slot
-``t`` reads old word ``t``, if there is one, and writes new word ``t - 1``.
-New words below the inserted result are plain copies of the newest copy
-word. From the inserted result on, new word ``k`` takes the inserted result
-from ``data`` and its other halves from old words ``k - 1`` and ``k``, the
-second newest and newest copy words (old word ``k - 1`` is the newest when
+A shifted copy keeps the new array at the bank parity of the old one and
+takes two slots per old word, because a word that takes halves of two old
+words needs both of them in the copy register (see `Copy register`_). Every
+second slot carries no copy read of the result RAM, so that the newest copy
+word has been filled when the next write takes it. An insert runs upward:
+slot ``2t`` reads old word ``t``, if there is one, and writes new word
+``t - 1``. New words below the inserted result are plain copies of the newest
+copy word. From the inserted result on, new word ``k`` takes the inserted
+result from ``data`` and its other halves from old words ``k - 1`` and ``k``,
+the second newest and newest copy words (old word ``k - 1`` is the newest when
 the old array ends before word ``k``). A removal runs downward, because its
-new word ``k`` needs old words ``k`` and ``k + 1``, and an upward copy cannot
-hold both in the copy register while the banks alternate. It first reads the
-old words that the top new word needs, the higher first, and then the slot
-that writes new word ``k`` reads old word ``k - 1``. From the top down to the
-removed result, new word ``k`` takes its halves from old words ``k`` and
-``k + 1``, the newest and second newest copy words, and the words below are
-plain copies of the newest. A half past the end of the new array is written
-as 0 from ``data``. An insert into an ``n``-word array takes ``n + 1``
-slots, and a removal ``n + 1`` or ``n + 2``.
+new word ``k`` needs old words ``k`` and ``k + 1``. Slot ``2t`` reads old word
+``m - t``, with ``m`` the top old word, and writes new word ``m - t + 1`` if
+the new array has that word. From the top down to the removed result, new word
+``k`` takes its halves from old words ``k`` and ``k + 1``, the newest and
+second newest copy words, and the words below are plain copies of the newest.
+A half past the end of the new array is written as 0 from ``data``. A shifted
+copy takes ``2w + 1`` slots, with ``w`` the words of the longer of the two
+arrays, and the odd slots carry nothing for the result RAM. No updater copies result arrays: the trie updater
+writes every new result array from the FIFO (see `Slot cost of a route
+update`_).
 
 VRF entry, 32 bits, at index ``{vrf, family}``:
 
@@ -765,8 +768,8 @@ rd_addr     47:29   word address of the read, or in a bit write the bit
 wr_en       28      write
 wr_mem      27:21   memory id of the write
 wr_addr     20:2    word address of the write
-wr_src      1:0     0 FIFO, 1 newest copy word, 2 second newest copy word,
-                    3 bit write
+wr_src      1:0     0 FIFO, 1 newest copy word, 2 second newest copy word
+                    (see `Copy register`_), 3 bit write
 =========== ======= =========================================================
 
 A walk follows its key exactly as a lookup does, recirculation
@@ -810,14 +813,73 @@ The ACL class-vector RAMs have no FIFO and take no FIFO write.
 Copy register
 ~~~~~~~~~~~~~
 
-Each stage and the result stage keep the last two words returned by copy
-reads (``rd_copy = 1``), with their parity state. ``WsrcCopyLast`` and
-``WsrcCopyPrev`` write one of them, and a word read with bad parity is
-written back with bad parity. An array copy keeps the new array at the bank
-parity of the old one. Before an inserted or removed entry the read runs one
-word ahead of the write, after it two words, and the inserted word comes from
-the FIFO in the slot that opens the gap. Banks then alternate throughout, and
-a copy into an ``n``-word array takes at most ``n + 2`` slots.
+Each stage and the result stage hold the words of their two latest copy
+reads (``rd_copy = 1``), with their parity state. Copy reads are counted in
+slot order and only where they read: a lookup, a walk, another requester's
+slot or a read without ``rd_copy`` leaves the register as it is. The two
+RAMs of a stage share its register. ``WsrcCopyLast`` writes the newest copy
+word and ``WsrcCopyPrev`` the second newest, and a word read with bad parity
+is written back with bad parity.
+
+A word read leaves the RAM late in the cycle after its read slot passed it,
+too late to cross the macro field again to the write inputs in that cycle.
+The register therefore shifts when a copy read passes the RAM, and the word
+is put in its newest place at the end of the following cycle. A copy write
+takes its word from the register only, never from the RAM outputs. Two rules
+follow, which the updater keeps and the stage checks with assertions:
+
+* A write never takes the newest copy word while that word's read is the slot
+  directly ahead of it. The second newest word is always in place.
+* A copy write writes the memory that its copy word was read from.
+
+The updater keeps the first rule within its own slots. They reach the stage
+in issue order, and anything that the scheduler places between them only
+moves a read further ahead of its write, so the updater takes the newest copy
+word only when its own slot ahead carries no copy read of that stage.
+
+An array copy keeps the new array at the bank parity of the old one. Slot
+``t`` of a copy into an ``n``-word array, counted from 0, reads the source of
+new word ``w(t)`` for ``t < n`` and writes new word ``w(t - 2)`` for
+``t >= 2``, so every copy write takes the word read two slots before, the
+second newest copy word, or the newest when the slot between reads nothing.
+The inserted word of an insert is written from the FIFO at its place in the
+order, and its slot reads nothing. A removed word is not read. A copy
+therefore takes exactly ``n + 2`` slots, and the last two carry only their
+writes. A slot left with neither a read nor a write (the inserted word's slot
+among the first two, or slot 1 of a one-word copy) is still issued, empty, so
+that the spacing holds.
+
+The order ``w(t)`` keeps the read and the write of each slot in different
+banks. A plain word is read from the bank that it is written to, so the banks
+of two slots two apart must differ, whereas a shifted word changes bank and
+keeps an ascending order. Let ``L`` be the number of new words ahead of the
+first shifted one: the rank of a removed entry, the rank of an inserted entry
+plus one, or ``n`` for a copy with neither. With ``u = t``, or
+``u = n - 1 - t`` when ``L mod 4 = 3`` (the copy then runs downward),
+``w(t) = u`` for ``u >= L`` and otherwise:
+
+=========== ==================================================
+``L mod 4`` ``w(t)`` for ``u < L``
+=========== ==================================================
+0           ``u`` with bit 0 inverted when bit 1 of ``u`` is 0
+2           ``u`` with bit 0 inverted when bit 1 of ``u`` is 1
+1 or 3      ``u`` with bits 1 and 0 exchanged
+=========== ==================================================
+
+The order holds for every array of 1 to 65 words, every rank and every bank
+of a one-word block, and the unit testbench of the trie updater checks each
+of these cases. As an example, an insert at rank 2 of an 8-word array has
+``n = 9`` and ``L = 3`` and runs downward. It reads old words 7 to 0, skips
+the slot of the inserted word and writes new words 8 to 3, 1, 2 and 0, in
+11 slots.
+
+Neither a walk nor a recirculated lookup reads with ``rd_copy`` set, so
+neither disturbs a copy, and the copies of one command run one after another.
+A copied word with bad parity is written with its parity still bad. The
+read's return carries the error to the updater, which then does not commit.
+The command completes PARITY with the tables unchanged, and its new blocks,
+the one holding the bad word included, go back to their lists (see `Commit and
+deferred free`_).
 
 Each ACL class-vector RAM keeps the words of its last two copy reads, with
 their classes and parity state, and is written only from them.
@@ -874,7 +936,8 @@ walks the table the previous one left. A route update runs in five steps:
    every node on the path.
 #. Plan: the new canonical shape of the path and the blocks it needs, which
    are requested from the allocator before the first build write.
-#. Build: array copies and new words, bottom up, in the new blocks.
+#. Build: array copies in the order given under `Copy register`_ and new
+   words, bottom up, in the new blocks.
 #. Barrier and commit: the commit once every read has returned with good
    parity.
 #. Free: the unlinked blocks go to the deferred-free queue.
@@ -902,7 +965,7 @@ issues them:
 Item                               Slots
 ================================== =======================================
 walk                               1 per pass
-copy into an ``n``-word array      ``n + 2``
+copy into an ``n``-word array      ``n + 2``, ``n`` the new array's words
 new word or array from the FIFO    1 per word
 commit                             1
 allocation from a list             1 (refill read of the next block), 0

@@ -14,8 +14,10 @@ alone. DR-43 comes from a review, on the same terms, of a proposed read
 register after the bank mux of S1 to S3, with copy writes moved past the
 newest copy read of their stage. That proposal was not adopted. DR-44 to
 DR-47 come from a review, on the same terms, of the change that lets a second
-block of the large list hold the reserve. Each fault was fixed in the plan as
-stated, except where the table says otherwise.
+block of the large list hold the reserve. DR-C0 comes from a review of the
+plan that takes every copy write from the copy register, and DR-C1 on from a
+review of that change on the specification. Each fault was fixed in the plan
+as stated, except where the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -433,3 +435,19 @@ stated, except where the table says otherwise.
      - low
      - Not adopted, because it relies on an unread block as DR-44 does.
      - none
+   * - DR-C0
+     - A copy write that takes its word from the read in the slot directly
+       ahead crosses the macro field twice in one cycle, and a copy write that
+       takes it from the register instead, two slots behind its read, meets
+       the write's bank. Case: an insert at rank 2 of an 8-word compact array,
+       old and new block on the even bank. Read two ahead, every slot reads
+       and writes one bank. Read three ahead, the write after the gap needs a
+       word read four slots back, which a two-word register no longer holds.
+     - medium-high
+     - Copy writes take the register only, and the register shifts on each
+       copy read. The copy runs in a bank-paired order in which every write
+       takes the word read two slots before on the other bank, ``n + 2``
+       slots, so the copy rows and the worst route update of 122 slots stay
+       as they were.
+     - ``unit/trie_stage``, ``unit/vrf_result``, ``unit/update_trie`` (every
+       array size, rank and bank), ``tb/slots_worst_shape``

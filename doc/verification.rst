@@ -141,9 +141,11 @@ Unit           Checks
 ============== ==============================================================
 trie stage     every node format at every position and heap index, tails of
                every length, compact and wide children, parity on every read
-               with the word treated as empty, copy reads and writes from
-               the copy register with forwarding, poisoned copies, one read
-               and one write per slot in different banks, returns
+               with the word treated as empty, copies in the order of the
+               architecture, back to back and with lookups between their
+               slots, inserts and removes at both ends of 8- and 64-word
+               arrays, poisoned copies, one read and one write per slot in
+               different banks, returns
 next-hop       member choice against the C hash, empty and unwritten groups,
                group rewrite while lookups use it, parity, response
                backpressure, ``mretire_o`` order
