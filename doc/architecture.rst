@@ -344,9 +344,10 @@ the new array has that word. From the top down to the removed result, new word
 second newest copy words, and the words below are plain copies of the newest.
 A half past the end of the new array is written as 0 from ``data``. A shifted
 copy takes ``2w + 1`` slots, with ``w`` the words of the longer of the two
-arrays, and the odd slots carry nothing for the result RAM. No updater copies result arrays: the trie updater
-writes every new result array from the FIFO (see `Slot cost of a route
-update`_).
+arrays, and the odd slots carry nothing for the result RAM. No updater copies result arrays. While it plans,
+the trie updater reads every word of the old result array back (one read per
+word, returned to the updater), and the build writes the new array from the
+FIFO (see `Slot cost of a route update`_).
 
 VRF entry, 32 bits, at index ``{vrf, family}``:
 
@@ -824,7 +825,9 @@ is written back with bad parity.
 A word read leaves the RAM late in the cycle after its read slot passed it,
 too late to cross the macro field again to the write inputs in that cycle.
 The register therefore shifts when a copy read passes the RAM, and the word
-is put in its newest place at the end of the following cycle. A copy write
+is put in its place at the end of the following cycle: the second newest
+place when another copy read passes the RAM in that cycle, and the newest
+otherwise. A copy write
 takes its word from the register only, never from the RAM outputs. Two rules
 follow, which the updater keeps and the stage checks with assertions:
 
@@ -991,18 +994,21 @@ large list                         more reads, and the push four tags
 
 With ``c`` the new single words below the changed node (at most 15, an IPv6
 /127 below a depth-1 node) and a parent holding ``n_c`` compact and ``n_w``
-wide children (``n_c + n_w <= 64``), the shapes cost at most:
+wide children (``n_c + n_w <= 64``), the shapes cost at most the figures
+below. A change to a result array reads the old array back and writes the new
+one, at most 32 words each (a root chunk of 64 results), so its Build column
+holds 64.
 
 ======================================= ===== ====== ====== ====== ======
 Shape                                   Walk  Build  Commit Alloc  Free
 ======================================= ===== ====== ====== ====== ======
-add into a wide node's results          2     34     1      3      9
+add into a wide node's results          2     64     1      3      9
 add of a new child under a wide node    1     82     1      19     9
 tail expands, stays compact             2     17     1      18     0
 tail expands into a wide node           1     85     1      24     18
 leaf or chain becomes wide              1     88     1      25     19
 result replaced                         2     1      1      0      0
-delete from a wide node's results       2     33     1      3      9
+delete from a wide node's results       2     64     1      3      9
 delete of a child of a wide node        2     65     1      3      24
 wide node collapses to a tail           2     68     1      6      42
 chain collapses to a tail               2     0      1      0      24

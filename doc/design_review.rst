@@ -451,3 +451,29 @@ as stated, except where the table says otherwise.
        as they were.
      - ``unit/trie_stage``, ``unit/vrf_result``, ``unit/update_trie`` (every
        array size, rank and bank), ``tb/slots_worst_shape``
+   * - DR-C1
+     - The change said that no updater copies result arrays, but gave no other
+       way for the old results to reach a new array, while the shape table, the
+       result FIFO depth and the cover points still counted the old shifted
+       result copy. Built as the old shifted copy under the new register, a
+       result write would take a word not yet filled and corrupt the array
+       with good parity.
+     - high
+     - The architecture now states what the updater does: it reads every word
+       of the old result array back while it plans and writes the new array
+       from the FIFO, so no result write takes a copy word. The two shape rows
+       are derived again with up to 32 reads and 32 writes (Build 64, 79 slots
+       in all), and the worst route update stays at 122. The shifted result
+       copy, at ``2w + 1`` slots, remains for the result stage alone.
+     - ``unit/update_trie``, ``unit/vrf_result``, ``tb/copy_every_rank``
+   * - DR-C2
+     - The register's shift and fill were ambiguous: filled literally into the
+       newest place while a new copy read shifts the register, every copy
+       write of the second newest word would take the word read before its
+       own.
+     - low
+     - The architecture now says that a word arriving in a cycle in which
+       another copy read passes the RAM goes straight to the second newest
+       place, and to the newest otherwise.
+     - ``unit/trie_stage`` (register compared with its model before every
+       slot, copies back to back and with lookups between), ``unit/vrf_result``
