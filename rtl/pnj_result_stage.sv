@@ -92,9 +92,8 @@ module pnj_result_stage
   logic                               wdata_waiting;
   logic         [WdataCountWidth-1:0] wdata_count;
   copy_word_t                         write_word_data;
-  copy_word_t                         copy_last;
-  copy_word_t                         copy_prev;
-  copy_word_t   [                1:0] copy_q;
+  copy_word_t                         copy_newest_q;
+  copy_word_t                         copy_second_q;
   half_t        [                3:0] copy_halves;
   half_t                              odd_half;
   half_t                              even_half;
@@ -186,22 +185,14 @@ module pnj_result_stage
     endcase
   endfunction
 
-  // A copy read in the slot just ahead lands on the ram outputs in this cycle, before it reaches
-  // the copy register, so a copy write takes it from there.
+  // A copy write takes the register only. The word of a copy read reaches the register at the
+  // end of the cycle after the read, so the updater never writes the newest word in that cycle.
   always_comb begin
-    if (copy_read_q) begin
-      copy_last = '{perr: rperr, word: rdata};
-      copy_prev = copy_q[0];
-    end else begin
-      copy_last = copy_q[0];
-      copy_prev = copy_q[1];
-    end
-
     copy_halves = '{
-        '{perr: copy_prev.perr, value: copy_prev.word.odd},
-        '{perr: copy_prev.perr, value: copy_prev.word.even},
-        '{perr: copy_last.perr, value: copy_last.word.odd},
-        '{perr: copy_last.perr, value: copy_last.word.even}
+        '{perr: copy_second_q.perr, value: copy_second_q.word.odd},
+        '{perr: copy_second_q.perr, value: copy_second_q.word.even},
+        '{perr: copy_newest_q.perr, value: copy_newest_q.word.odd},
+        '{perr: copy_newest_q.perr, value: copy_newest_q.word.even}
     };
     odd_half = half_from(wdata_head.odd_src, wdata_head.word.odd, copy_halves);
     even_half = half_from(wdata_head.even_src, wdata_head.word.even, copy_halves);
@@ -209,8 +200,8 @@ module pnj_result_stage
     // A half taken from a bad word poisons the whole new word, because which of its bits is
     // wrong is not known.
     case (slot_i.op.wr_src)
-      WsrcCopyLast: write_word_data = copy_last;
-      WsrcCopyPrev: write_word_data = copy_prev;
+      WsrcCopyLast: write_word_data = copy_newest_q;
+      WsrcCopyPrev: write_word_data = copy_second_q;
       default: begin
         write_word_data.perr = odd_half.perr || even_half.perr;
         write_word_data.word = '{
@@ -286,11 +277,13 @@ module pnj_result_stage
   assign rdata = bank_rdata[read_bank_q];
   assign rperr = bank_rperr[read_bank_q];
 
-  // copy register
+  // copy register: it shifts as a copy read passes the ram, and the word arriving then goes
+  // straight to the second place
   always_ff @(posedge clk_i) begin
-    if (copy_read_q) begin
-      copy_q[1] <= copy_q[0];
-      copy_q[0] <= '{perr: rperr, word: rdata};
+    if (copy_read) begin
+      copy_second_q <= copy_read_q ? '{perr: rperr, word: rdata} : copy_newest_q;
+    end else if (copy_read_q) begin
+      copy_newest_q <= '{perr: rperr, word: rdata};
     end
   end
 
@@ -378,6 +371,11 @@ module pnj_result_stage
   `PNJ_ASSERT(wdata_room_a, wdata_push |-> wdata_push_ready)
   `PNJ_ASSERT(wdata_bound_a, wdata_count <= WdataCountWidth'(WdataDepth))
   `PNJ_ASSERT(write_source_a, maint_write |-> slot_i.op.wr_src != 2'd3)
+  `PNJ_ASSERT(copy_newest_filled_a,
+              maint_write && slot_i.op.wr_src == WsrcCopyLast |-> !copy_read_q)
+  `PNJ_ASSERT(
+      half_newest_filled_a,
+      wdata_pop && (wdata_head.odd_src inside {HalfLastEven, HalfLastOdd} || wdata_head.even_src inside {HalfLastEven, HalfLastOdd}) |-> !copy_read_q)
   `PNJ_ASSERT(half_source_a,
               wdata_pop |-> wdata_head.odd_src <= HalfPrevOdd && wdata_head.even_src <= HalfPrevOdd)
   `PNJ_ASSERT(read_in_range_a, read |-> 32'(read_ptr) < Depth)

@@ -40,77 +40,79 @@ module pnj_trie_stage
   } copy_word_t;
 
   // lookup and maintenance decode
-  logic                              lookup_like;
-  logic                              maint_op;
-  logic                              depth_reads;
-  logic                              follow_wide;
-  logic                              follow_compact;
-  logic                              maint_rd_wide;
-  logic                              maint_rd_compact;
-  logic                              maint_wr_wide;
-  logic                              maint_wr_compact;
-  logic                              any_read;
-  ptr_t                              read_addr;
+  logic                           lookup_like;
+  logic                           maint_op;
+  logic                           depth_reads;
+  logic                           follow_wide;
+  logic                           follow_compact;
+  logic                           maint_rd_wide;
+  logic                           maint_rd_compact;
+  logic                           maint_wr_wide;
+  logic                           maint_wr_compact;
+  logic                           any_read;
+  ptr_t                           read_addr;
 
   // address chunk and masks
-  logic       [        TailBits-1:0] window;
-  logic       [          Stride-1:0] chunk;
-  logic       [       Positions-1:0] below;
-  logic       [        HeapBits-1:0] level_below;
+  logic       [     TailBits-1:0] window;
+  logic       [       Stride-1:0] chunk;
+  logic       [    Positions-1:0] below;
+  logic       [     HeapBits-1:0] level_below;
 
   // copy register
-  copy_word_t                        copy_last_q;
-  copy_word_t                        copy_prev_q;
-  copy_word_t                        copy_last;
-  copy_word_t                        copy_prev;
-  copy_word_t                        copy_source;
-  copy_word_t                        read_word;
+  logic                           copy_read;
+  copy_word_t                     copy_newest_q;
+  copy_word_t                     copy_second_q;
+  logic                           copy_newest_wide_q;
+  logic                           copy_second_wide_q;
+  copy_word_t                     copy_source;
+  logic                           copy_source_wide;
+  copy_word_t                     read_word;
 
   // memories
-  logic                              wide_pop;
-  logic                              compact_pop;
-  logic       [      WideStored-1:0] wide_rdata;
-  logic                              wide_rperr;
-  logic       [   CompactStored-1:0] compact_rdata;
-  logic                              compact_rperr;
-  logic       [                 1:0] wdata_pop_q;
+  logic                           wide_pop;
+  logic                           compact_pop;
+  logic       [   WideStored-1:0] wide_rdata;
+  logic                           wide_rperr;
+  logic       [CompactStored-1:0] compact_rdata;
+  logic                           compact_rperr;
+  logic       [              1:0] wdata_pop_q;
 
   // read cycle register
-  slot_kind_e                        kind_q;
-  logic                              follow_q;
-  logic                              read_q;
-  logic                              read_wide_q;
-  logic                              copy_read_q;
-  slot_t                             slot_q;
-  ptr_t                              read_addr_q;
-  logic       [          Stride-1:0] chunk_q;
-  logic       [        TailBits-1:0] window_q;
-  logic       [       Positions-1:0] below_q;
-  logic       [        HeapBits-1:0] level_below_q;
+  slot_kind_e                     kind_q;
+  logic                           follow_q;
+  logic                           read_q;
+  logic                           read_wide_q;
+  logic                           copy_read_q;
+  slot_t                          slot_q;
+  ptr_t                           read_addr_q;
+  logic       [       Stride-1:0] chunk_q;
+  logic       [     TailBits-1:0] window_q;
+  logic       [    Positions-1:0] below_q;
+  logic       [     HeapBits-1:0] level_below_q;
 
   // node decode
-  node_ref_t                         wide_next;
-  logic                              wide_match;
-  logic       [         LenBits-1:0] wide_len;
-  rptr_t                             wide_result;
-  node_ref_t                         compact_next;
-  logic                              compact_match;
-  logic       [     TailLenBits-1:0] compact_len;
-  result_t                           compact_result;
-  len_t                              offset;
-  slot_t                             slot_d;
+  node_ref_t                      wide_next;
+  logic                           wide_match;
+  logic       [      LenBits-1:0] wide_len;
+  rptr_t                          wide_result;
+  node_ref_t                      compact_next;
+  logic                           compact_match;
+  logic       [  TailLenBits-1:0] compact_len;
+  result_t                        compact_result;
+  len_t                           offset;
+  slot_t                          slot_d;
 
   // output registers
-  slot_kind_e                        out_kind_q;
-  slot_t                             out_slot_q;
-  logic                              ret_valid_q;
-  mtag_t                             ret_mtag_q;
-  logic                              ret_wide_q;
-  ptr_t                              ret_addr_q;
-  logic                              ret_walk_q;
-  logic                              ret_pass2_q;
-  copy_word_t                        ret_word_q;
-  logic                              perr_valid_q;
+  slot_kind_e                     out_kind_q;
+  slot_t                          out_slot_q;
+  logic                           ret_valid_q;
+  mtag_t                          ret_mtag_q;
+  logic                           ret_wide_q;
+  ptr_t                           ret_addr_q;
+  logic                           ret_walk_q;
+  logic                           ret_pass2_q;
+  copy_word_t                     ret_word_q;
+  logic                           perr_valid_q;
 
   assign lookup_like = (slot_i.kind == SlotLookup) || (slot_i.kind == SlotMaint && slot_i.op.walk);
   assign maint_op = (slot_i.kind == SlotMaint) && !slot_i.op.walk;
@@ -156,10 +158,12 @@ module pnj_trie_stage
     end
   end
 
-  // copy words, with the word of a copy read in its second cycle forwarded
-  assign copy_last   = copy_read_q ? read_word : copy_last_q;
-  assign copy_prev   = copy_read_q ? copy_last_q : copy_prev_q;
-  assign copy_source = (slot_i.op.wr_src == WsrcCopyPrev) ? copy_prev : copy_last;
+  // A copy write takes the register only. The word of a copy read reaches the register at the
+  // end of the cycle after the read, so the updater never writes the newest word in that cycle.
+  assign copy_read = (maint_rd_wide || maint_rd_compact) && slot_i.op.rd_copy;
+  assign copy_source = (slot_i.op.wr_src == WsrcCopyPrev) ? copy_second_q : copy_newest_q;
+  assign copy_source_wide = (slot_i.op.wr_src == WsrcCopyPrev) ? copy_second_wide_q :
+      copy_newest_wide_q;
 
   pnj_stage_mem #(
       .Depth(WideDepth),
@@ -215,7 +219,7 @@ module pnj_trie_stage
       follow_q <= follow_wide || follow_compact;
       read_q <= any_read;
       read_wide_q <= follow_wide || maint_rd_wide;
-      copy_read_q <= (maint_rd_wide || maint_rd_compact) && slot_i.op.rd_copy;
+      copy_read_q <= copy_read;
       wdata_pop_q <= {compact_pop, wide_pop};
     end
   end
@@ -237,10 +241,15 @@ module pnj_trie_stage
     read_word.data = read_wide_q ? wide_rdata : WideStored'(compact_rdata);
   end
 
+  // the register shifts as a copy read passes the ram, and the word arriving then goes straight
+  // to the second place
   always_ff @(posedge clk_i) begin
-    if (copy_read_q) begin
-      copy_last_q <= read_word;
-      copy_prev_q <= copy_last_q;
+    if (copy_read) begin
+      copy_second_q <= copy_read_q ? read_word : copy_newest_q;
+      copy_second_wide_q <= copy_newest_wide_q;
+      copy_newest_wide_q <= maint_rd_wide;
+    end else if (copy_read_q) begin
+      copy_newest_q <= read_word;
     end
   end
 
@@ -342,6 +351,12 @@ module pnj_trie_stage
   `PNJ_ASSERT(
       write_source_a,
       maint_wr_wide || maint_wr_compact |-> slot_i.op.wr_src inside {WsrcFifo, WsrcCopyLast, WsrcCopyPrev})
+  `PNJ_ASSERT(
+      copy_newest_filled_a,
+      (maint_wr_wide || maint_wr_compact) && slot_i.op.wr_src == WsrcCopyLast |-> !copy_read_q)
+  `PNJ_ASSERT(
+      copy_same_memory_a,
+      (maint_wr_wide || maint_wr_compact) && slot_i.op.wr_src != WsrcFifo |-> copy_source_wide == maint_wr_wide)
   `PNJ_ASSERT(ret_pulse_a, ret_valid_q |-> out_kind_q == SlotMaint)
   `PNJ_ASSERT(perr_pulse_a, perr_valid_q |-> out_kind_q == SlotLookup && out_slot_q.perr)
 

@@ -45,13 +45,10 @@ module pnj_update_build
   logic         [1:0] arr_q;
   logic               root_q;
 
-  // copy progress
-  rank_t              rd_index_q;
+  // copy progress: slot of the copy, and fresh words written
+  rank_t              slot_q;
   rank_t              wr_index_q;
-  rank_t              newest_q;
-  logic               newest_valid_q;
-  rank_t              prev_q;
-  logic               prev_valid_q;
+  logic               copy_read_q;
 
   // current entry
   arr_op_t            op;
@@ -96,8 +93,8 @@ module pnj_update_build
 
   assign edit_word = (op.src == SrcSibling) ? WdataWidth'(sibling_i) : child_word;
 
-  // copy with one inserted or removed entry; read-first scheduling keeps the
-  // read and write of one slot in different banks
+  // Copy with one inserted or removed entry. Slot t reads the source of new word copy_order(t)
+  // and writes new word copy_order(t - 2), so that no write takes the read of the slot ahead.
   function automatic rank_t source(input rank_t index);
     if (op.edit == EditInsert) return (index > op.rank) ? index - 1'b1 : index;
     if (op.edit == EditRemove) return (index >= op.rank) ? index + 1'b1 : index;
@@ -108,48 +105,31 @@ module pnj_update_build
     return (op.edit == EditInsert) && (index == op.rank);
   endfunction
 
-  // oldest source still needed by writes from index on, all ones for none
-  function automatic rank_t needed(input rank_t index);
-    if (index >= op.new_n) return '1;
-    if (from_fifo(index)) return (index + 1'b1 >= op.new_n) ? '1 : source(index + 1'b1);
-    return source(index);
-  endfunction
-
-  rank_t read_count;
-  rank_t write_source;
-  logic  can_read;
-  logic  can_write;
-  logic  write_fifo;
-  logic  bank_clash;
-  logic  evict_after_write;
-  logic  evict_without_write;
+  rank_t lead;
+  rank_t read_index;
+  rank_t read_source;
+  rank_t between_index;
+  rank_t write_index;
   logic  copy_read;
   logic  copy_write;
+  logic  write_fifo;
+  logic  bank_clash;
   wsrc_e copy_src;
 
   always_comb begin
-    read_count = ((op.edit == EditRemove) && (op.rank + 1'b1 == op.old_n)) ?
-        op.old_n - 1'b1 : op.old_n;
-    write_source = source(wr_index_q);
-    write_fifo = from_fifo(wr_index_q);
-    can_read = rd_index_q < read_count;
-    can_write = (wr_index_q < op.new_n) && (write_fifo ||
-        (newest_valid_q && (newest_q == write_source)) || (prev_valid_q && (prev_q == write_source)));
-    bank_clash = ((op.old_base[0] ^ rd_index_q[0]) == (new_base[0] ^ wr_index_q[0]));
-    evict_after_write = !prev_valid_q || (prev_q < needed(wr_index_q + 1'b1));
-    evict_without_write = !prev_valid_q || (prev_q < needed(wr_index_q));
-    if (can_write && can_read && !bank_clash && evict_after_write) begin
-      copy_read  = 1'b1;
-      copy_write = 1'b1;
-    end else if (can_read && evict_without_write) begin
-      copy_read  = 1'b1;
-      copy_write = 1'b0;
-    end else begin
-      copy_read  = 1'b0;
-      copy_write = can_write;
-    end
-    copy_src = write_fifo ? WsrcFifo :
-        (newest_valid_q && (newest_q == write_source)) ? WsrcCopyLast : WsrcCopyPrev;
+    lead = (op.edit == EditInsert) ? op.rank + 1'b1 : (op.edit == EditRemove) ? op.rank : op.new_n;
+    read_index = copy_order(slot_q, op.new_n, lead);
+    read_source = source(read_index);
+    between_index = copy_order(slot_q - 1'b1, op.new_n, lead);
+    write_index = copy_order(slot_q - rank_t'(2), op.new_n, lead);
+    copy_read = (slot_q < op.new_n) && !from_fifo(read_index);
+    copy_write = (slot_q >= rank_t'(2));
+    write_fifo = from_fifo(write_index);
+    // the newest copy word only when the slot between read nothing
+    if (write_fifo) copy_src = WsrcFifo;
+    else if ((slot_q - 1'b1 < op.new_n) && !from_fifo(between_index)) copy_src = WsrcCopyPrev;
+    else copy_src = WsrcCopyLast;
+    bank_clash = ((op.old_base[0] ^ read_source[0]) == (new_base[0] ^ write_index[0]));
   end
 
   // fresh words
@@ -209,17 +189,18 @@ module pnj_update_build
     slot_wdata_o = '0;
     slot_commit_o = 1'b0;
     case (state_q)
+      // a slot with neither read nor write still goes out, to keep the spacing
       BuildCopy: begin
-        slot_valid_o = copy_read || copy_write;
+        slot_valid_o = 1'b1;
         slot_op_o.rd_en = copy_read;
         slot_op_o.rd_copy = copy_read;
         slot_op_o.rd_mem = copy_read ? mem : MemNone;
-        slot_op_o.rd_addr = op.old_base + ptr_t'(rd_index_q);
+        slot_op_o.rd_addr = op.old_base + ptr_t'(read_source);
         slot_op_o.wr_en = copy_write;
         slot_op_o.wr_mem = copy_write ? mem : MemNone;
-        slot_op_o.wr_addr = new_base + ptr_t'(wr_index_q);
-        slot_op_o.wr_src = copy_src;
-        slot_wdata_o = (copy_write && (copy_src == WsrcFifo)) ? edit_word : '0;
+        slot_op_o.wr_addr = new_base + ptr_t'(write_index);
+        slot_op_o.wr_src = copy_write ? copy_src : WsrcFifo;
+        slot_wdata_o = (copy_write && write_fifo) ? edit_word : '0;
       end
       BuildFresh: begin
         slot_valid_o = 1'b1;
@@ -282,12 +263,9 @@ module pnj_update_build
       depth_q <= '0;
       arr_q <= '0;
       root_q <= 1'b0;
-      rd_index_q <= '0;
+      slot_q <= '0;
       wr_index_q <= '0;
-      newest_q <= '0;
-      newest_valid_q <= 1'b0;
-      prev_q <= '0;
-      prev_valid_q <= 1'b0;
+      copy_read_q <= 1'b0;
     end else if (abort_i) begin
       state_q <= BuildIdle;
     end else begin
@@ -301,10 +279,9 @@ module pnj_update_build
           end
         end
         BuildScan: begin
-          rd_index_q <= '0;
+          slot_q <= '0;
           wr_index_q <= '0;
-          newest_valid_q <= 1'b0;
-          prev_valid_q <= 1'b0;
+          copy_read_q <= 1'b0;
           if (op.kind == OpCopy) state_q <= BuildCopy;
           else if (op.kind == OpFresh) state_q <= BuildFresh;
           else begin
@@ -316,21 +293,13 @@ module pnj_update_build
         end
         BuildCopy: begin
           if (slot_fire) begin
-            if (copy_read) begin
-              rd_index_q <= rd_index_q + 1'b1;
-              newest_q <= rd_index_q;
-              newest_valid_q <= 1'b1;
-              prev_q <= newest_q;
-              prev_valid_q <= newest_valid_q;
-            end
-            if (copy_write) begin
-              wr_index_q <= wr_index_q + 1'b1;
-              if (wr_index_q + 1'b1 == op.new_n) begin
-                depth_q <= next_depth;
-                arr_q   <= next_arr;
-                root_q  <= next_root;
-                state_q <= next_state;
-              end
+            slot_q <= slot_q + 1'b1;
+            copy_read_q <= copy_read;
+            if (slot_q == op.new_n + 1'b1) begin
+              depth_q <= next_depth;
+              arr_q   <= next_arr;
+              root_q  <= next_root;
+              state_q <= next_state;
             end
           end
         end
@@ -365,6 +334,8 @@ module pnj_update_build
   `PNJ_ASSERT(copy_progress_a, (state_q == BuildCopy) |-> slot_valid_o)
   `PNJ_ASSERT(copy_banks_differ_a,
               (state_q == BuildCopy) && copy_read && copy_write |-> !bank_clash)
+  `PNJ_ASSERT(copy_newest_spaced_a,
+              (state_q == BuildCopy) && copy_write && (copy_src == WsrcCopyLast) |-> !copy_read_q)
   `PNJ_ASSERT(
       copy_sizes_a,
       (state_q == BuildCopy) |-> ((op.edit == EditInsert) && (op.new_n == op.old_n + 1'b1)) || ((op.edit == EditRemove) && (op.new_n + 1'b1 == op.old_n)) || ((op.edit == EditNone) && (op.new_n == op.old_n)))

@@ -222,6 +222,17 @@ package pnj_update_trie_pkg;
     return (arr == ArrResult) ? rank_t'((8'(n) + 8'd1) >> 1) : n;
   endfunction
 
+  // Order of an array copy: slot index reads the source of the new word returned, and slot
+  // index + 2 writes it. Lead counts the new words ahead of the first shifted one, and a lead of
+  // 3 modulo 4 runs the copy downward.
+  function automatic rank_t copy_order(input rank_t index, input rank_t words, input rank_t lead);
+    rank_t position;
+    position = (lead[1:0] == 2'd3) ? words - 1'b1 - index : index;
+    if (position >= lead) return position;
+    if (!lead[0]) return {position[RankWidth-1:1], position[0] ^ (position[1] == lead[1])};
+    return {position[RankWidth-1:2], position[0], position[1]};
+  endfunction
+
   function automatic mem_id_t node_mem(input depth_t depth, input node_fmt_e fmt);
     if (depth == '0) return MemRoot;
     return (fmt == FmtWide) ? wide_mem(
