@@ -176,4 +176,14 @@ package pnj_unit_pkg;
     return key;
   endfunction
 
+  // Array copies write new word copy_order(t - 2) in slot t and read its source in slot t. Lead
+  // is the count of new words ahead of the first shifted one.
+  function automatic int unsigned copy_order(int unsigned t, int unsigned words, int unsigned lead);
+    int unsigned u;
+    u = (lead % 4 == 3) ? words - 1 - t : t;
+    if (u >= lead) return u;
+    if (lead % 2 == 0) return (((u >> 1) & 1) == ((lead >> 1) & 1)) ? u ^ 1 : u;
+    return (u & ~32'd3) | ((u & 1) << 1) | ((u >> 1) & 1);
+  endfunction
+
 endpackage

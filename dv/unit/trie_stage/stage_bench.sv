@@ -89,7 +89,7 @@ module stage_bench
     CovIpv4Read,
     CovIpv4Pass,
     CovPass2Read,
-    CovCopyForward,
+    CovCopyInFlight,
     CovCopyDone,
     CovReset,
     CovForeign,
@@ -129,6 +129,8 @@ module stage_bench
   mword_t      copy_prev;
   bit          copy_last_known;
   bit          copy_prev_known;
+  bit          copy_last_wide;
+  bit          copy_prev_wide;
   bit          last_was_copy_read;
 
   // stimulus and expectations
@@ -543,10 +545,23 @@ module stage_bench
     return mem == WideMem || mem == CompactMem;
   endfunction
 
+  // the register as the slots ahead left it; the newest word only once it has arrived
+  task automatic check_copy_register();
+    if (copy_prev_known && (dut.copy_second_q.data !== copy_prev.data ||
+                            dut.copy_second_q.perr !== copy_prev.bad)) begin
+      fail("second newest copy word differs from the model");
+    end
+    if (copy_last_known && !last_was_copy_read && (dut.copy_newest_q.data !== copy_last.data ||
+                                                  dut.copy_newest_q.perr !== copy_last.bad)) begin
+      fail("newest copy word differs from the model");
+    end
+  endtask
+
   // present one slot and record what must come out
   task automatic drive(input slot_t slot);
     expect_t entry;
     logic [1:0] pop;
+    if (rst_n) check_copy_register();
     pop   = '0;
     entry = '{due: cycle + 2, slot: slot, ret_valid: 1'b0, ret: '0, perr_valid: 1'b0, perr: '0};
     if (slot.kind == SlotLookup || (slot.kind == SlotMaint && slot.op.walk)) begin
@@ -595,8 +610,14 @@ module stage_bench
           bit known;
           known = (slot.op.wr_src == WsrcCopyPrev) ? copy_prev_known : copy_last_known;
           if (!known) fail("testbench: copy write from an unknown copy word");
+          if (((slot.op.wr_src == WsrcCopyPrev) ? copy_prev_wide : copy_last_wide) != wide) begin
+            fail("testbench: copy write into the other memory of the stage");
+          end
+          if (slot.op.wr_src == WsrcCopyLast && last_was_copy_read) begin
+            fail("testbench: copy write of a word read in the slot directly ahead");
+          end
           word = (slot.op.wr_src == WsrcCopyPrev) ? copy_prev : copy_last;
-          if (last_was_copy_read) cov[CovCopyForward]++;
+          if (last_was_copy_read) cov[CovCopyInFlight]++;
         end
         if (wide) begin
           wide_model[int'(slot.op.wr_addr)] = word;
@@ -616,8 +637,10 @@ module stage_bench
         if (slot.op.rd_copy) begin
           copy_prev = copy_last;
           copy_prev_known = copy_last_known;
+          copy_prev_wide = copy_last_wide;
           copy_last = word;
           copy_last_known = 1'b1;
+          copy_last_wide = wide;
           copy_read = 1'b1;
           if (word.bad) cov[CovPerrCopy]++;
         end
@@ -906,16 +929,20 @@ module stage_bench
                             ));
         program_q.push_back(read_item(wide, addr, 1'b0));
       end else if (choice < 70) begin
-        // two copy reads, then a read and a copy write in one slot on the other bank
+        // two copy reads, then a read and a copy write in one slot on the other bank; the newest
+        // word only behind a slot without a copy read
         item_t item;
         int unsigned addr;
+        bit spaced;
         addr = $urandom_range(depth - 2);
+        spaced = ($urandom_range(1) == 0);
         program_q.push_back(read_item(wide, addr, 1'b1));
         program_q.push_back(read_item(wide, addr + 1, 1'b1));
+        if (spaced) program_q.push_back(read_item(!wide, $urandom_range(WideDepth - 1), 1'b0));
         item = read_item(wide, $urandom_range(depth - 1), 1'($urandom_range(1)));
         item.slot.op.wr_en = 1'b1;
         item.slot.op.wr_mem = wide ? WideMem : CompactMem;
-        item.slot.op.wr_src = ($urandom_range(1) == 0) ? WsrcCopyLast : WsrcCopyPrev;
+        item.slot.op.wr_src = (spaced && $urandom_range(1) == 0) ? WsrcCopyLast : WsrcCopyPrev;
         item.slot.op.wr_addr = ptr_t'($urandom_range(depth - 1));
         item.slot.op.wr_addr[0] = ~item.slot.op.rd_addr[0];
         program_q.push_back(item);
@@ -958,85 +985,99 @@ module stage_bench
     drain();
   endtask
 
-  // copy of an m-word array with one entry inserted or removed at rank, in the stage's
-  // own slot schedule: reads run one word ahead of the writes before the rank and two after
-  task automatic array_copy(input bit wide, input bit insert, input int unsigned size,
-                            input int unsigned rank, input bit back_to_back);
+  // copies planned ahead of their checks, two at most in flight
+  bit          job_wide   [2];
+  bit          job_insert [2];
+  int unsigned job_rank   [2];
+  int unsigned job_target [2];
+  int unsigned job_words  [2];
+  mword_t      job_want   [2][MaxArray + 1];
+
+  function automatic int unsigned old_index(input bit insert, input int unsigned rank,
+                                            input int unsigned index);
+    /* verilator no_inline_task */
+    if (insert) return (index > rank) ? index - 1 : index;
+    return (index >= rank) ? index + 1 : index;
+  endfunction
+
+  // the slots of one array copy of size old words, with an entry inserted or removed at rank, in
+  // the order of the update engine
+  task automatic plan_copy(input int unsigned job, input bit wide, input bit insert,
+                           input int unsigned size, input int unsigned rank, input bit poison);
     int unsigned depth;
     int unsigned source;
     int unsigned target;
+    int unsigned words;
+    int unsigned lead;
     int unsigned slots;
-    int unsigned expected_slots;
-    int unsigned epoch;
-    int unsigned new_size;
-    mword_t want[$];
     word_t new_word;
     mem_id_t mem;
     depth = wide ? WideDepth : CompactDepth;
     mem = wide ? WideMem : CompactMem;
-    source = $urandom_range(depth / 2 - MaxArray);
-    target = depth / 2 + $urandom_range(depth / 2 - MaxArray - 2);
-    target[0] = source[0];
-    new_word = wide ? random_wide_node() : random_compact_node();
-    new_size = insert ? size + 1 : size - 1;
+    words = insert ? size + 1 : size - 1;
+    lead = insert ? rank + 1 : rank;
 
-    // sometimes a source word with bad parity, which the copy must keep bad
-    if ($urandom_range(9) == 0) begin
+    // blocks of two words or more keep their bank parity, and a single word sits on either bank
+    source = $urandom_range(depth / 2 - MaxArray);
+    target = depth / 2 + job * depth / 4 + $urandom_range(depth / 4 - MaxArray - 2);
+    if (size > 1 && words > 1) target[0] = source[0];
+    new_word = wide ? random_wide_node() : random_compact_node();
+
+    if (poison) begin
       flip_q.push_back('{wide: wide, addr: source + $urandom_range(size - 1),
                        bit_index: $urandom_range(wide ? WideStored : CompactStored)});
       while (flip_q.size() != 0) @(posedge clk_i);
       wait_cycles(1);
     end
-    epoch = resets;
 
-    for (int unsigned i = 0; i < size; i++) begin
-      if (insert && i == rank) want.push_back('{data: new_word, bad: 1'b0});
-      if (insert || i != rank)
-        want.push_back(wide ? wide_model[source+i] : compact_model[source+i]);
+    for (int unsigned k = 0; k < words; k++) begin
+      if (insert && k == rank) begin
+        job_want[job][k] = '{data: new_word, bad: 1'b0};
+      end else begin
+        int unsigned from;
+        from = source + old_index(insert, rank, k);
+        job_want[job][k] = wide ? wide_model[from] : compact_model[from];
+        if (!wide) job_want[job][k].data = word_t'(job_want[job][k].data[CompactStored-1:0]);
+      end
     end
-    if (insert && rank == size) want.push_back('{data: new_word, bad: 1'b0});
-    if (!wide) begin
-      foreach (want[i]) want[i].data = word_t'(want[i].data[CompactStored-1:0]);
-    end
+    job_wide[job] = wide;
+    job_insert[job] = insert;
+    job_rank[job] = rank;
+    job_target[job] = target;
+    job_words[job] = words;
 
     slots = 0;
-    for (int unsigned s = 0; s < size + 2; s++) begin
+    for (int unsigned t = 0; t < words + 2; t++) begin
       item_t item;
       bit read;
       bit write;
+      bit inserted;
+      int unsigned read_index;
       int unsigned write_index;
       wsrc_e write_source;
-      read = (s < size);
-      write = 1'b0;
-      write_index = 0;
+      read = 1'b0;
+      read_index = 0;
+      if (t < words) begin
+        read_index = copy_order(t, words, lead);
+        read = !(insert && read_index == rank);
+      end
+      write = (t >= 2);
+      write_index = write ? copy_order(t - 2, words, lead) : 0;
+      inserted = insert && write && write_index == rank;
       write_source = WsrcCopyLast;
-      if (s >= 1 && s <= rank) begin
-        write = 1'b1;
-        write_index = s - 1;
-      end else if (insert && s == rank + 1) begin
-        write = 1'b1;
-        write_index = rank;
+      if (inserted) begin
         write_source = WsrcFifo;
-      end else if (insert && s >= rank + 2) begin
-        write = 1'b1;
-        write_index = s - 1;
-        write_source = (s <= size) ? WsrcCopyPrev : WsrcCopyLast;
-      end else if (!insert && s >= rank + 3) begin
-        write = 1'b1;
-        write_index = s - 3;
-        write_source = (s <= size) ? WsrcCopyPrev : WsrcCopyLast;
+      end else if (t - 1 < words && !(insert && copy_order(t - 1, words, lead) == rank)) begin
+        write_source = WsrcCopyPrev;
       end
-      if (!read && !write) continue;
-      if (write_source == WsrcFifo) begin
-        item = write_item(wide, target + write_index, new_word);
-      end else begin
-        item = maint_item(random_maint_slot());
-      end
+
+      item = inserted ? write_item(wide, target + write_index, new_word) :
+          maint_item(random_maint_slot());
       if (read) begin
         item.slot.op.rd_en   = 1'b1;
         item.slot.op.rd_copy = 1'b1;
         item.slot.op.rd_mem  = mem;
-        item.slot.op.rd_addr = ptr_t'(source + s);
+        item.slot.op.rd_addr = ptr_t'(source + old_index(insert, rank, read_index));
       end
       if (write) begin
         item.slot.op.wr_en   = 1'b1;
@@ -1044,38 +1085,86 @@ module stage_bench
         item.slot.op.wr_addr = ptr_t'(target + write_index);
         item.slot.op.wr_src  = write_source;
       end
+      if (read && write && item.slot.op.rd_addr[0] == item.slot.op.wr_addr[0]) begin
+        fail($sformatf("copy order reads and writes one bank in slot %0d", t));
+      end
       program_q.push_back(item);
       slots++;
     end
-
-    // n + 2 slots, fewer when the removed entry is one of the last two
-    if (insert) expected_slots = size + 2;
-    else if (rank + 3 <= size) expected_slots = size + 2;
-    else if (rank + 2 == size) expected_slots = size + 1;
-    else expected_slots = size;
-    if (slots != expected_slots) begin
-      fail($sformatf("copy of %0d words took %0d slots, want %0d", size, slots, expected_slots));
+    if (slots != words + 2) begin
+      fail($sformatf("copy into %0d words took %0d slots", words, slots));
     end
+  endtask
 
-    maint_pct  = back_to_back ? 100 : 40;
-    lookup_pct = back_to_back ? 0 : 60;
+  // the new arrays as the slots left them, then as the design holds them
+  task automatic check_copies(input int unsigned jobs, input int unsigned epoch);
     while (program_q.size() != 0) @(posedge clk_i);
     if (resets != epoch) return;
-
-    // the new array as the slots left it, then as the design holds it
-    for (int unsigned i = 0; i < new_size; i++) begin
-      mword_t got;
-      got = wide ? wide_model[target+i] : compact_model[target+i];
-      if (got != want[i]) begin
-        fail($sformatf(
-             "copy word %0d of %0d (insert %0d rank %0d) is wrong", i, new_size, insert, rank));
+    for (int unsigned job = 0; job < jobs; job++) begin
+      for (int unsigned k = 0; k < job_words[job]; k++) begin
+        mword_t got;
+        got = job_wide[job] ? wide_model[job_target[job]+k] : compact_model[job_target[job]+k];
+        if (got != job_want[job][k]) begin
+          fail($sformatf("copy word %0d of %0d (insert %0d rank %0d) is wrong", k,
+                         job_words[job], job_insert[job], job_rank[job]));
+        end
       end
+      for (int unsigned k = 0; k < job_words[job]; k++)
+        program_q.push_back(read_item(job_wide[job], job_target[job] + k, 1'b0));
     end
-    for (int unsigned i = 0; i < new_size; i++)
-      program_q.push_back(read_item(wide, target + i, 1'b0));
     maint_pct = 100;
     while (program_q.size() != 0) @(posedge clk_i);
-    if (resets == epoch) cov[CovCopyDone]++;
+    if (resets == epoch) cov[CovCopyDone] += jobs;
+  endtask
+
+  // one copy, its slots back to back or with lookups between them
+  task automatic array_copy(input bit wide, input bit insert, input int unsigned size,
+                            input int unsigned rank, input bit back_to_back);
+    int unsigned epoch;
+    epoch = resets;
+    maint_pct  = back_to_back ? 100 : 40;
+    lookup_pct = back_to_back ? 0 : 60;
+    plan_copy(0, wide, insert, size, rank, $urandom_range(9) == 0);
+    check_copies(1, epoch);
+  endtask
+
+  // two copies whose slots follow each other with nothing between
+  task automatic copy_pair(input bit wide0, input bit insert0, input int unsigned size0,
+                           input int unsigned rank0, input bit wide1, input bit insert1,
+                           input int unsigned size1, input int unsigned rank1, input bit poison,
+                           input bit interleave);
+    int unsigned epoch;
+    epoch = resets;
+    maint_pct  = 0;
+    lookup_pct = 0;
+    plan_copy(0, wide0, insert0, size0, rank0, poison);
+    plan_copy(1, wide1, insert1, size1, rank1, 1'b0);
+    maint_pct  = interleave ? 50 : 100;
+    lookup_pct = interleave ? 50 : 0;
+    check_copies(2, epoch);
+  endtask
+
+  // inserts and removes at both ends of 8- and 64-entry arrays
+  task automatic copy_ends();
+    int unsigned sizes[4] = '{7, 8, 63, 64};
+    int unsigned count;
+    count = 0;
+    foreach (sizes[i]) begin
+      for (int unsigned end_index = 0; end_index < 2; end_index++) begin
+        if (sizes[i] < MaxArray) begin
+          array_copy(count % 2 == 0, 1'b1, sizes[i], end_index * sizes[i], count % 3 == 0);
+          count++;
+        end
+        array_copy(count % 2 == 0, 1'b0, sizes[i], end_index * (sizes[i] - 1), count % 3 == 0);
+        count++;
+        copy_pair(1'b1, 1'b0, sizes[i], end_index * (sizes[i] - 1), 1'b1, 1'b1, sizes[i] - 1,
+                  end_index * (sizes[i] - 1), 1'b1, count % 2 == 0);
+        copy_pair(1'b0, 1'b1, sizes[i] - 1, end_index * (sizes[i] - 1), 1'b1, 1'b0, sizes[i],
+                  end_index * (sizes[i] - 1), 1'b0, count % 2 != 0);
+        count++;
+      end
+    end
+    drain();
   endtask
 
   task automatic copies();
@@ -1086,7 +1175,9 @@ module stage_bench
         for (int unsigned rank = 0; rank <= size; rank++) begin
           if (size < MaxArray) array_copy(count % 2 == 0, 1'b1, size, rank, count % 3 != 0);
           count++;
-          if (rank < size) array_copy(count % 2 == 0, 1'b0, size, rank, count % 3 != 0);
+          if (rank < size && size > 1) begin
+            array_copy(count % 2 == 0, 1'b0, size, rank, count % 3 != 0);
+          end
           count++;
         end
       end
@@ -1095,11 +1186,12 @@ module stage_bench
         int unsigned size;
         bit insert;
         insert = ($urandom_range(1) == 0);
-        size   = insert ? $urandom_range(MaxArray - 1, 1) : $urandom_range(MaxArray, 1);
+        size   = insert ? $urandom_range(MaxArray - 1, 1) : $urandom_range(MaxArray, 2);
         array_copy($urandom_range(1) == 0, insert, size, $urandom_range(insert ? size : size - 1),
                    $urandom_range(1) == 0);
       end
     end
+    copy_ends();
     drain();
   endtask
 

@@ -272,6 +272,9 @@ module tb;
   bit                 copy_last_bad [NumRet];
   logic [1023:0]      copy_prev     [NumRet];
   bit                 copy_prev_bad [NumRet];
+  mem_id_t            copy_last_mem [NumRet];
+  mem_id_t            copy_prev_mem [NumRet];
+  int                 copy_read_unit;
   logic [6:0]         mtag_count;
   int unsigned        reads_in_flight;
 
@@ -434,27 +437,42 @@ module tb;
     admit_slot();
     if (op.walk) begin
       if (op.rd_en || op.wr_en) fail("walk slot with a read or write");
+      copy_read_unit = -1;
       walk_model(key, mtag);
       return;
     end
     if (op.rd_en && op.wr_en && (op.rd_mem == op.wr_mem) && (op.rd_addr[0] == op.wr_addr[0])) begin
       fail($sformatf("slot reads and writes bank %0d of memory %0d", op.rd_addr[0], op.rd_mem));
     end
-    if (op.wr_en) begin
+    // a copy write takes the register only: never the word of the slot directly ahead, and
+    // always a word of its own memory
+    if (op.wr_en && op.wr_src != WsrcFifo) begin
       unit = unit_of(op.wr_mem);
       last_before = copy_last[unit];
       last_bad_before = copy_last_bad[unit];
       prev_before = copy_prev[unit];
       prev_bad_before = copy_prev_bad[unit];
+      if (op.wr_src == WsrcCopyLast && copy_read_unit == int'(unit)) begin
+        fail($sformatf("copy write to memory %0d takes the read of the slot directly ahead",
+                       op.wr_mem));
+      end
+      if (((op.wr_src == WsrcCopyLast) ? copy_last_mem[unit] : copy_prev_mem[unit]) != op.wr_mem)
+      begin
+        fail($sformatf("copy write to memory %0d takes a word of another memory", op.wr_mem));
+      end
     end
+    copy_read_unit = -1;
     if (op.rd_en) begin
       unit = unit_of(op.rd_mem);
       mem_read(op.rd_mem, op.rd_addr, data, bad);
       if (op.rd_copy) begin
         copy_prev[unit] = copy_last[unit];
         copy_prev_bad[unit] = copy_last_bad[unit];
+        copy_prev_mem[unit] = copy_last_mem[unit];
         copy_last[unit] = data;
         copy_last_bad[unit] = bad;
+        copy_last_mem[unit] = op.rd_mem;
+        copy_read_unit = int'(unit);
       end
       push_return(unit, mtag, op.rd_mem, op.rd_addr, 0, 0,
                   is_wide_mem(op.rd_mem) ? FmtWide : is_compact_mem(op.rd_mem) ? FmtCompact : FmtNone,
@@ -1172,6 +1190,11 @@ module tb;
     return (op.rd_en && op.rd_copy && (op.rd_mem == mem)) || (op.wr_en && (op.wr_mem == mem));
   endfunction
 
+  // a copy keeps its spacing with slots that carry nothing
+  function automatic bit empty_slot(maint_op_t op);
+    return !op.walk && !op.rd_en && !op.wr_en;
+  endfunction
+
   function automatic void check_slots(string name);
     int unsigned slots = slot_log.size();
     int unsigned i = 0;
@@ -1186,17 +1209,21 @@ module tb;
       if (op.rd_en && op.rd_copy) begin
         mem_id_t mem = op.rd_mem;
         int unsigned last = i;
-        int unsigned reads = 0;
+        int unsigned writes = 0;
         bit copied = 0;
-        while ((last + 1 < slots) && touches(slot_log[last+1].op, mem)) last++;
+        while ((last + 1 < slots) && (touches(slot_log[last+1].op, mem) ||
+                                      empty_slot(slot_log[last+1].op))) begin
+          last++;
+        end
+        while (empty_slot(slot_log[last].op)) last--;
         for (int unsigned j = i; j <= last; j++) begin
-          if (slot_log[j].op.rd_en && slot_log[j].op.rd_copy) reads++;
+          if (slot_log[j].op.wr_en && (slot_log[j].op.wr_mem == mem)) writes++;
           if (slot_log[j].op.wr_en && (slot_log[j].op.wr_src != WsrcFifo)) copied = 1;
         end
         if (!copied) fail($sformatf("%s: copy reads in memory %0d with no copy write", name, mem));
         copies_checked++;
-        if (last - i + 1 > reads + 2) begin
-          fail($sformatf("%s: copy of %0d words in memory %0d took %0d slots", name, reads, mem,
+        if (last - i + 1 > writes + 2) begin
+          fail($sformatf("%s: copy of %0d words in memory %0d took %0d slots", name, writes, mem,
                          last - i + 1));
         end
         i = last + 1;
@@ -1204,6 +1231,83 @@ module tb;
         i++;
       end
     end
+  endfunction
+
+  // The copy order for every array of 1 to 65 new words, every rank, plain copies, and both
+  // banks of a one-word block: no slot reads and writes one bank, and every copy write finds its
+  // word in the register, never as the read of the slot directly ahead. The updater's own order
+  // must match it.
+  function automatic void check_copy_orders();
+    int unsigned cases = 0;
+    for (int unsigned words = 1; words <= 65; words++) begin
+      for (int unsigned edit = 0; edit < 3; edit++) begin
+        int unsigned old_words;
+        int unsigned ranks;
+        if (edit == 1 && words < 2) continue;
+        old_words = (edit == 1) ? words - 1 : (edit == 2) ? words + 1 : words;
+        if (old_words > 65) continue;
+        ranks = (edit == 1) ? words : (edit == 2) ? old_words : 1;
+        for (int unsigned rank = 0; rank < ranks; rank++) begin
+          for (int unsigned old_bank = 0; old_bank < ((old_words == 1) ? 2 : 1); old_bank++) begin
+            for (int unsigned new_bank = 0; new_bank < ((words == 1) ? 2 : 1); new_bank++) begin
+              int lead;
+              int read_slot[130];
+              int register_words[$];
+              lead = (edit == 1) ? rank + 1 : (edit == 2) ? rank : words;
+              cases++;
+              foreach (read_slot[i]) read_slot[i] = -1;
+              for (int unsigned t = 0; t < words + 2; t++) begin
+                int read_old;
+                read_old = -1;
+                if (t < words) begin
+                  int unsigned k;
+                  k = copy_order(t, words, lead);
+                  if (copy_order(t, words, lead) !=
+                      32'(pnj_update_trie_pkg::copy_order(
+                          pnj_update_trie_pkg::rank_t'(t), pnj_update_trie_pkg::rank_t'(words),
+                          pnj_update_trie_pkg::rank_t'(lead))))
+                  begin
+                    fail($sformatf("updater copy order differs at slot %0d of %0d words, lead %0d",
+                                   t, words, lead));
+                  end
+                  if (edit == 1) read_old = (k == rank) ? -1 : (k > rank) ? int'(k) - 1 : int'(k);
+                  else if (edit == 2) read_old = (k >= rank) ? int'(k) + 1 : int'(k);
+                  else read_old = int'(k);
+                end
+                if (t >= 2) begin
+                  int unsigned k;
+                  int source;
+                  k = copy_order(t - 2, words, lead);
+                  if (edit == 1) source = (k == rank) ? -1 : (k > rank) ? int'(k) - 1 : int'(k);
+                  else if (edit == 2) source = (k >= rank) ? int'(k) + 1 : int'(k);
+                  else source = int'(k);
+                  if (source >= 0) begin
+                    int size;
+                    size = register_words.size();
+                    if (size == 0 || !(register_words[size-1] == source ||
+                        (size > 1 && register_words[size-2] == source))) begin
+                      fail($sformatf("copy order: word %0d not in the register", source));
+                    end else if (register_words[size-1] == source && read_slot[source] == int'(t) - 1)
+                    begin
+                      fail($sformatf("copy order: word %0d read in the slot directly ahead", source));
+                    end
+                  end
+                  if (read_old >= 0 && ((old_bank + read_old) % 2) == ((new_bank + k) % 2)) begin
+                    fail($sformatf("copy order: slot %0d of %0d words reads and writes one bank", t,
+                                   words));
+                  end
+                end
+                if (read_old >= 0) begin
+                  register_words.push_back(read_old);
+                  read_slot[read_old] = int'(t);
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+    $display("copy orders checked: %0d cases", cases);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -1711,9 +1815,12 @@ module tb;
     alloc_busy = 1'b0;
     alloc_rsp_valid = 1'b0;
     alloc_rsp = '0;
+    copy_read_unit = -1;
     for (int unsigned u = 0; u < NumRet; u++) begin
       copy_last[u] = '0;
       copy_prev[u] = '0;
+      copy_last_mem[u] = MemNone;
+      copy_prev_mem[u] = MemNone;
       copy_last_bad[u] = 0;
       copy_prev_bad[u] = 0;
     end
@@ -1724,6 +1831,7 @@ module tb;
     rst_n = 1'b1;
     @(posedge clk);
 
+    check_copy_orders();
     directed_basics();
     directed_arrays();
     directed_worst();

@@ -176,9 +176,9 @@ module tb;
   int unsigned result_reads;
   int unsigned result_perrs;
   int unsigned copy_writes;
-  int unsigned forwarded_copies;
+  int unsigned copies_in_flight;
   int unsigned half_sources[NumSources];
-  int unsigned forwarded_halves;
+  int unsigned halves_in_flight;
   int unsigned poisoned_halves;
   int unsigned result_fifo_full;
   int unsigned shifts;
@@ -387,12 +387,25 @@ module tb;
         halves[h] = half(copy.data, sources[h] % 2 == 0);
         bad |= copy.bad;
         if (copy.bad) poisoned_halves++;
-        if (sources[h] <= 2 && last_copy_read) forwarded_halves++;
+        if (sources[h] <= 2 && last_copy_read) begin
+          fail("testbench: half from a copy word read in the slot directly ahead");
+        end
+        if (sources[h] > 2 && last_copy_read) halves_in_flight++;
       end
       if (sources[h] < NumSources) half_sources[sources[h]]++;
     end
     result_model[word] = {data[FreeBit], halves[1], halves[0]};
     result_bad[word]   = bad;
+  endfunction
+
+  // the entry that the next fifo write pops takes a half of the newest copy word
+  function automatic bit head_takes_newest();
+    int unsigned odd_source;
+    int unsigned even_source;
+    if (result_fifo.size() == 0) return 1'b0;
+    odd_source = 32'(result_fifo[0][OddSourceBit+:3]);
+    even_source = 32'(result_fifo[0][EvenSourceBit+:3]);
+    return odd_source inside {1, 2} || even_source inside {1, 2};
   endfunction
 
   function automatic int unsigned known_word();
@@ -459,9 +472,13 @@ module tb;
               slot.op.wr_addr[0] = !slot.op.wr_addr[0];
             end
             slot.op.wr_src = wsrc_e'(rng.rand32() % 3);
+            if (slot.op.wr_src == WsrcCopyLast && last_copy_read) slot.op.wr_src = WsrcCopyPrev;
             if (slot.op.wr_src == WsrcCopyPrev && copies_seen < 2) slot.op.wr_src = WsrcFifo;
             if (slot.op.wr_src == WsrcCopyLast && copies_seen < 1) slot.op.wr_src = WsrcFifo;
-            if (slot.op.wr_src == WsrcFifo && fifo_ready == 0) slot.op.wr_en = 1'b0;
+            if (slot.op.wr_src == WsrcFifo && (fifo_ready == 0 || (last_copy_read &&
+                head_takes_newest()))) begin
+              slot.op.wr_en = 1'b0;
+            end
           end
         end
       end
@@ -485,7 +502,10 @@ module tb;
         result_model[word] = source.data;
         result_bad[word] = source.bad;
         copy_writes++;
-        if (last_copy_read) forwarded_copies++;
+        if (last_copy_read && slot.op.wr_src == WsrcCopyLast) begin
+          fail("testbench: copy write of a word read in the slot directly ahead");
+        end
+        if (last_copy_read) copies_in_flight++;
       end
       learn(word);
     end
@@ -724,13 +744,15 @@ module tb;
     end
   endfunction
 
-  // An array copy as the update engine issues it, with one word inserted at rank insert_at.
-  // The read runs one word ahead of the write before the new word and two after it, so the
-  // banks alternate and n words take n + 2 slots.
-  task automatic array_copy(int unsigned length, int unsigned insert_at);
+  // An array copy in the order of the update engine, with one word inserted at rank insert_at.
+  // Slot t reads the source of new word copy_order(t) and writes copy_order(t - 2).
+  task automatic array_copy(int unsigned length, int unsigned insert_at, bit interleave);
     slot_t slot;
+    slot_t lookup;
     int unsigned source;
     int unsigned target;
+    int unsigned words;
+    int unsigned index;
     source = 2 * rng.pick(0, ResultDepth / 2 - 70);
     do begin
       target = 2 * rng.pick(0, ResultDepth / 2 - 70);
@@ -738,33 +760,49 @@ module tb;
     for (int unsigned i = 0; i < length; i++) begin
       store_result(source + i, result_word_t'(rng.rand32()), rng.chance(5));
     end
+    drain_result_fifo();
+    result_plan.push_back(make_entry(0, 0, result_word_t'(rng.rand32())));
     while (result_fifo.size() == 0) step(1'b0, 1'b0, 100, idle_slot());
 
-    for (int unsigned k = 0; k <= length + 1; k++) begin
+    words = length + 1;
+    for (int unsigned t = 0; t < words + 2; t++) begin
       slot = '0;
       slot.kind = SlotMaint;
       slot.seq = seq_t'(rng.rand32());
       slot.op.mtag = mtag_t'(rng.rand32());
-      if (k < length) begin
-        slot.op.rd_en   = 1'b1;
-        slot.op.rd_copy = 1'b1;
-        slot.op.rd_mem  = MemResult;
-        slot.op.rd_addr = ptr_t'(source + k);
+      if (t < words) begin
+        index = copy_order(t, words, insert_at + 1);
+        if (index != insert_at) begin
+          slot.op.rd_en   = 1'b1;
+          slot.op.rd_copy = 1'b1;
+          slot.op.rd_mem  = MemResult;
+          slot.op.rd_addr = ptr_t'(source + ((index > insert_at) ? index - 1 : index));
+        end
       end
-      if (k > 0) begin
+      if (t >= 2) begin
+        index = copy_order(t - 2, words, insert_at + 1);
         slot.op.wr_en   = 1'b1;
         slot.op.wr_mem  = MemResult;
-        slot.op.wr_addr = ptr_t'(target + k - 1);
-        if (k - 1 < insert_at) begin
-          slot.op.wr_src = WsrcCopyLast;
-        end else if (k - 1 == insert_at) begin
+        slot.op.wr_addr = ptr_t'(target + index);
+        if (index == insert_at) begin
           slot.op.wr_src = WsrcFifo;
+        end else if (t - 1 < words && copy_order(t - 1, words, insert_at + 1) != insert_at) begin
+          slot.op.wr_src = WsrcCopyPrev;
         end else begin
-          slot.op.wr_src = (k <= length) ? WsrcCopyPrev : WsrcCopyLast;
+          slot.op.wr_src = WsrcCopyLast;
         end
       end
       if (slot.op.rd_en && slot.op.wr_en && slot.op.rd_addr[0] == slot.op.wr_addr[0]) begin
-        fail("copy schedule reads and writes one bank");
+        fail("copy order reads and writes one bank");
+      end
+      // lookups between the slots only move the reads further ahead of their writes
+      while (interleave && rng.chance(40)) begin
+        lookup = '0;
+        lookup.kind = SlotLookup;
+        lookup.seq = seq_t'(rng.rand32());
+        lookup.best.valid = 1'b1;
+        lookup.best.value = rptr_t'(2 * known_word() + rng.rand32() % 2);
+        step(1'b1, 1'b0, 0, lookup);
       end
       step(1'b1, 1'b0, 0, slot);
     end
@@ -824,66 +862,48 @@ module tb;
     return WsrcFifo;
   endfunction
 
-  // An insert runs upward and a removal downward, each reading one word ahead of the write in
-  // its own direction, so the newest two copy words always hold what the next write needs and
-  // the banks alternate with the new array at the old one's bank parity.
+  // An insert runs upward and a removal downward. Slot 2t reads the next old word and writes the
+  // new word whose old words are then the two copy words, and the odd slots leave the newest
+  // copy word time to reach the register.
   function automatic void plan_shift(int unsigned length, int unsigned rank, bit remove,
                                      result_t inserted);
     int unsigned old_words = (length + 1) / 2;
     int unsigned new_length = remove ? length - 1 : length + 1;
     int unsigned new_words = (new_length + 1) / 2;
+    int unsigned top = old_words - 1;
     int newest = -1;
     int prev = -1;
-    int top;
+    int write_word;
     copy_step_t planned;
+    copy_step_t gap;
     copy_steps.delete();
-    if (!remove) begin
-      for (int unsigned t = 0; t <= new_words; t++) begin
-        planned = '{
-            read: t < old_words,
-            read_word: t,
-            write: t > 0,
-            write_word: (t > 0) ? t - 1 : 0,
-            source: WsrcFifo
-        };
-        if (planned.write)
-          planned.source = plan_write(t - 1, length, rank, remove, inserted, newest, prev);
-        if (planned.read) begin
-          prev   = newest;
-          newest = int'(t);
-        end
-        copy_steps.push_back(planned);
+    gap = '{read: 1'b0, read_word: 0, write: 1'b0, write_word: 0, source: WsrcFifo};
+    for (int unsigned t = 0; t <= (remove ? old_words : new_words); t++) begin
+      if (t != 0) copy_steps.push_back(gap);
+      write_word = remove ? int'(top) - int'(t) + 1 : int'(t) - 1;
+      planned = '{
+          read: t < old_words,
+          read_word: remove ? top - t : t,
+          write: t > 0 && write_word < int'(new_words),
+          write_word: (write_word < 0) ? 0 : write_word,
+          source: WsrcFifo
+      };
+      if (planned.write) begin
+        planned.source = plan_write(planned.write_word, length, rank, remove, inserted, newest,
+                                    prev);
       end
-    end else begin
-      top = old_index(2 * new_words - 2, rank, remove) / 2;
-      if (2 * new_words - 1 < new_length) top = old_index(2 * new_words - 1, rank, remove) / 2;
-      for (int w = top; w >= int'(new_words) - 1; w--) begin
-        copy_steps.push_back('{read: 1'b1, read_word: w, write: 1'b0, write_word: 0,
-                             source: WsrcFifo});
+      if (planned.read) begin
         prev   = newest;
-        newest = w;
+        newest = int'(planned.read_word);
       end
-      for (int k = int'(new_words) - 1; k >= 0; k--) begin
-        planned = '{
-            read: k > 0,
-            read_word: (k > 0) ? k - 1 : 0,
-            write: 1'b1,
-            write_word: k,
-            source: WsrcFifo
-        };
-        planned.source = plan_write(k, length, rank, remove, inserted, newest, prev);
-        if (planned.read) begin
-          prev   = newest;
-          newest = k - 1;
-        end
-        copy_steps.push_back(planned);
-      end
+      copy_steps.push_back(planned);
     end
   endfunction
 
   // writes that use up random write data left in the fifo
   task automatic drain_result_fifo();
     slot_t slot;
+    idle_step();
     while (result_fifo.size() != 0) begin
       slot = '0;
       slot.kind = SlotMaint;
@@ -934,8 +954,8 @@ module tb;
     else results.insert(rank, '{value: inserted, bad: 1'b0});
 
     plan_shift(length, rank, remove, inserted);
-    if (copy_steps.size() > new_words + 2) begin
-      fail($sformatf("copy into %0d words takes %0d slots", new_words, copy_steps.size()));
+    if (copy_steps.size() != 2 * ((old_words > new_words) ? old_words : new_words) + 1) begin
+      fail($sformatf("shift of %0d words takes %0d slots", old_words, copy_steps.size()));
     end
     while (result_plan.size() != 0 && result_fifo.size() < ResultWdataDepth) begin
       step(1'b1, 1'b0, 0, idle_slot());
@@ -1031,8 +1051,8 @@ module tb;
     result_reads = 0;
     result_perrs = 0;
     copy_writes = 0;
-    forwarded_copies = 0;
-    forwarded_halves = 0;
+    copies_in_flight = 0;
+    halves_in_flight = 0;
     poisoned_halves = 0;
     result_fifo_full = 0;
     shifts = 0;
@@ -1066,7 +1086,7 @@ module tb;
     stage = "copies";
     for (int unsigned i = 0; i < 40; i++) begin
       length = rng.pick(1, 64);
-      array_copy(length, rng.pick(0, length));
+      array_copy(length, rng.pick(0, length), rng.chance(50));
     end
 
     stage = "result inserts";
@@ -1091,7 +1111,7 @@ module tb;
     end
     for (int unsigned i = 0; i < 20; i++) begin
       length = rng.pick(1, 64);
-      array_copy(length, rng.pick(0, length));
+      array_copy(length, rng.pick(0, length), rng.chance(50));
     end
     for (int unsigned i = 0; i < 40; i++) begin
       length = rng.pick(2, MaxBlock - 1);
@@ -1101,19 +1121,20 @@ module tb;
 
     $display("vrf lookups %0d, parity hits %0d; result reads %0d, parity hits %0d", vrf_lookups,
              vrf_perrs, result_reads, result_perrs);
-    $display("copy writes %0d, from the ram outputs %0d", copy_writes, forwarded_copies);
-    $display("half sources %0d %0d %0d %0d %0d, from the ram outputs %0d, from bad words %0d",
+    $display("copy writes %0d, with the newest read in flight %0d", copy_writes,
+             copies_in_flight);
+    $display("half sources %0d %0d %0d %0d %0d, with the newest read in flight %0d, from bad words %0d",
              half_sources[0], half_sources[1], half_sources[2], half_sources[3], half_sources[4],
-             forwarded_halves, poisoned_halves);
+             halves_in_flight, poisoned_halves);
     $display("array shifts %0d in %0d slots; result fifo full %0d times", shifts, shift_slots,
              result_fifo_full);
-    if (vrf_perrs == 0 || result_perrs == 0 || forwarded_copies == 0) begin
-      fail("parity errors or forwarded copies never seen");
+    if (vrf_perrs == 0 || result_perrs == 0 || copies_in_flight == 0) begin
+      fail("parity errors or copies behind a read in flight never seen");
     end
     sources_missing = 0;
     for (int unsigned i = 0; i < NumSources; i++) if (half_sources[i] == 0) sources_missing++;
-    if (sources_missing != 0 || forwarded_halves == 0 || poisoned_halves == 0) begin
-      fail("a half source, a forwarded half or a poisoned half never seen");
+    if (sources_missing != 0 || halves_in_flight == 0 || poisoned_halves == 0) begin
+      fail("a half source, a half behind a read in flight or a poisoned half never seen");
     end
     if (result_fifo_full == 0) fail("result fifo never full");
     finish_test((errors == 0) ? "" : $sformatf("%0d mismatches", errors));
