@@ -155,7 +155,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 62 (also over 200,000 cycles) | `make figures`, `make figures-full` (latency, rate_burst) |
 | Latency of a lookup not recirculated, derived worst case inside the envelope (a maintenance stream starting after the pause before the longest burst) | at most 64 cycles | 65 (missed, see Known issues) | `make test` (tb/worst_queueing) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 (40 under the burst) | `make figures-full` (rate_share, rate_burst) |
-| Maintenance slots of the worst route update shape (122 derived with size-list blocks, 140 with the large list) | at most 128 | 94 | `make figures` (slots_worst_shape) |
+| Maintenance slots of the worst route update shape (122 derived with size-list blocks, 140 with the large list) | at most 128 | 95 on commit 19c4f16 (94 before the bank-paired copy order) | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
@@ -549,8 +549,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   not been placed.
 - S1 at its shipped size (438 macros on a die of 1.64 by 1.38 mm) misses 575 MHz by 4.8 ns after
   placement and was not routed, after two attempts (`make pnr`, log excerpt in `tools/logs`). The
-  worst paths cross the macro field twice within one cycle. A copy write takes the word read in the
-  cycle before (the copy forward of the stage) and broadcasts it to every macro of the other bank, and
+  worst paths cross the macro field twice within one cycle. A copy write took the word read in the
+  cycle before (the copy forward of the stage) and broadcast it to every macro of the other bank, and
   the lookup read runs from the row select through the mux of a whole bank into the count and add.
   Each crosses some 1.5 mm of wire, which no buffering covers in 1,739 ps, so the synthesis estimate
   (+22.6 ps on the RTL before the removal of constant registers, from which S1 was laid out) does not
@@ -571,6 +571,10 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   after placement, and the best figure of any attempt is -3,774.4 ps, not routed. A fix needs a registered row-enable and address fan-out as well,
   which costs a further cycle per stage and pass, and cycles taken out of the path of a recirculated
   lookup elsewhere (at least three for the read register alone), or fewer macros per bank.
+  Copy writes now take the copy register only, in the bank-paired order of the architecture (Copy
+  register), which removes the copy forward without a read register and keeps a copy at `n + 2`
+  slots. S1 has not been synthesized or placed since that change, so the figures above are from
+  before it, and the lookup read path is unchanged.
 - `pnj_update_ecmp` missed hold after routing in its first layout, by 111.7 ps at WC and 61.4 ps at
   BC, because the flow's hold repair stops at a fifth of the unit's cells and the unit takes a register
   input at nearly every one of its ports. With hold repaired once more after the clock tree it passes.
