@@ -326,28 +326,28 @@ from a copy word with bad parity is written with bad parity. Lookups ignore
 the free mark. The FIFO is 16 entries deep, because every word of a shifted
 copy from the change on passes through it.
 
-A shifted copy keeps the new array at the bank parity of the old one and
-takes two slots per old word, because a word that takes halves of two old
-words needs both of them in the copy register (see `Copy register`_). Every
-second slot carries no copy read of the result RAM, so that the newest copy
-word has been filled when the next write takes it. An insert runs upward:
-slot ``2t`` reads old word ``t``, if there is one, and writes new word
-``t - 1``. New words below the inserted result are plain copies of the newest
-copy word. From the inserted result on, new word ``k`` takes the inserted
-result from ``data`` and its other halves from old words ``k - 1`` and ``k``,
-the second newest and newest copy words (old word ``k - 1`` is the newest when
-the old array ends before word ``k``). A removal runs downward, because its
-new word ``k`` needs old words ``k`` and ``k + 1``. Slot ``2t`` reads old word
-``m - t``, with ``m`` the top old word, and writes new word ``m - t + 1`` if
-the new array has that word. From the top down to the removed result, new word
-``k`` takes its halves from old words ``k`` and ``k + 1``, the newest and
-second newest copy words, and the words below are plain copies of the newest.
-A half past the end of the new array is written as 0 from ``data``. A shifted
-copy takes ``2w + 1`` slots, with ``w`` the words of the longer of the two
-arrays, and the odd slots carry nothing for the result RAM. No updater copies result arrays. While it plans,
-the trie updater reads every word of the old result array back (one read per
-word, returned to the updater), and the build writes the new array from the
-FIFO (see `Slot cost of a route update`_).
+A shifted copy keeps the new array at the bank parity of the old one and takes
+two slots per old word, because a word that takes halves of two old words
+needs both of them in the copy register (see `Copy register`_). Every second
+slot carries no copy read of the result RAM, so that the newest copy word has
+been filled when the next write takes it. An insert runs upward: slot ``2t``
+reads old word ``t``, if there is one, and writes new word ``t - 1``. New
+words below the inserted result are plain copies of the newest copy word. From
+the inserted result on, new word ``k`` takes the inserted result from ``data``
+and its other halves from old words ``k - 1`` and ``k``, the second newest and
+newest copy words (old word ``k - 1`` is the newest when the old array ends
+before word ``k``). A removal runs downward, because its new word ``k`` needs
+old words ``k`` and ``k + 1``. Slot ``2t`` reads old word ``m - t``, with
+``m`` the top old word, and writes new word ``m - t + 1`` if the new array has
+that word. From the top down to the removed result, new word ``k`` takes its
+halves from old words ``k`` and ``k + 1``, the newest and second newest copy
+words, and the words below are plain copies of the newest. A half past the end
+of the new array is written as 0 from ``data``. A shifted copy takes
+``2w + 1`` slots, with ``w`` the words of the longer of the two arrays, and the
+odd slots carry nothing for the result RAM. No updater copies result arrays.
+While it plans, the trie updater reads every word of the old result array back
+(one read per word, returned to the updater), and the build writes the new
+array from the FIFO (see `Slot cost of a route update`_).
 
 VRF entry, 32 bits, at index ``{vrf, family}``:
 
@@ -823,13 +823,13 @@ word and ``WsrcCopyPrev`` the second newest, and a word read with bad parity
 is written back with bad parity.
 
 A word read leaves the RAM late in the cycle after its read slot passed it,
-too late to cross the macro field again to the write inputs in that cycle.
-The register therefore shifts when a copy read passes the RAM, and the word
-is put in its place at the end of the following cycle: the second newest
-place when another copy read passes the RAM in that cycle, and the newest
-otherwise. A copy write
-takes its word from the register only, never from the RAM outputs. Two rules
-follow, which the updater keeps and the stage checks with assertions:
+too late to cross the macro field again to the write inputs in that cycle. The
+register therefore shifts when a copy read passes the RAM, and the word is put
+in its place at the end of the following cycle: the second newest place when
+another copy read passes the RAM in that cycle, and the newest otherwise. A
+copy write takes its word from the register only, never from the RAM outputs.
+Two rules follow, which the updater keeps and the stage checks with
+assertions:
 
 * A write never takes the newest copy word while that word's read is the slot
   directly ahead of it. The second newest word is always in place.
