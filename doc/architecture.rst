@@ -869,6 +869,10 @@ plus one, or ``n`` for a copy with neither. With ``u = t``, or
 1 or 3      ``u`` with bits 1 and 0 exchanged
 =========== ==================================================
 
+An array that gains its first entry has nothing to copy and is written from
+the FIFO, one slot for its one word, and an array that loses its last entry is
+dropped without a slot.
+
 The order holds for every array of 1 to 65 words, every rank and every bank
 of a one-word block, and the unit testbench of the trie updater checks each
 of these cases. As an example, an insert at rank 2 of an 8-word array has
