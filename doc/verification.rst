@@ -146,6 +146,10 @@ trie stage     every node format at every position and heap index, tails of
                slots, inserts and removes at both ends of 8- and 64-word
                arrays, poisoned copies, one read and one write per slot in
                different banks, returns
+trie updater   the copy order for every array of 1 to 65 words, every rank
+               and both banks of a one-word block against the bank and
+               register rules, and every copy of the route commands checked
+               for its slots, its spacing and the memory of its copy words
 next-hop       member choice against the C hash, empty and unwritten groups,
                group rewrite while lookups use it, parity, response
                backpressure, ``mretire_o`` order
