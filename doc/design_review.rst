@@ -14,11 +14,12 @@ alone. DR-43 comes from a review, on the same terms, of a proposed read
 register after the bank mux of S1 to S3, with copy writes moved past the
 newest copy read of their stage. That proposal was not adopted. DR-44 to
 DR-47 come from a review, on the same terms, of the change that lets a second
-block of the large list hold the reserve. DR-T0 comes from a review of the
-plan for the physical structure of the large memories, and DR-T1 on from a
-review, on the same terms, of the change that tiles the macro arrays and
-takes the address add of the stages by carry select. Each fault was fixed in
-the plan as stated, except where the table says otherwise.
+block of the large list hold the reserve. DR-T0 and DR-C0 come from a review
+of the plan for the physical structure of the large memories. DR-T1 on, and
+DR-C1 on, come from a review, on the same terms, of the change that tiles the
+macro arrays and takes the address add of the stages by carry select, and of
+the change that takes every copy write from the copy register. Each fault was
+fixed in the plan as stated, except where the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -468,3 +469,45 @@ the plan as stated, except where the table says otherwise.
        with the copy register of the stage, and must land with or before the
        tiles. The RTL of the tiles keeps the stage's forward as it is.
      - ``unit/trie_stage`` with the copy order of the copy register change
+   * - DR-C0
+     - A copy write that takes its word from the read in the slot directly
+       ahead crosses the macro field twice in one cycle, and a copy write that
+       takes it from the register instead, two slots behind its read, meets
+       the write's bank. Case: an insert at rank 2 of an 8-word compact array,
+       old and new block on the even bank. Read two ahead, every slot reads
+       and writes one bank. Read three ahead, the write after the gap needs a
+       word read four slots back, which a two-word register no longer holds.
+     - medium-high
+     - Copy writes take the register only, and the register shifts on each
+       copy read. The copy runs in a bank-paired order in which every write
+       takes the word read two slots before on the other bank, ``n + 2``
+       slots, so the copy rows and the worst route update of 122 slots stay
+       as they were.
+     - ``unit/trie_stage``, ``unit/vrf_result``, ``unit/update_trie`` (every
+       array size, rank and bank), ``tb/slots_worst_shape``
+   * - DR-C1
+     - The change said that no updater copies result arrays, but gave no other
+       way for the old results to reach a new array, while the shape table, the
+       result FIFO depth and the cover points still counted the old shifted
+       result copy. Built as the old shifted copy under the new register, a
+       result write would take a word not yet filled and corrupt the array
+       with good parity.
+     - high
+     - The architecture now states what the updater does: it reads every word
+       of the old result array back while it plans and writes the new array
+       from the FIFO, so no result write takes a copy word. The two shape rows
+       are derived again with up to 32 reads and 32 writes (Build 64, 79 slots
+       in all), and the worst route update stays at 122. The shifted result
+       copy, at ``2w + 1`` slots, remains for the result stage alone.
+     - ``unit/update_trie``, ``unit/vrf_result``, ``tb/copy_every_rank``
+   * - DR-C2
+     - The register's shift and fill were ambiguous: filled literally into the
+       newest place while a new copy read shifts the register, every copy
+       write of the second newest word would take the word read before its
+       own.
+     - low
+     - The architecture now says that a word arriving in a cycle in which
+       another copy read passes the RAM goes straight to the second newest
+       place, and to the newest otherwise.
+     - ``unit/trie_stage`` (register compared with its model before every
+       slot, copies back to back and with lookups between), ``unit/vrf_result``

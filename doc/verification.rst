@@ -141,10 +141,12 @@ Unit           Checks
 ============== ==============================================================
 trie stage     every node format at every position and heap index, tails of
                every length, compact and wide children, parity on every read
-               with the word treated as empty, copy reads and writes from
-               the copy register with forwarding, poisoned copies, one read
-               and one write per slot in different banks, returns, child
-               and result bases whose low six bits carry into the upper bits
+               with the word treated as empty, copies in the order of the
+               architecture, back to back and with lookups between their
+               slots, inserts and removes at both ends of 8- and 64-word
+               arrays, poisoned copies, one read and one write per slot in
+               different banks, returns, and child and result bases whose
+               low six bits carry into the upper bits
 trie root      every position of random root words in both families, child
                and result counts in every chunk, parity, maintenance reads
                and writes beside other memories, resets, and bases whose low
@@ -155,6 +157,10 @@ RAM wrapper    flops and each macro kind against a model, with bits flipped
                back, a write between two reads of different tiles, the hit
                and row-select copy of every tile in every cycle, and zeros
                after a cycle without a read
+trie updater   the copy order for every array of 1 to 65 words, every rank
+               and both banks of a one-word block against the bank and
+               register rules, and every copy of the route commands checked
+               for its slots, its spacing and the memory of its copy words
 next-hop       member choice against the C hash, empty and unwritten groups,
                group rewrite while lookups use it, parity, response
                backpressure, ``mretire_o`` order
