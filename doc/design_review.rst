@@ -466,8 +466,7 @@ fixed in the plan as stated, except where the table says otherwise.
      - Field crossings states that a copy read runs at least two slots ahead
        of the write that takes its word and cites the Copy register section.
        The copy order there, and the forward in the trie stage, are changed
-       with the copy register of the stage, and must land with or before the
-       tiles. The RTL of the tiles keeps the stage's forward as it is.
+       with the copy register of the stage, and landed with the tiles.
      - ``unit/trie_stage`` with the copy order of the copy register change
    * - DR-C0
      - A copy write that takes its word from the read in the slot directly
