@@ -905,43 +905,48 @@ walk                               1 per pass
 copy into an ``n``-word array      ``n + 2``
 new word or array from the FIFO    1 per word
 commit                             1
-allocation from a list             1 (refill read of the next block), 0
+allocation popped from a list      1 (refill read of the next block), 0
                                    when the read rides in a carrier slot
-allocation from a bump pointer     0
-allocation by split                3 (refill read, remainder head and tail
-                                   tags, push of the remainder)
-release of a one-word block        1
-release of a multi-word block      up to 9 (two neighbour reads, two far-end
-                                   reads paired with the two tag writes,
-                                   four unlink writes, one push write)
+allocation from a bump pointer     0, 1 with a lead word
+allocation by split of a size-list up to 5 (refill read, lead word, the
+block                              rest's two tags and the previous link
+                                   of its list's old head), 2 when one
+                                   word is left
 split of the large head, more      2 (the rest's length in its first word
 than 64 words left                 and its new last word), 3 with a
                                    fragment word; no refill
-split of the large head, 64 words  5 (two refill reads, the rest's two
-or fewer left                      tags and its push), 6 with a fragment
-                                   word
-release that merges onto the       up to 13 (each large neighbour needs two
-large list                         more reads, and the push four tags
-                                   instead of two); 15 in the one-bank
-                                   member RAM
+split of the large head, 64 words  6 (fragment word, the rest's two tags,
+or fewer left                      the previous link of its list's old
+                                   head, two refill reads that can ride),
+                                   5 for a single word
+release of a one-word block        1
+release of a multi-word block      up to 11 (two neighbour reads, a
+                                   far-end read for each free neighbour,
+                                   two unlink writes for each size-list
+                                   neighbour, three writes placing the
+                                   merged block), in every memory and
+                                   whatever the neighbours
 ================================== =======================================
 
 With ``c`` the new single words below the changed node (at most 15, an IPv6
 /127 below a depth-1 node) and a parent holding ``n_c`` compact and ``n_w``
-wide children (``n_c + n_w <= 64``), the shapes cost at most:
+wide children (``n_c + n_w <= 64``), the shapes cost at most the slots
+below. The Alloc column counts 1 for each single word and 6 for each
+multi-word array, and the Free column 11 for each multi-word block and 1 for
+each single word.
 
 ======================================= ===== ====== ====== ====== ======
 Shape                                   Walk  Build  Commit Alloc  Free
 ======================================= ===== ====== ====== ====== ======
-add into a wide node's results          2     34     1      3      9
-add of a new child under a wide node    1     82     1      19     9
-tail expands, stays compact             2     17     1      18     0
-tail expands into a wide node           1     85     1      24     18
-leaf or chain becomes wide              1     88     1      25     19
+add into a wide node's results          2     34     1      6      11
+add of a new child under a wide node    1     82     1      22     11
+tail expands, stays compact             2     17     1      21     0
+tail expands into a wide node           1     85     1      33     22
+leaf or chain becomes wide              1     88     1      34     23
 result replaced                         2     1      1      0      0
-delete from a wide node's results       2     33     1      3      9
-delete of a child of a wide node        2     65     1      3      24
-wide node collapses to a tail           2     68     1      6      42
+delete from a wide node's results       2     33     1      6      11
+delete of a child of a wide node        2     65     1      6      26
+wide node collapses to a tail           2     68     1      12     48
 chain collapses to a tail               2     0      1      0      24
 ======================================= ===== ====== ====== ====== ======
 
@@ -954,44 +959,55 @@ trie-updater slot that carries only a write, when the write is to another
 memory and not to the VRF table. The slot then takes the allocator's tag, so
 the return reaches the allocator. The write of a carrier slot is never a
 commit, because a commit either writes the VRF entry or carries its own fence
-read. A held refill goes out in a slot of its own when an allocation in its
-memory is waiting for it, when it is a refill of the large list (two reads),
-or once the window has closed.
+read. A held refill goes out in a slot of its own when the allocation
+waiting in its memory cannot be planned without it, or once the window has
+closed. Each of the two reads of a large-list refill is held and offered like
+any other. A copy's last two slots carry only writes, so they carry refills
+as well.
 
 The worst route update is an add of an IPv6 /127 below a depth-1 chain node
 whose parent root chunk holds 64 children: 1 walk slot, 68 slots copying the
 parent's two arrays, 1 result word, 4 slots for the node's two-word child
-array, 15 new single words and the commit (90 for the trie updater), 25 for
-allocations and 19 for the releases. Without carrier slots that is 134. The 25
-allocation slots hold 19 refill reads. A refill is sent alone only when a
-later allocation of the same command is in its memory, which happens in
-compact S1 (the root chunk's compact array and the depth-11 single), compact
-S2 (the node's child array and the depth-12 single) and compact S3 to S7 (the
-singles of depths 3 to 7 and 13 to 17). The other 12 reads are still held when
-the build starts, and the 16 write-only slots of the build (the 15 singles and
-the result word) carry them, because one of the two offered reads is always
-in a memory other than the write's. The worst route update therefore costs 122
-slots when its splits take blocks of the size lists. Every IPv4 update costs
-at most 104, the same shape with no singles. ``MAX_UPDATE_SLOTS`` in the target
-run reports the measured figure, and the case ``slots_worst_shape`` of the
-top-level testbench builds this shape.
+array, 15 new single words and the commit (90 for the trie updater). Its 19
+allocations are the 15 singles and the result word, each popped from the
+single list or taken from the top pointer, and three multi-word arrays. It
+releases the parent's two old arrays and one single word, 23 slots. The build
+has 22 write-only slots: the 15 singles, the result word and the last two
+slots of each of the three copies. One of the two offered reads is always in
+a memory other than the write's, so each of them carries a held refill.
 
-A split that leaves more than 64 words of the large head in place costs fewer
-slots than a split of a size-list block and needs no refill. A split that pops
-the large head costs 5 slots, 6 with a fragment word, and its two refill reads
-go out alone. A release that merges onto the large list costs up to 13. When
-all three splits of the worst route update pop a large head with a fragment
-word and both of its multi-word releases merge large neighbours onto the large
-list, the update costs 90 + 16 + 3 x 6 + 13 + 13 + 1 - 11 = 140 slots, over
-the 128 of the interface, and an IPv4 update of the same shape 75 + 1 + 3 x 6
-+ 27 = 121.
+With the three arrays split from size-list blocks, the allocations cost
+16 + 3 x 5 = 31 slots and hold 19 refill reads. In compact S3 to S7 the
+singles of depths 13 to 17 pop the single list after those of depths 3 to 7.
+Neither waits for a refill, but the second of the two refill reads in each of
+these memories can be issued only once the first has returned. Those 5 reads
+are counted as carried only by the last copy's two write-only slots, which
+come at least 66 slots after the singles, and 3 of them as going alone. The
+other 14 reads are held when the build starts and ride in the singles, the
+result word and the earlier copies. The update costs 90 + 31 + 23 - 16 = 128
+slots. When the three arrays pop the large head, each with a fragment word,
+the allocations cost 16 + 3 x 6 = 34 slots and hold 22 refill reads. The two
+reads of each large-list refill have known addresses and ride like the first
+reads of the singles, which makes 17 reads for the 20 early write-only slots
+and again 5 late ones, of which 2 ride. The update costs 90 + 34 + 23 - 19 =
+128 slots. An IPv4 update of the same shape has no singles. Its 7 write-only
+slots carry its 4 or 7 refill reads, so it costs at most
+75 + 1 + 3 x 6 + 23 - 7 = 110. ``MAX_UPDATE_SLOTS`` in the target run reports
+the measured figure, and the case ``slots_worst_shape`` of the top-level
+testbench builds this shape from the bump pointers.
+
+These sums take every single word from the single region. A single word that
+neither the single list nor the top pointer can give splits a multi-word
+block, at up to 5 slots when it pops the large head. With every single of the
+worst shape served that way the update could cost up to
+90 + 16 x 5 + 3 x 6 + 23 - 22 = 189 slots.
 
 Host updates use at most 71 slots (see `Host table`_). An ECMP write of ``m``
 members uses ``ceil(m/2)`` member words, one group read, the commit, one
-allocation and one release. With 64 members that is 46 slots when the
-allocation is a pop and the release merges size-list blocks only, and up to 54
-when the allocation pops the large head of the one-bank member RAM and the
-release merges large neighbours onto the large list.
+allocation and one release. With 64 members that is 32 + 1 + 1 + 1 + 11 = 46
+slots when the allocation is a pop, 49 when it splits a size-list block and 50
+when it pops the large head. Refill reads of the member RAM always go out
+alone, because no slot of the ECMP updater carries a read.
 
 Allocator
 ---------
@@ -1006,11 +1022,16 @@ Regions and lists
 Multi-word blocks are taken upward from the bottom of the memory by one bump
 pointer, and single words downward from the top by another. A memory is full
 when the two meet. Each size from 2 to 64 has a doubly linked list, blocks of
-more than 64 words share one doubly linked large list, and single words have a
+more than 64 words share one singly linked large list, and single words have a
 singly linked list. Each list keeps its head and the block after it in
 registers, so a pop completes at once and its read only refills the second
-register. The large list also keeps the size of its head, so its refill reads
-two words. A non-empty flag per list feeds a priority encoder.
+register. The single list also keeps the block after those two, so that two
+single words can be popped before a refill returns. The large list keeps the
+lengths of its head and second block and the address of its third. After a
+pop, the second block is the head with its length known, and the refill reads
+the first and second words of the new second block (its length and the
+address of the block after it), two single reads that do not wait for each
+other. A non-empty flag per list feeds a priority encoder.
 
 A request takes its own list, then the bump pointer of its region, then the
 smallest larger list, splitting that block. For a single word the larger
@@ -1030,9 +1051,11 @@ with size 1, so that the next release beside it absorbs it.
 Only the head of the large list is split, always from its high end. When the
 high end would start on the odd bank, the request moves down one word and the
 word above it stays free as a fragment. While more than 64 words remain, the
-rest stays in place at the head with the same links, and only its length and
+rest stays in place at the head with the same link, and only its length and
 its last word are written. A shorter rest leaves the large list and goes on
-its size list like any remainder, and the large list is refilled.
+its size list like any remainder. The second block then becomes the head
+with the length held in its register, so no read precedes the allocation, and
+the large list is refilled.
 
 Free block tags
 ~~~~~~~~~~~~~~~
@@ -1040,24 +1063,40 @@ Free block tags
 A free block of ``s`` words has its free mark set in its first and last words.
 The data bits of the first word hold ``size`` (6:0) and ``next`` (25:7), the
 address of the next block of its list, and the last word holds ``size`` and
-``prev``. A block of the large list has ``size`` 0 in its first three words
+``prev``. A block of the large list has ``size`` 0 in its first two words
 and its last word. Bits 25:7 hold the block's length in the first and last
-words, ``next`` in the second and ``prev`` in the third. A one-word block in
-the single region holds ``next`` only. The all-ones address means none. Every
-format, result and member words included, has room for these 26 bits.
+words and ``next`` in the second. It needs no ``prev``, because only the head
+is ever taken off the large list. A one-word block in the single region holds
+``next`` only. The all-ones address means none. Every format, result and
+member words included, has room for these 26 bits.
 
 Release
 ~~~~~~~
 
 A release in the multi-word region reads the word below the block and the
 word above it. A neighbour whose word has the free mark set and good parity is
-free. The release reads the far end of each free neighbour for its other link,
-unlinks it, and writes the merged block's tags and pushes it on its list. A
-merged block of more than 64 words goes on the large list. A block that ends
-at the multi-word bump pointer has no upper neighbour, and the word above it
-is never read. It returns to the gap, merged with any free lower neighbour,
-whatever its size, except a neighbour that the parity rules below leave
-alone. A release in the single region pushes the word on the single list.
+free. The release reads the far end of each free neighbour of a size list for
+its other link and unlinks it, then writes the merged block's tags and pushes
+it on its list. A merged block of more than 64 words goes on the large list,
+with three writes (its first, second and last words).
+
+A neighbour of the large list is never unlinked from the middle of it. A free
+lower neighbour of the large list has its first word read as a check and is
+grown in place: the merged block keeps its start and its place in the list,
+and only the length in its first word and the new last word are written. A
+free upper neighbour of the large list merges only when it is the head and
+the length of the second block is known (or there is none), so that it leaves
+the list by its registers alone. Otherwise it stays free beside the released block, which
+is listed on its own. Each release therefore costs at most what a release
+between two size-list neighbours costs.
+
+A block that ends at the multi-word bump pointer has no upper neighbour, and
+the word above it is never read. It returns to the gap, merged with any free
+lower neighbour, whatever its size, except a neighbour that the parity rules
+below leave alone and a large neighbour that is not a head that could leave
+by its registers. Such a neighbour stays listed, and the released block alone
+returns to the gap. A release in the single region pushes the word on the
+single list.
 
 Two rules keep a block from being handed out twice:
 
@@ -1108,24 +1147,22 @@ holds it when it has a word more than the reserve in a wide or compact RAM,
 because a block that starts on the odd bank loses a word to the lead of the
 array or to the rest of the other pass's single word, and when it is at least
 the reserve in the result and member RAMs. Of the large list the head counts
-once its length has been read, and what a split leaves of it counts by the
-same rule. A second block of the large list holds any reserve that, with its
-spare word, is at most 65 words, whether or not the head's length is known.
-Every block of the large list is longer than 64 words, and the block after the
-head becomes the head once a split leaves 64 words of the head or fewer, so a
-privileged request that needs the reserve finds it there. Without this, a load
-of adds alone drew the gap down to the reserve, because growing arrays take
-the bump pointer first, and then refused ordinary requests at a fifth of the
-memory while the large list held most of it behind a short head. Each list
-keeps a count of its blocks: a push adds one, a pop or an unlink takes one, a
-bad link leaves only the head and a bad length of the large head leaves none.
-The second block counts before its own first word has been read, so a bad
-length there, met when it becomes head, loses the list and the reserve with
-it, and a later delete can then fail NO_MEMORY. A request that raises the
-high-water mark counts only the gap and the large list. While privileged
-requests have drawn the reserve down and no free block holds it, every other
-request in the memory is refused, so the blocks that the deletes free stay for
-the next delete. A privileged request ignores the reserve, but takes words of
+by its length, and what a split leaves of it counts by the same rule. The
+block after the head counts by its length once that has been read with good
+parity. The block after the head becomes the head once a split leaves 64
+words of the head or fewer, so a privileged request that needs the reserve
+finds it there. Without this, a load of adds alone drew the gap down to the
+reserve, because growing arrays take the bump pointer first, and then refused
+ordinary requests at a fifth of the memory while the large list held most of
+it behind a short head. The head's length is never read back. It is written
+by the push or the split that makes the block head, or it was read when the
+block was second, before it could count. Each list keeps a count of its
+blocks: a push adds one, a pop or an unlink takes one, and a bad link leaves
+only the head, as does a bad length of the block after the large head. A
+request that raises the high-water mark counts only the gap and the large
+list. While privileged requests have drawn the reserve down and no free block
+holds it, every other request in the memory is refused, so the blocks that
+the deletes free stay for the next delete. A privileged request ignores the reserve, but takes words of
 it only when no list can serve the request.
 
 Every allocation of a route delete that keeps wide nodes wide (see
@@ -1135,15 +1172,39 @@ canonical shape is run again in that form, and then finds its blocks in the
 lists or in the reserve. The blocks it frees are at least as large as those
 it took, and they return to the lists.
 
-The reserve covers the privileged requests of one command. Words of it that a
-privileged request takes come back to the gap only when released blocks reach
-the bump pointer. Until a free block holds the reserve again, other requests
-are refused and a later delete is served from the blocks that the deletes
-before it freed. A delete that needs a block longer than all of these and than
-the gap still fails NO_MEMORY. No rule for the reserve can exclude this
-without moving live arrays, because a delete that needs a few words may split
-the block that a larger delete freed before it. A fixed reserve had the same
-limit, reached after as many such deletes as fit in it.
+The reserve covers the privileged requests of one command. A command starts
+only once the allocator is idle, so every deferred free of the commands
+before it has been released and merged when a delete allocates. Words of the
+reserve that a privileged request takes come back to the gap only when
+released blocks reach the bump pointer. Until a free block holds the reserve
+again, other requests are refused and a later delete is served from the
+blocks that the deletes before it freed.
+
+A delete that needs a block longer than all of these and than the gap still
+fails NO_MEMORY. In compact S2 with a high-water mark of 32, the reserve is 34
+words, and at the first NO_MEMORY of an add it is the gap, with every listed
+block shorter than 29 words. A delete that shrinks a 32-word array to 31 words
+takes them from the gap (32 words with the lead word), leaving 2, and frees
+the old array between two live arrays. A second delete shrinks a 30-word
+array to 29 words. Only the freed 32-word block can serve it, so it is split,
+leaving 3 words, and the delete frees a block of 30 words elsewhere. A third
+delete that shrinks another 32-word array then finds blocks of 30, 3 and 2
+words and shorter ones, and fails, although more than 35 words are free. No
+rule that places the arrays of these deletes differently can avoid it,
+because neither of the first two deletes has another source. Only moving a
+live array closes the case: the second delete would copy its new 29-word
+array into its own freed 30-word block once its commit has retired, commit
+the parent again and release the copy, which merges back into the 32-word
+block. That copy costs ``n + 2`` slots, a commit and a release of up
+to 11 slots, after a wait for two retirements. For a delete that takes the
+reserve for a 63-word array below a parent of 64 children it adds 77 slots to
+the 100 of the delete, over the 128 of a route update, and it needs a second
+build pass from the new array into the old. It is not built. A delete
+therefore fails NO_MEMORY in this case: earlier deletes have taken words of
+the reserve since a free block last held it, a later one has split a block
+that they freed, and the delete needs an array longer than every free block
+and the gap. A fixed reserve had the same limit, reached after as many such
+deletes as fit in it.
 
 The reserve follows the high-water mark because a fixed reserve is a large
 share of a small memory. Before this rule the RTL held a fixed 64 words in
@@ -1199,8 +1260,9 @@ A list link that reads back with bad parity ends its list. The blocks after
 it are added to ``LOST_WORDS``, the list is marked broken until reset, and no
 release merges with a free neighbour of a broken list's size. The request is
 served from the next source. On the large list the allocator keeps the total
-of its words. A bad length word of the head drops the whole list into
-``LOST_WORDS``, and a bad link drops every block behind the head. Once the
+of its words. A bad link, or a bad length of the block after the head (one
+that is not a large mark with a length over 64 that fits the memory), drops
+every block behind the head, and the head with its reserve stays. Once the
 large list is broken, no release merges with a neighbour of more than 64
 words.
 

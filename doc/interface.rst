@@ -805,16 +805,17 @@ figure. The worst cases derived in the architecture document are:
 ===================== ===================================================
 Command               Maintenance slots, worst case (derived)
 ===================== ===================================================
-route add or delete   122 (an IPv6 /127 added below a depth-1 node whose
-                      parent holds 64 children); 104 for any IPv4 update.
-                      140 and 121 when each split of the shape pops the
-                      head of the allocator's large list and its releases
-                      merge onto that list
+route add or delete   128 (an IPv6 /127 added below a depth-1 node whose
+                      parent holds 64 children), whether its arrays are
+                      split from size-list blocks or pop the head of the
+                      allocator's large list; 110 for any IPv4 update.
+                      Single words are counted from the single region
 host add or delete    71 (an add that moves four keys), in at most
                       ``86 + 5R`` cycles when each read returns ``R``
                       cycles after it is issued, ``R`` up to 12
-ECMP write            46 for 64 members, 54 when the allocation pops the
-                      large list's head and the release merges onto it
+ECMP write            46 for 64 members when the allocation is a pop, 49
+                      when it splits a size-list block and 50 when it
+                      pops the large list's head
 ACL write             17,631 (17,311 except for the first write after reset)
 ACL delete            17,294
 ===================== ===================================================

@@ -150,7 +150,11 @@ next-hop       member choice against the C hash, empty and unwritten groups,
 allocator      pops and refills, bump pointers, splits and one-word
                remainders, release with every neighbour combination and
                between two neighbours that follow each other deep in one
-               list, merges onto the large list, splits of the large head in
+               list, merges onto the large list, growth in place of a lower
+               large neighbour, an upper large neighbour merged as head and
+               left when deeper, the two-read refill of the large list and a
+               bad length of its second block, two pops of the single list
+               before a refill returns, splits of the large head in
                place, with a fragment word above and to a size list,
                release hold and allocation hold, the reserve from the
                high-water mark and a raise of it from a list, a delete after
