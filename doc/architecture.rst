@@ -919,6 +919,10 @@ split of the large head, 64 words  6 (fragment word, the rest's two tags,
 or fewer left                      the previous link of its list's old
                                    head, two refill reads that can ride),
                                    5 for a single word
+undo of a failed command           1 per single word, up to 4 per split
+                                   (the rest's refill read after its
+                                   unlink, three writes putting the block
+                                   back)
 release of a one-word block        1
 release of a multi-word block      up to 11 (two neighbour reads, a
                                    far-end read for each free neighbour,
@@ -996,6 +1000,11 @@ slots carry its 4 or 7 refill reads, so it costs at most
 the measured figure, and the case ``slots_worst_shape`` of the top-level
 testbench builds this shape from the bump pointers.
 
+A worst-shape update that fails PARITY at its last copy read spends its walk,
+88 build slots and its allocations, then undoes them with the window closed
+(16 single words and three splits), up to 1 + 88 + 31 - 16 + 16 + 3 x 4 =
+132 slots, over the 128 of the interface.
+
 These sums take every single word from the single region. A single word that
 neither the single list nor the top pointer can give splits a multi-word
 block, at up to 5 slots when it pops the large head. With every single of the
@@ -1031,7 +1040,17 @@ lengths of its head and second block and the address of its third. After a
 pop, the second block is the head with its length known, and the refill reads
 the first and second words of the new second block (its length and the
 address of the block after it), two single reads that do not wait for each
-other. A non-empty flag per list feeds a priority encoder.
+other. A pop of the large head waits until the second block's length has been
+read, so the head's length is always known. A non-empty flag per list feeds a
+priority encoder.
+
+No list of a memory changes while a refill read of it is out: allocations,
+releases and undos in that memory wait for its returns. A refill that is held
+back is formed again from the lists after every change, so a return always
+fills the register of the block it read. Each list keeps a count of its
+blocks, and the count ends the list, so the link of its last block is never
+read. A link left in a block that was kept when its list broke is therefore
+never followed.
 
 A request takes its own list, then the bump pointer of its region, then the
 smallest larger list, splitting that block. For a single word the larger
@@ -1083,8 +1102,9 @@ with three writes (its first, second and last words).
 A neighbour of the large list is never unlinked from the middle of it. A free
 lower neighbour of the large list has its first word read as a check and is
 grown in place: the merged block keeps its start and its place in the list,
-and only the length in its first word and the new last word are written. A
-free upper neighbour of the large list merges only when it is the head and
+and only the length in its first word and the new last word are written. The
+check must give the length that the neighbour's last word gave, or the
+neighbour is left alone. A free upper neighbour of the large list merges only when it is the head and
 the length of the second block is known (or there is none), so that it leaves
 the list by its registers alone. Otherwise it stays free beside the released block, which
 is listed on its own. Each release therefore costs at most what a release
@@ -1156,9 +1176,12 @@ reserve, because growing arrays take the bump pointer first, and then refused
 ordinary requests at a fifth of the memory while the large list held most of
 it behind a short head. The head's length is never read back. It is written
 by the push or the split that makes the block head, or it was read when the
-block was second, before it could count. Each list keeps a count of its
-blocks: a push adds one, a pop or an unlink takes one, and a bad link leaves
-only the head, as does a bad length of the block after the large head. A
+block was second, before it could count, and a release that grows the head or
+the second block in place writes its register too. A request that would be
+refused while the second block's length is unread waits for that read. The
+count of a list changes as follows: a push adds one, a pop or an unlink takes
+one, and a bad link leaves only the head, as does a bad length of the block
+after the large head. A
 request that raises the high-water mark counts only the gap and the large
 list. While privileged requests have drawn the reserve down and no free block
 holds it, every other request in the memory is refused, so the blocks that
@@ -1195,15 +1218,18 @@ because neither of the first two deletes has another source. Only moving a
 live array closes the case: the second delete would copy its new 29-word
 array into its own freed 30-word block once its commit has retired, commit
 the parent again and release the copy, which merges back into the 32-word
-block. That copy costs ``n + 2`` slots, a commit and a release of up
+block. A delete can also fail without any split. With the gap at the reserve
+of 34 and no listed block longer than 22 words, a delete that shrinks a
+24-word array to 23 takes 24 words of the gap, and a second delete that
+shrinks a 32-word array to 31 then finds the gap at 10 and no block longer
+than 24. That copy costs ``n + 2`` slots, a commit and a release of up
 to 11 slots, after a wait for two retirements. For a delete that takes the
 reserve for a 63-word array below a parent of 64 children it adds 77 slots to
 the 100 of the delete, over the 128 of a route update, and it needs a second
 build pass from the new array into the old. It is not built. A delete
-therefore fails NO_MEMORY in this case: earlier deletes have taken words of
-the reserve since a free block last held it, a later one has split a block
-that they freed, and the delete needs an array longer than every free block
-and the gap. A fixed reserve had the same limit, reached after as many such
+therefore fails NO_MEMORY in these cases: earlier deletes have taken words of
+the reserve since a free block last held it, and the delete needs an array
+longer than every free block and the gap. A fixed reserve had the same limit, reached after as many such
 deletes as fit in it.
 
 The reserve follows the high-water mark because a fixed reserve is a large

@@ -14,8 +14,10 @@ alone. DR-43 comes from a review, on the same terms, of a proposed read
 register after the bank mux of S1 to S3, with copy writes moved past the
 newest copy read of their stage. That proposal was not adopted. DR-44 to
 DR-47 come from a review, on the same terms, of the change that lets a second
-block of the large list hold the reserve. Each fault was fixed in the plan as
-stated, except where the table says otherwise.
+block of the large list hold the reserve. DR-A1 to DR-A8 come from a review,
+on the same terms, of the change that makes the large list singly linked with
+its second block's length read before it counts, which closes DR-44. Each
+fault was fixed in the plan as stated, except where the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -433,3 +435,72 @@ stated, except where the table says otherwise.
      - low
      - Not adopted, because it relies on an unread block as DR-44 does.
      - none
+   * - DR-A1
+     - A single word that neither the single list nor the top pointer can
+       give splits a multi-word block, two slots for a two-word block. One
+       such single puts the worst route update at 129 slots, fifteen at 131,
+       over the 128 of the interface, and such states come under churn near
+       the first NO_MEMORY.
+     - high
+     - Not fixed. Keeping every single list stocked needs refills made
+       between commands with a budget of their own. The architecture and the
+       interface give the bound with its condition and the figure of up to
+       189 slots, and the README lists it.
+     - none
+   * - DR-A2
+     - A refill return could fill a register whose block had moved, after an
+       undo or a push made while the read was out, and a block could then be
+       handed out twice.
+     - high
+     - The architecture states the rule that the RTL keeps: no list of a
+       memory changes while a refill read of it is out, and a held refill is
+       formed again after every change. The allocator asserts it.
+     - ``unit/alloc`` (every case, ``no_refill_during_change_a``; random
+       churn with refills held back), ``make formal`` (``alloc``)
+   * - DR-A3
+     - A growth in place of the large head or second block left its length
+       register short, so a later split of it could take live words above it.
+     - medium
+     - The release writes the head's or the second block's length register
+       when it grows that block, and the check read must give the length that
+       the last word gave.
+     - ``unit/alloc`` (large neighbours)
+   * - DR-A4
+     - A delete also fails without any split, when an earlier delete took
+       reserve words for a shorter array, and the interface still says that a
+       delete never fails NO_MEMORY.
+     - medium
+     - The architecture gives both cases. The proposed relocation after the
+       delete's completion needs a second build pass and state in the trie
+       updater and is not built. The interface keeps the requirement, and the
+       README lists the cases.
+     - none
+   * - DR-A5
+     - Large blocks behind the second never hold the reserve, so two short
+       pushes onto the large list can refuse every ordinary request at about
+       64% occupancy. The rule before this change had the same limit.
+     - medium
+     - Not fixed. Counting blocks whose length has not been read brings back
+       the exception of DR-44. The README lists it.
+     - ``tb/alloc_fill`` (occupancy at the first NO_MEMORY)
+   * - DR-A6
+     - A worst-shape update that fails at its last copy read spends more than
+       128 slots, because its undo runs with the window closed.
+     - medium
+     - Not fixed. The slot table gives the undo, the architecture the failed
+       update's 132 slots, and the README lists it.
+     - none
+   * - DR-A7
+     - Two pops of the large head in one memory could leave a head whose
+       length was still unread, and its bad length had no rule.
+     - low
+     - A pop of the large head waits until the second block's length has been
+       read, as the RTL does, so the head's length is always known.
+     - ``unit/alloc`` (random churn, ``large_head_only_a``)
+   * - DR-A8
+     - After a bad length drops the blocks behind the head, the kept head's
+       link still names them and could bring them back.
+     - low
+     - No change. The count ends each list, so the link of its last block is
+       never read. The architecture now says so.
+     - ``unit/alloc`` (bad length of the second block)

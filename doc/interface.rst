@@ -809,7 +809,9 @@ route add or delete   128 (an IPv6 /127 added below a depth-1 node whose
                       parent holds 64 children), whether its arrays are
                       split from size-list blocks or pop the head of the
                       allocator's large list; 110 for any IPv4 update.
-                      Single words are counted from the single region
+                      Single words are counted from the single region;
+                      with every single split from a multi-word block,
+                      up to 189
 host add or delete    71 (an add that moves four keys), in at most
                       ``86 + 5R`` cycles when each read returns ``R``
                       cycles after it is issued, ``R`` up to 12
