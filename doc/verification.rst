@@ -756,7 +756,9 @@ The sizes and environments are:
   in cycle 257 with the allocator idle. ``alloc/release`` then frees [2,3]
   and [10,11], which merge with list blocks on both sides, and ends in cycle
   278, once the first of the two releases has unlinked its lower neighbour.
-  From there on every input is free for 14 cycles.
+  From there on every input is free for 14 cycles. These cycle numbers were
+  measured before the large list became singly linked, which takes one write
+  fewer to push [12,17], and were not measured again.
 
 No two reorder entries hold one sequence number because ``sched/credit``
 keeps the slots out within the four entries with consecutive sequence

@@ -108,7 +108,6 @@ module pnj_alloc
   logic       [   NumAlloc-1:0]                   refill_block;
   logic       [   NumAlloc-1:0]                   refill_req;
   ptr_t       [   NumAlloc-1:0]                   refill_addr;
-  logic       [   NumAlloc-1:0]                   refill_pair;
   logic       [   NumAlloc-1:0]                   refill_grant;
   logic       [   NumAlloc-1:0]                   refill_busy;
   logic       [   NumAlloc-1:0]                   ret_valid;
@@ -208,6 +207,10 @@ module pnj_alloc
   list_t                                          rel_push_list;
   ptr_t                                           rel_push_addr;
   ptr_t                                           rel_push_size;
+  logic                                           rel_grow_valid;
+  ptr_t                                           rel_grow_addr;
+  ptr_t                                           rel_grow_size;
+  ptr_t                                           rel_grow_added;
   logic                                           rel_bottom_valid;
   ptr_t                                           rel_bottom;
   logic                                           rel_top_raise;
@@ -402,6 +405,10 @@ module pnj_alloc
       .push_list_o    (rel_push_list),
       .push_addr_o    (rel_push_addr),
       .push_size_o    (rel_push_size),
+      .grow_valid_o   (rel_grow_valid),
+      .grow_addr_o    (rel_grow_addr),
+      .grow_size_o    (rel_grow_size),
+      .grow_added_o   (rel_grow_added),
       .bottom_valid_o (rel_bottom_valid),
       .bottom_o       (rel_bottom),
       .top_raise_o    (rel_top_raise),
@@ -461,6 +468,13 @@ module pnj_alloc
     logic        replace_valid;
     ptr_t        replace_addr;
     ptr_t        replace_size;
+    logic        grow_valid;
+    ptr_t        grow_addr;
+    ptr_t        grow_size;
+
+    assign grow_valid = rel_grow_valid && release_here[a];
+    assign grow_addr  = rel_grow_addr;
+    assign grow_size  = rel_grow_size;
 
     always_comb begin
       query_list = rel_query_list;
@@ -548,6 +562,10 @@ module pnj_alloc
         .replace_valid_i(replace_valid),
         .replace_addr_i(replace_addr),
         .replace_size_i(replace_size),
+        .grow_valid_i(grow_valid),
+        .grow_addr_i(grow_addr),
+        .grow_size_i(grow_size),
+        .grow_added_i(rel_grow_added),
         .bottom_valid_i      (rel_bottom_valid && release_here[a] ||
                               relist_bottom_valid && relist_here[a]),
         .bottom_i(relist_here[a] ? relist_bottom : rel_bottom),
@@ -558,7 +576,6 @@ module pnj_alloc
         .block_i(refill_block[a]),
         .refill_req_o(refill_req[a]),
         .refill_addr_o(refill_addr[a]),
-        .refill_pair_o(refill_pair[a]),
         .refill_grant_i(refill_grant[a]),
         .refill_busy_o(refill_busy[a]),
         .ret_valid_i(class_ret_valid[a]),
@@ -592,7 +609,8 @@ module pnj_alloc
       .rel_mem_i           (rel_mem),
       .empty_o             (issue_empty),
       .refill_req_i        (refill_req),
-      .refill_pair_i       (refill_pair),
+      .refill_busy_i       (refill_busy),
+      .plan_wait_i         (plan_wait),
       .refill_addr_i       (refill_addr),
       .refill_grant_o      (refill_grant),
       .waiting_i           (waiting),

@@ -57,6 +57,10 @@ module pnj_alloc_class
     input logic                  replace_valid_i,
     input ptr_t                  replace_addr_i,
     input ptr_t                  replace_size_i,
+    input logic                  grow_valid_i,
+    input ptr_t                  grow_addr_i,
+    input ptr_t                  grow_size_i,
+    input ptr_t                  grow_added_i,
     input logic                  bottom_valid_i,
     input ptr_t                  bottom_i,
     input logic                  top_raise_i,
@@ -68,7 +72,6 @@ module pnj_alloc_class
     input  logic                    block_i,
     output logic                    refill_req_o,
     output ptr_t                    refill_addr_o,
-    output logic                    refill_pair_o,
     input  logic                    refill_grant_i,
     output logic                    refill_busy_o,
     input  logic                    ret_valid_i,
@@ -134,13 +137,19 @@ module pnj_alloc_class
   ptr_t                   plan_whole;
 
   // list registers
-  addr_t                  head_q            [NumLists];
-  addr_t                  next_q            [NumLists];
-  count_t                 count_q           [NumLists];
+  addr_t                  head_q               [NumLists];
+  addr_t                  next_q               [NumLists];
+  count_t                 count_q              [NumLists];
   logic   [ NumLists-1:0] known_q;
   logic   [ NumLists-1:0] taint_q;
   count_t                 large_size_q;
   count_t                 large_words_q;
+  count_t                 second_size_q;
+  addr_t                  large_third_q;
+  addr_t                  single_third_q;
+  logic                   single_third_known_q;
+  logic                   large_several;
+  logic                   large_pending;
   logic   [ NumLists-1:0] nonempty;
   logic   [LargeList-1:0] several;
 
@@ -154,8 +163,13 @@ module pnj_alloc_class
   // refill
   logic                   refill_busy_q;
   list_t                  refill_list_q;
-  logic                   refill_second_q;
-  logic                   refill_head_bad_q;
+  logic                   refill_third_q;
+  logic                   refill_pair_q;
+  logic                   refill_sent_q;
+  logic                   refill_got_q;
+  logic                   refill_length_ok_q;
+  count_t                 refill_length_q;
+  addr_t                  refill_base_q;
   logic   [ NumLists-1:0] refill_need;
   logic                   refill_found;
   logic                   refill_want_q;
@@ -175,22 +189,25 @@ module pnj_alloc_class
     return ptr_t'(value);
   endfunction
 
-  // a list needs its next register unless it holds at most one block; the large list also
-  // needs the size of its head
-  function automatic logic known_after(input int unsigned list, input count_t count);
-    if (list == LargeList) return count == '0;
-    return count <= count_t'(1);
-  endfunction
-
+  // a list needs its next register unless it holds at most one block. On the large list that
+  // register also stands for the second block's length and the third block's address, and the
+  // single list keeps a third register of its own
   for (genvar k = 0; k < NumLists; k++) begin : gen_nonempty
     assign nonempty[k] = count_q[k] != '0;
     if (k == LargeList) begin : gen_large
-      assign refill_need[k] = nonempty[k] && !known_q[k];
+      assign refill_need[k] = large_several && !known_q[k];
+    end else if (k == 0) begin : gen_single
+      assign several[k] = count_q[k] >= count_t'(2);
+      assign refill_need[k] = several[k] && !known_q[k] ||
+          (count_q[k] >= count_t'(3)) && !single_third_known_q;
     end else begin : gen_class
       assign several[k] = count_q[k] >= count_t'(2);
       assign refill_need[k] = several[k] && !known_q[k];
     end
   end
+
+  assign large_several = count_q[LargeList] >= count_t'(2);
+  assign large_pending = large_several && !known_q[LargeList];
 
   // allocation plan
   list_t                  own_list;
@@ -254,15 +271,14 @@ module pnj_alloc_class
   // a privileged request takes the reserve in the gap only when no list can serve it
   assign bump_ok = priv_q ? (gap_q >= count_t'(size_q) + count_t'(bump_lead)) : bump_open;
   // an ordinary request must leave a block that holds the reserve it sets, the gap, the large
-  // head or a long enough block of a size list. Only the head of the large list is split, so only
-  // its length counts, and only while it is known. The bump is checked above
+  // head or second block, or a long enough block of a size list. The bump is checked above
   assign gap_holds = (gap_q >= reserve_q) && (gap_q >= size_reserve_q);
-  assign large_holds = nonempty[LargeList] && known_q[LargeList] &&
-      (large_size_q >= hold_floor_q) && (large_size_q >= hold_own_floor_q);
-  // Every block of the large list is longer than MaxBlock, and the block after the head becomes
-  // the head once the head is split short, so a second block holds any reserve up to that length.
-  assign large_second_holds = (count_q[LargeList] >= count_t'(2)) &&
-      (hold_floor_q <= count_t'(MaxBlock + 1)) && (hold_own_floor_q <= count_t'(MaxBlock + 1));
+  assign large_holds = nonempty[LargeList] && (large_size_q >= hold_floor_q) &&
+      (large_size_q >= hold_own_floor_q);
+  // the second block becomes the head once the head is split short, and counts only once its
+  // length has been read
+  assign large_second_holds = large_several && known_q[LargeList] &&
+      (second_size_q >= hold_floor_q) && (second_size_q >= hold_own_floor_q);
   // what is left of a split head must still hold the reserve
   assign large_keeps = (large_size_q > keep_floor_q) && (large_size_q > keep_own_floor_q);
   // a block of a size list holds the reserve but for the word of the other pass. A pop never
@@ -319,6 +335,9 @@ module pnj_alloc_class
         take_bump = 1'b1;
       end
     end
+    // a request refused while the large list's second block is unread waits for it, because
+    // that block may hold the reserve
+    if (gate_ok && large_pending && !(take_own || take_bump || take_larger)) choose_wait = 1'b1;
   end
 
   // the choice of source is registered; the address and the split follow a cycle later
@@ -411,6 +430,9 @@ module pnj_alloc_class
   logic do_replace;
   addr_t replace_addr;
   count_t replace_words;
+  addr_t grow_addr;
+  count_t grow_words;
+  count_t grow_added;
   count_t alloc_words;
   logic apply_lead;
 
@@ -426,6 +448,9 @@ module pnj_alloc_class
   assign do_replace = replace_valid_i;
   assign replace_addr = addr_t'(replace_addr_i);
   assign replace_words = count_t'(replace_size_i);
+  assign grow_addr = addr_t'(grow_addr_i);
+  assign grow_words = count_t'(grow_size_i);
+  assign grow_added = count_t'(grow_added_i);
   assign alloc_words = count_t'(plan_size_i);
 
   // high-water mark after this allocation, and the reserves of the mark and of the request
@@ -458,30 +483,36 @@ module pnj_alloc_class
   logic ret_ok;
   logic [SizeWidth-1:0] ret_size;
   logic [ValueWidth-1:0] ret_value;
-  logic refill_first;
   logic refill_large;
+  logic refill_length;
+  logic refill_done;
+  logic length_ok;
+  count_t length;
 
   assign ret_take = refill_busy_q && ret_valid_i;
   assign ret_size = ret_tag_i[FreeTagWidth-1-:SizeWidth];
   assign ret_value = ret_tag_i[ValueWidth-1:0];
   assign refill_large = refill_list_q == list_t'(LargeList);
-  assign refill_first = refill_large && !refill_second_q;
+  // the large list reads the second block's length, then its link when a third block follows
+  assign refill_length = refill_large && !refill_got_q;
+  assign refill_done = ret_take && !(refill_length && refill_pair_q);
 
-  // a link is trusted only from a free word of the expected kind with good parity
+  // a word is trusted only when free, of the expected kind and with good parity
   always_comb begin
     ret_ok = !ret_bad_i;
-    if (refill_first) begin
+    if (refill_length) begin
       ret_ok = ret_ok && (ret_size == '0) && (ret_value > ValueWidth'(MaxBlock)) &&
                (ret_value <= ValueWidth'(Depth));
     end else if (refill_large) begin
-      ret_ok = ret_ok && (ret_size == '0);
+      ret_ok = ret_ok && (ret_size == '0) && (ret_value < ValueWidth'(Depth));
     end else begin
-      ret_ok = ret_ok && (ret_size == SizeWidth'(refill_list_q) + 1'b1);
-    end
-    if (!refill_first && (count_q[refill_list_q] >= count_t'(2))) begin
-      ret_ok = ret_ok && (ret_value < ValueWidth'(Depth));
+      ret_ok = ret_ok && (ret_size == SizeWidth'(refill_list_q) + 1'b1) &&
+               (ret_value < ValueWidth'(Depth));
     end
   end
+
+  assign length_ok = refill_pair_q ? refill_length_ok_q : ret_ok;
+  assign length = refill_pair_q ? refill_length_q : count_t'(ret_value);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -494,6 +525,10 @@ module pnj_alloc_class
       taint_q <= '0;
       large_size_q <= '0;
       large_words_q <= '0;
+      second_size_q <= '0;
+      large_third_q <= '0;
+      single_third_q <= '0;
+      single_third_known_q <= 1'b1;
       largest_q <= '0;
       reserve_q <= ReserveExtraWords;
       holding_q <= '0;
@@ -504,8 +539,13 @@ module pnj_alloc_class
       used_q <= '0;
       refill_busy_q <= 1'b0;
       refill_list_q <= '0;
-      refill_second_q <= 1'b0;
-      refill_head_bad_q <= 1'b0;
+      refill_third_q <= 1'b0;
+      refill_pair_q <= 1'b0;
+      refill_sent_q <= 1'b0;
+      refill_got_q <= 1'b0;
+      refill_length_ok_q <= 1'b0;
+      refill_length_q <= '0;
+      refill_base_q <= '0;
       lost_calc_q <= 1'b0;
       lost_count_q <= '0;
       lost_unit_q <= '0;
@@ -516,21 +556,31 @@ module pnj_alloc_class
       lost_calc_q <= 1'b0;
       lost_new_q  <= 1'b0;
 
-      // unlink, of which a pop is the head case
+      // unlink, of which a pop is the head case; the large and single lists lose only heads
       if (do_unlink) begin
         count_q[unlink_list] <= count_q[unlink_list] - 1'b1;
         if (unlink_list == list_t'(LargeList)) begin
+          head_q[LargeList] <= next_q[LargeList];
+          next_q[LargeList] <= large_third_q;
+          known_q[LargeList] <= count_q[LargeList] <= count_t'(2);
+          large_size_q <= second_size_q;
           large_words_q <= large_words_q - unlink_words;
+        end else if (unlink_list == '0) begin
+          head_q[0] <= next_q[0];
+          next_q[0] <= single_third_q;
+          known_q[0] <= single_third_known_q || (count_q[0] <= count_t'(2));
+          single_third_known_q <= count_q[0] <= count_t'(3);
+        end else begin
+          case (unlink_kind)
+            UnlinkHead, UnlinkPop: begin
+              head_q[unlink_list]  <= unlink_link;
+              known_q[unlink_list] <= count_q[unlink_list] <= count_t'(2);
+            end
+            UnlinkNext: next_q[unlink_list] <= unlink_link;
+            UnlinkMiddle: ;
+            default: ;
+          endcase
         end
-        case (unlink_kind)
-          UnlinkHead, UnlinkPop: begin
-            head_q[unlink_list]  <= unlink_link;
-            known_q[unlink_list] <= known_after(32'(unlink_list), count_q[unlink_list] - 1'b1);
-          end
-          UnlinkNext: next_q[unlink_list] <= unlink_link;
-          UnlinkMiddle: ;
-          default: ;
-        endcase
       end
 
       // push in front of the head, whose address becomes the next register
@@ -541,8 +591,24 @@ module pnj_alloc_class
         known_q[push_list] <= 1'b1;
         if (push_list == list_t'(LargeList)) begin
           large_size_q  <= push_words;
+          second_size_q <= large_size_q;
+          large_third_q <= next_q[LargeList];
           large_words_q <= large_words_q + push_words;
         end
+        if (push_list == '0) begin
+          single_third_q <= next_q[0];
+          single_third_known_q <= known_q[0] || (count_q[0] <= count_t'(1));
+        end
+      end
+
+      // a lower large neighbour of a release grows in place, keeping its links
+      if (grow_valid_i) begin
+        if (grow_addr == head_q[LargeList]) begin
+          large_size_q <= grow_words;
+        end else if (large_several && (grow_addr == next_q[LargeList])) begin
+          second_size_q <= grow_words;
+        end
+        large_words_q <= large_words_q + grow_added;
       end
 
       // a large head split into a large remainder keeps its place and its next
@@ -577,44 +643,63 @@ module pnj_alloc_class
         top_q <= top_q + 1'b1;
       end
 
-      // refill: one list at a time, two reads for the large list
-      if (refill_grant_i) begin
-        refill_busy_q   <= 1'b1;
-        refill_list_q   <= refill_pick_q;
-        refill_second_q <= 1'b0;
+      // refill: one list at a time; the large list's two reads may be out together
+      if (refill_grant_i && !refill_busy_q) begin
+        refill_busy_q <= 1'b1;
+        refill_list_q <= refill_pick_q;
+        refill_third_q <= (refill_pick_q == '0) && known_q[0];
+        refill_pair_q  <= (refill_pick_q == list_t'(LargeList)) &&
+            (count_q[LargeList] >= count_t'(3));
+        refill_sent_q <= 1'b0;
+        refill_got_q <= 1'b0;
+        refill_base_q <= refill_addr_q;
       end
-      // a pair of reads is judged once both have returned
-      if (ret_take && refill_first) begin
-        refill_second_q   <= 1'b1;
-        refill_head_bad_q <= !ret_ok;
-        if (ret_ok) large_size_q <= count_t'(ret_value);
+      if (refill_grant_i && refill_busy_q) refill_sent_q <= 1'b1;
+      if (ret_take && refill_length && refill_pair_q) begin
+        refill_got_q <= 1'b1;
+        refill_length_ok_q <= ret_ok;
+        refill_length_q <= count_t'(ret_value);
       end
-      if (ret_take && !refill_first) begin
+      if (refill_done) begin
         refill_busy_q <= 1'b0;
-        refill_second_q <= 1'b0;
-        refill_head_bad_q <= 1'b0;
-        if (refill_large && refill_head_bad_q) begin
-          // the head's size is unknown: the whole list is lost
+        if (refill_large && !length_ok) begin
+          // the second block's length is bad: keep the head, drop the blocks behind it
           lost_calc_q <= 1'b1;
-          lost_count_q <= large_words_q;
+          lost_count_q <= large_words_q - large_size_q;
           lost_unit_q <= count_t'(1);
-          count_q[LargeList] <= '0;
-          large_words_q <= '0;
+          count_q[LargeList] <= count_t'(1);
           known_q[LargeList] <= 1'b1;
           taint_q[LargeList] <= 1'b1;
-        end else if (ret_ok || (count_q[refill_list_q] == count_t'(1))) begin
+          large_words_q <= large_size_q;
+        end else if (refill_large && refill_pair_q && !ret_ok) begin
+          // a bad link: keep the head and the second block
+          lost_calc_q <= 1'b1;
+          lost_count_q <= large_words_q - large_size_q - length;
+          lost_unit_q <= count_t'(1);
+          count_q[LargeList] <= count_t'(2);
+          known_q[LargeList] <= 1'b1;
+          taint_q[LargeList] <= 1'b1;
+          second_size_q <= length;
+          large_words_q <= large_size_q + length;
+        end else if (refill_large) begin
+          second_size_q <= length;
+          large_third_q <= addr_t'(ret_value);
+          known_q[LargeList] <= 1'b1;
+        end else if (ret_ok && refill_third_q) begin
+          single_third_q <= addr_t'(ret_value);
+          single_third_known_q <= 1'b1;
+        end else if (ret_ok) begin
           next_q[refill_list_q]  <= addr_t'(ret_value);
           known_q[refill_list_q] <= 1'b1;
         end else begin
-          // keep the head, drop the blocks behind it
+          // keep the blocks up to the one read, drop those behind it
           lost_calc_q <= 1'b1;
-          lost_count_q <= refill_large ? large_words_q - large_size_q
-                                       : count_q[refill_list_q] - 1'b1;
-          lost_unit_q <= refill_large ? count_t'(1) : count_t'(refill_list_q) + 1'b1;
-          count_q[refill_list_q] <= count_t'(1);
+          lost_count_q <= count_q[refill_list_q] - (refill_third_q ? count_t'(2) : count_t'(1));
+          lost_unit_q <= count_t'(refill_list_q) + 1'b1;
+          count_q[refill_list_q] <= refill_third_q ? count_t'(2) : count_t'(1);
           known_q[refill_list_q] <= 1'b1;
+          single_third_known_q <= 1'b1;
           taint_q[refill_list_q] <= 1'b1;
-          if (refill_large) large_words_q <= large_size_q;
         end
       end
 
@@ -650,17 +735,21 @@ module pnj_alloc_class
     end else begin
       refill_want_q <= refill_found && !changed && !lost_calc_q && !lost_valid_q;
       refill_pick_q <= refill_pick;
-      refill_addr_q <= head_q[refill_pick];
+      if (refill_pick == list_t'(LargeList)) refill_addr_q <= next_q[LargeList];
+      else if ((refill_pick == '0) && known_q[0]) refill_addr_q <= next_q[0];
+      else refill_addr_q <= head_q[refill_pick];
     end
   end
 
-  assign refill_req_o = refill_want_q && !refill_busy_q && !block_i;
-  assign refill_addr_o = widen(count_t'(refill_addr_q));
-  assign refill_pair_o = refill_pick_q == list_t'(LargeList);
+  // the second read of a large-list refill is asked for once the first has gone
+  assign refill_req_o = refill_busy_q ? refill_pair_q && !refill_sent_q : refill_want_q && !block_i;
+  assign refill_addr_o = widen(
+      refill_busy_q ? count_t'(refill_base_q) + 1'b1 : count_t'(refill_addr_q)
+  );
   assign refill_busy_o = refill_busy_q;
 
   // any change to the state that a plan reads
-  assign changed = do_unlink || do_push || do_replace || bottom_valid_i || top_raise_i ||
+  assign changed = do_unlink || do_push || do_replace || grow_valid_i || bottom_valid_i || top_raise_i ||
                      release_valid_i || alloc_apply_i || refill_grant_i || ret_take ||
                      lost_calc_q || lost_new_q;
 
@@ -735,6 +824,14 @@ module pnj_alloc_class
   `PNJ_ASSERT(ret_expected_a, ret_valid_i |-> refill_busy_q)
   `PNJ_ASSERT(one_owner_a, !(alloc_apply_i && (bottom_valid_i || top_raise_i || release_valid_i)))
   `PNJ_ASSERT(replace_large_a, replace_valid_i |-> known_q[LargeList] && nonempty[LargeList])
+  `PNJ_ASSERT(
+      large_head_only_a,
+      do_unlink && (unlink_list == list_t'(LargeList)) |-> (unlink_kind != UnlinkNext) && (unlink_kind != UnlinkMiddle) && (known_q[LargeList] || (count_q[LargeList] == count_t'(1))))
+  `PNJ_ASSERT(
+      single_pop_only_a,
+      do_unlink && (unlink_list == '0) |-> (unlink_kind == UnlinkPop) && (known_q[0] || (count_q[0] == count_t'(1))))
+  `PNJ_ASSERT(grow_large_a,
+              grow_valid_i |-> nonempty[LargeList] && (grow_words > count_t'(MaxBlock)))
   `PNJ_ASSERT(large_rest_a, replace_valid_i |-> replace_words > count_t'(MaxBlock))
   `PNJ_ASSERT(reserve_bound_a,
               (largest_q <= size_t'(MaxBlock)) && (reserve_q <= count_t'(Reserve + ReserveExtra)))

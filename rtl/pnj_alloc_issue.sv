@@ -29,7 +29,8 @@ module pnj_alloc_issue
 
     // refill reads of every memory
     input  logic      [NumAlloc-1:0] refill_req_i,
-    input  logic      [NumAlloc-1:0] refill_pair_i,
+    input  logic      [NumAlloc-1:0] refill_busy_i,
+    input  logic      [NumAlloc-1:0] plan_wait_i,
     input  ptr_t      [NumAlloc-1:0] refill_addr_i,
     output logic      [NumAlloc-1:0] refill_grant_o,
     input  logic                     waiting_i,
@@ -76,11 +77,11 @@ module pnj_alloc_issue
   assign empty_o = issue_empty;
 
   // one burst at a time, from the allocation, the release engine or a refill. while the trie
-  // updater can carry reads, a one-read refill waits for a carrier unless an allocation in its
-  // memory needs it
+  // updater can carry reads, a refill read waits for a carrier unless the allocation waiting in
+  // its memory needs it, or cannot plan while the other read of a large-list refill is out
   for (genvar a = 0; a < NumAlloc; a++) begin : gen_ride
-    assign refill_alone[a] = !ride_i || refill_pair_i[a] ||
-                             (waiting_i && (waiting_mem_i == alloc_id_t'(a)));
+    assign refill_alone[a] = !ride_i ||
+        (waiting_i && (waiting_mem_i == alloc_id_t'(a)) && (plan_wait_i[a] || refill_busy_i[a]));
     assign rideable[a] = refill_req_i[a] && !refill_alone[a];
   end
 
@@ -197,8 +198,7 @@ module pnj_alloc_issue
       end else if (refill_load) begin
         issue_q <= '0;
         issue_q[0] <= tag_read(refill_addr_i[refill_pick]);
-        issue_q[1] <= tag_read(refill_addr_i[refill_pick] + 1'b1);
-        issue_count_q <= refill_pair_i[refill_pick] ? 3'd2 : 3'd1;
+        issue_count_q <= 3'd1;
         issue_index_q <= '0;
         issue_mem_q <= refill_pick;
       end

@@ -39,6 +39,10 @@ module pnj_alloc_release
     output logic  [ListWidth-1:0] push_list_o,
     output ptr_t                  push_addr_o,
     output ptr_t                  push_size_o,
+    output logic                  grow_valid_o,
+    output ptr_t                  grow_addr_o,
+    output ptr_t                  grow_size_o,
+    output ptr_t                  grow_added_o,
     output logic                  bottom_valid_o,
     output ptr_t                  bottom_o,
     output logic                  top_raise_o,
@@ -83,15 +87,11 @@ module pnj_alloc_release
   } side_e;
 
   // which word a read returns
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     ReadLowLast,
     ReadHighFirst,
     ReadLowFirst,
-    ReadLowNext,
-    ReadLowPrev,
-    ReadHighLast,
-    ReadHighNext,
-    ReadHighPrev
+    ReadHighLast
   } read_e;
 
   typedef struct packed {
@@ -109,6 +109,9 @@ module pnj_alloc_release
   side_t low_q, low_d;
   side_t high_q, high_d;
   logic settled_q;
+  logic low_taken_q, low_taken_d;
+  logic in_place;
+  logic head_leaves;
   read_e [BurstSlots-1:0] expect_q, expect_d;
   logic [2:0] expect_count_q, expect_count_d;
   logic [2:0] ret_index_q, ret_index_d;
@@ -132,6 +135,11 @@ module pnj_alloc_release
   assign merged_end = (high_q.kind != SideNone) ? high_q.start + high_q.size : block_end;
   assign merged_size = merged_end - merged_start;
   assign side = (state_q == StUnlinkLow) ? low_q : high_q;
+  // a lower neighbour of the large list stays listed and grows to take the merged block
+  assign in_place = (low_q.kind == SideBlock) && (low_q.size > ptr_t'(MaxBlock)) && !low_taken_q;
+  // a large neighbour leaves its list only as the head, by the list's registers
+  assign head_leaves = (side.start == query_head_i) &&
+      (query_known_i || (query_count_i == ptr_t'(1)));
 
   function automatic logic [ListWidth-1:0] list_of(input ptr_t size);
     return (size > ptr_t'(MaxBlock)) ? ListWidth'(LargeList) : ListWidth'(size - 1'b1);
@@ -149,6 +157,7 @@ module pnj_alloc_release
     state_d = state_q;
     low_d = low_q;
     high_d = high_q;
+    low_taken_d = low_taken_q;
     expect_d = expect_q;
     expect_count_d = expect_count_q;
     ret_index_d = ret_index_q;
@@ -162,6 +171,7 @@ module pnj_alloc_release
     push_valid_o = 1'b0;
     push_addr_o = merged_start;
     push_size_o = merged_size;
+    grow_valid_o = 1'b0;
     bottom_valid_o = 1'b0;
     top_raise_o = 1'b0;
     release_valid_o = 1'b0;
@@ -222,27 +232,11 @@ module pnj_alloc_release
           burst[expect_count_d] = tag_read(low_q.start);
           expect_d[expect_count_d] = ReadLowFirst;
           expect_count_d = expect_count_d + 1'b1;
-          if (low_q.size > ptr_t'(MaxBlock)) begin
-            burst[expect_count_d] = tag_read(low_q.start + 1'b1);
-            expect_d[expect_count_d] = ReadLowNext;
-            expect_count_d = expect_count_d + 1'b1;
-            burst[expect_count_d] = tag_read(low_q.start + ptr_t'(2));
-            expect_d[expect_count_d] = ReadLowPrev;
-            expect_count_d = expect_count_d + 1'b1;
-          end
         end
         if (high_q.kind == SideBlock) begin
           burst[expect_count_d] = tag_read(high_q.start + high_q.size - 1'b1);
           expect_d[expect_count_d] = ReadHighLast;
           expect_count_d = expect_count_d + 1'b1;
-          if (high_q.size > ptr_t'(MaxBlock)) begin
-            burst[expect_count_d] = tag_read(high_q.start + 1'b1);
-            expect_d[expect_count_d] = ReadHighNext;
-            expect_count_d = expect_count_d + 1'b1;
-            burst[expect_count_d] = tag_read(high_q.start + ptr_t'(2));
-            expect_d[expect_count_d] = ReadHighPrev;
-            expect_count_d = expect_count_d + 1'b1;
-          end
         end
         burst_count = expect_count_d;
         burst_valid = expect_count_d != '0;
@@ -310,14 +304,6 @@ module pnj_alloc_release
                 low_d.next = ret_value;
               end
             end
-            ReadLowNext: begin
-              if (!ret_ok_i || (ret_size != LargeMark)) low_d.kind = SideNone;
-              low_d.next = ret_value;
-            end
-            ReadLowPrev: begin
-              if (!ret_ok_i || (ret_size != LargeMark)) low_d.kind = SideNone;
-              low_d.prev = ret_value;
-            end
             ReadHighLast: begin
               if (!ret_ok_i || (ret_size != size_field(
                       high_q.size
@@ -326,14 +312,6 @@ module pnj_alloc_release
               end else if (high_q.size <= ptr_t'(MaxBlock)) begin
                 high_d.prev = ret_value;
               end
-            end
-            ReadHighNext: begin
-              if (!ret_ok_i || (ret_size != LargeMark)) high_d.kind = SideNone;
-              high_d.next = ret_value;
-            end
-            ReadHighPrev: begin
-              if (!ret_ok_i || (ret_size != LargeMark)) high_d.kind = SideNone;
-              high_d.prev = ret_value;
             end
             default: ;
           endcase
@@ -347,7 +325,21 @@ module pnj_alloc_release
       StUnlinkLow, StUnlinkHigh: begin
         if (!settled_q) begin
           // list state is registered: wait for it
-        end else if ((side.kind == SideBlock) && (state_q == StUnlinkHigh || low_q.kind == SideBlock)) begin
+        end else if ((side.kind == SideBlock) && (side.size > ptr_t'(MaxBlock))) begin
+          // the lower one stays listed unless the block returns to the gap
+          state_d = (state_q == StUnlinkLow) ? StUnlinkHigh : StPlace;
+          if ((state_q == StUnlinkLow) && (block_end != bottom_i)) begin
+            // grown in place
+          end else if (head_leaves) begin
+            unlink_valid_o = 1'b1;
+            unlink_kind_o = UnlinkHead;
+            low_taken_d = state_q == StUnlinkLow;
+          end else if (state_q == StUnlinkLow) begin
+            low_d.kind = SideNone;
+          end else begin
+            high_d.kind = SideNone;
+          end
+        end else if (side.kind == SideBlock) begin
           unlink_link_o = side.next;
           if (side.start == query_head_i) begin
             unlink_kind_o = UnlinkHead;
@@ -385,6 +377,10 @@ module pnj_alloc_release
       StPlace: begin
         if (!settled_q) begin
           // list state is registered: wait for it
+        end else if (in_place) begin
+          burst[0] = tag_write(merged_start, LargeMark, merged_size);
+          burst[1] = tag_write(merged_end - 1'b1, LargeMark, merged_size);
+          burst_count = 3'd2;
         end else if (merged_end == bottom_i) begin
           bottom_valid_o = 1'b1;
         end else if (merged_size == ptr_t'(1)) begin
@@ -396,7 +392,8 @@ module pnj_alloc_release
         end
         burst_valid = settled_q && (burst_count != '0);
         if (settled_q && (burst_ready_i || (burst_count == '0))) begin
-          push_valid_o = merged_end != bottom_i && (merged_size != ptr_t'(1));
+          grow_valid_o = in_place;
+          push_valid_o = !in_place && (merged_end != bottom_i) && (merged_size != ptr_t'(1));
           release_valid_o = 1'b1;
           state_d = StIdle;
         end
@@ -409,6 +406,9 @@ module pnj_alloc_release
   assign unlink_list_o = query_list_o;
   assign push_list_o = query_list_o;
   assign bottom_o = merged_start;
+  assign grow_addr_o = merged_start;
+  assign grow_size_o = merged_size;
+  assign grow_added_o = merged_size - low_q.size;
   assign release_size_o = size_q;
   assign burst_valid_o = burst_valid;
   assign burst_count_o = burst_count;
@@ -427,6 +427,7 @@ module pnj_alloc_release
       size_q <= '0;
       low_q <= '0;
       high_q <= '0;
+      low_taken_q <= 1'b0;
       expect_q <= '0;
       expect_count_q <= '0;
       ret_index_q <= '0;
@@ -436,6 +437,7 @@ module pnj_alloc_release
       state_q <= state_d;
       low_q <= low_d;
       high_q <= high_d;
+      low_taken_q <= low_taken_d;
       expect_q <= expect_d;
       expect_count_q <= expect_count_d;
       ret_index_q <= ret_index_d;
@@ -445,6 +447,7 @@ module pnj_alloc_release
         size_q <= start_size_i;
         low_q <= '0;
         high_q <= '0;
+        low_taken_q <= 1'b0;
         state_q <= ((start_size_i == size_t'(1)) && (start_addr_i >= start_top_i)) ? StTop : StProbe;
       end
     end

@@ -49,20 +49,17 @@ function automatic int unsigned mem_width(input int unsigned alloc);
   return MemberWordWidth;
 endfunction
 
-// next link of a listed block: in the first word of a class block, in word 1 of a large one
+// links of a block of a size list: next in its first word, previous in its last
 function automatic alloc_slot_t next_write(input ptr_t block, input ptr_t size, input ptr_t link);
-  if (size > ptr_t'(MaxBlock)) return tag_write(block + 1'b1, LargeMark, link);
-  return tag_write(block, SizeWidth'(size), link);
+  return tag_write(block, size_field(size), link);
 endfunction
 
-// previous link: in the last word of a class block, in word 2 of a large one
 function automatic alloc_slot_t prev_write(input ptr_t block, input ptr_t size, input ptr_t link);
-  if (size > ptr_t'(MaxBlock)) return tag_write(block + ptr_t'(2), LargeMark, link);
   return tag_write(block + size - 1'b1, SizeWidth'(size), link);
 endfunction
 
-// a block put in front of a list's head; the old head's previous link is the only word
-// outside the block that changes
+// a block put in front of a list's head; on a size list the old head's previous link is the
+// only word outside the block that changes. The large list has no previous links
 function automatic void push_writes(input ptr_t block, input ptr_t size, input logic old_valid,
                                     input ptr_t old, output alloc_burst_t slots,
                                     output logic [2:0] count);
@@ -72,10 +69,8 @@ function automatic void push_writes(input ptr_t block, input ptr_t size, input l
   if (size > ptr_t'(MaxBlock)) begin
     slots[0] = tag_write(block, LargeMark, size);
     slots[1] = tag_write(block + 1'b1, LargeMark, next);
-    slots[2] = tag_write(block + ptr_t'(2), LargeMark, NullLink);
-    slots[3] = tag_write(block + size - 1'b1, LargeMark, size);
-    slots[4] = prev_write(old, size, block);
-    count = old_valid ? 3'd5 : 3'd4;
+    slots[2] = tag_write(block + size - 1'b1, LargeMark, size);
+    count = 3'd3;
   end else begin
     slots[0] = tag_write(block, SizeWidth'(size), next);
     slots[1] = tag_write(block + size - 1'b1, SizeWidth'(size), NullLink);

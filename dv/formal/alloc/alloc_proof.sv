@@ -175,6 +175,8 @@ module alloc_proof
   words_t                             replaced_words;
   logic                               replaced_outside;
   words_t                             lowered_words;
+  words_t                             grown_words;
+  logic                               grown_outside;
   words_t                             own_words;
   words_t                             free_words;
 
@@ -583,6 +585,8 @@ module alloc_proof
   assign replaced_outside = outside(
       dut.gen_class[Mem].replace_addr, dut.gen_class[Mem].replace_size
   );
+  assign grown_words = block(dut.gen_class[Mem].grow_addr, dut.gen_class[Mem].grow_size);
+  assign grown_outside = outside(dut.gen_class[Mem].grow_addr, dut.gen_class[Mem].grow_size);
   assign lowered_words = block(
       dut.gen_class[Mem].u_class.bottom_i, dut.bottom[Mem] - dut.gen_class[Mem].u_class.bottom_i
   );
@@ -652,6 +656,10 @@ module alloc_proof
       if (dut.gen_class[Mem].replace_valid) begin
         assert (!replaced_outside);
         assert ((replaced_words & ~own_words) == '0);
+      end
+      if (dut.gen_class[Mem].grow_valid) begin
+        assert (!grown_outside);
+        assert ((grown_words & ~own_words) == '0);
       end
       if (dut.gen_class[Mem].u_class.bottom_valid_i) begin
         assert (dut.gen_class[Mem].u_class.bottom_i <= dut.bottom[Mem]);

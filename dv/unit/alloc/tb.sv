@@ -52,6 +52,7 @@ module tb #(
   mtag_t                             commit_mtag;
   logic                              cmd_abort;
   logic                              busy;
+  logic                              ride;
   logic                              req_valid;
   logic                              req_ready;
   maint_op_t                         req_op;
@@ -88,7 +89,7 @@ module tb #(
       .req_key_o        (req_key),
       .req_wdata_o      (req_wdata),
       .issued_mtag_i    (issued_mtag),
-      .ride_i           (1'b0),
+      .ride_i           (ride),
       .rider_valid_o    (),
       .rider_mem_o      (),
       .rider_addr_o     (),
@@ -655,6 +656,7 @@ module tb #(
     cmd_commit = 1'b0;
     commit_mtag = '0;
     cmd_abort = 1'b0;
+    ride = 1'b0;
   endtask
 
   // a whole command: optional frees, then allocations, builds and a commit or an abort
@@ -1119,6 +1121,283 @@ module tb #(
     check_occupancy("large case");
   endtask
 
+  function automatic bit large_tag(input int unsigned m, input int unsigned addr,
+                                   input int unsigned length);
+    return ram[m][addr] == {1'b1, SizeWidth'(0), PtrWidth'(length)};
+  endfunction
+
+  task automatic expect_large(input string what, input int unsigned m, input int unsigned blocks,
+                              input int unsigned head, input int unsigned length);
+    int unsigned blocks_seen;
+    int unsigned head_seen;
+    int unsigned length_seen;
+    case (m)
+      4: begin
+        blocks_seen = u_dut.gen_class[4].u_class.count_q[MaxBlock];
+        head_seen = u_dut.gen_class[4].u_class.head_q[MaxBlock];
+        length_seen = u_dut.gen_class[4].u_class.large_size_q;
+      end
+      3: begin
+        blocks_seen = u_dut.gen_class[3].u_class.count_q[MaxBlock];
+        head_seen = u_dut.gen_class[3].u_class.head_q[MaxBlock];
+        length_seen = u_dut.gen_class[3].u_class.large_size_q;
+      end
+      default: begin
+        fail($sformatf("%s: no view of memory %0d", what, m));
+        return;
+      end
+    endcase
+    if (blocks_seen != blocks || (blocks != 0 && (head_seen != head || length_seen != length)))
+      fail($sformatf("%s: large list of %0d blocks, head %0d words at %0d, expected %0d, %0d at %0d",
+                     what, blocks_seen, length_seen, head_seen, blocks, length, head));
+  endtask
+
+  task automatic free_alone(input int index);
+    start_command();
+    free_block(index);
+    commit(3);
+    wait_idle();
+  endtask
+
+  // directed: a lower large neighbour grows in place, an upper one merges only as head, and a
+  // release at the bump pointer takes the large head back into the gap
+  task automatic case_large_neighbours();
+    int first;
+    int unsigned reads;
+    int unsigned writes;
+    int unsigned sizes[11] = '{64, 8, 64, 8, 64, 8, 64, 8, 64, 8, 2};
+    int unsigned at;
+    $display("case: large neighbours of a release");
+    first = blocks.size();
+    start_command();
+    at = 0;
+    foreach (sizes[k]) begin
+      expect_block("neighbour case, block", 3, sizes[k], 1'b1, at);
+      at += sizes[k];
+    end
+    build_all();
+    commit(3);
+    wait_idle();
+    if (blocks.size() < first + 11) begin
+      fail("neighbour case: the blocks were not handed out");
+      return;
+    end
+
+    // [0,72) goes on the large list, then [72,136) grows it in place with two writes
+    start_command();
+    free_block(first);
+    free_block(first + 1);
+    commit(3);
+    wait_idle();
+    expect_large("neighbour case, first merge", 3, 1, 0, 72);
+    reads = reads_seen;
+    writes = writes_seen;
+    free_alone(first + 2);
+    expect_large("neighbour case, growth in place", 3, 1, 0, 136);
+    if (reads_seen - reads != 3 || writes_seen - writes != 2)
+      fail($sformatf("neighbour case: growth in place took %0d reads and %0d writes",
+                     reads_seen - reads, writes_seen - writes));
+    if (!large_tag(3, 0, 136) || !large_tag(3, 135, 136))
+      fail("neighbour case: tags of the grown block");
+
+    // [208,280) becomes head; [144,208) below it takes it off the list by its registers
+    start_command();
+    free_block(first + 5);
+    free_block(first + 6);
+    commit(3);
+    wait_idle();
+    expect_large("neighbour case, second large block", 3, 2, 208, 72);
+    if (u_dut.gen_class[3].u_class.second_size_q != 136)
+      fail("neighbour case: length of the second block");
+    free_alone(first + 4);
+    expect_large("neighbour case, upper head merged", 3, 2, 144, 136);
+    if (!large_tag(3, 144, 136) || !large_tag(3, 279, 136))
+      fail("neighbour case: tags of the block merged with the head");
+
+    // [288,360) becomes head, so [144,280) is second and stays when [136,144) is released;
+    // [0,136) below it grows in place although it is third
+    start_command();
+    free_block(first + 8);
+    free_block(first + 9);
+    commit(3);
+    wait_idle();
+    expect_large("neighbour case, third large block", 3, 3, 288, 72);
+    reads = reads_seen;
+    writes = writes_seen;
+    free_alone(first + 3);
+    expect_large("neighbour case, upper second left", 3, 3, 288, 72);
+    if (reads_seen - reads != 4 || writes_seen - writes != 2)
+      fail($sformatf("neighbour case: deep growth took %0d reads and %0d writes",
+                     reads_seen - reads, writes_seen - writes));
+    if (!large_tag(3, 0, 144) || !large_tag(3, 143, 144) || !large_tag(3, 144, 136))
+      fail("neighbour case: tags after the deep growth");
+    if (u_dut.gen_class[3].u_class.large_words_q != 352)
+      fail($sformatf("neighbour case: %0d words on the large list, expected 352",
+                     u_dut.gen_class[3].u_class.large_words_q));
+
+    // [280,288) merges the head above it and grows the second below it, which becomes head
+    free_alone(first + 7);
+    expect_large("neighbour case, both sides large", 3, 2, 144, 216);
+    if (!large_tag(3, 144, 216) || !large_tag(3, 359, 216))
+      fail("neighbour case: tags of the block grown across both neighbours");
+    if (u_dut.gen_class[3].u_class.second_size_q != 144)
+      fail("neighbour case: the second block's length was not read back");
+
+    // [360,362) ends at the bump pointer and takes the large head with it into the gap
+    free_alone(first + 10);
+    expect_large("neighbour case, head into the gap", 3, 1, 0, 144);
+    if (u_dut.bottom[3] != 144)
+      fail($sformatf("neighbour case: bump pointer %0d, expected 144", u_dut.bottom[3]));
+    check_occupancy("neighbour case");
+  endtask
+
+  // directed: after a pop of the large head the refill reads the new second block's length; a
+  // bad length drops the blocks behind the head into the lost-word count and keeps the head,
+  // which still serves a delete
+  task automatic case_large_refill_parity();
+    int first;
+    int list[$];
+    int victim;
+    int unsigned lost_before;
+    int unsigned lost_events_before;
+    int unsigned sizes[9] = '{64, 8, 2, 64, 8, 2, 64, 8, 2};
+    int unsigned at;
+    $display("case: bad length of the large list's second block");
+    first = blocks.size();
+    start_command();
+    at = 0;
+    foreach (sizes[k]) begin
+      expect_block("second case, block", 4, sizes[k], 1'b1, at);
+      at += sizes[k];
+    end
+    build_all();
+    commit(3);
+    wait_idle();
+    if (blocks.size() < first + 9) begin
+      fail("second case: the blocks were not handed out");
+      return;
+    end
+    fill_with(4, 64);
+    fill_with(4, 8);
+    for (int k = 0; k < 9; k += 3) begin
+      start_command();
+      free_block(first + k);
+      free_block(first + k + 1);
+      commit(3);
+      wait_idle();
+    end
+    expect_large("second case, three blocks", 4, 3, 148, 72);
+
+    // the split pops [148,220); [74,146) is head and [0,72) is read as second
+    ram_bad[4][0] = 1'b1;
+    lost_before = lost_total;
+    lost_events_before = lost_events;
+    start_command();
+    expect_block("second case, split that pops the head", 4, 60, 1'b1, 160);
+    build_all();
+    commit(3);
+    wait_idle();
+    expect_large("second case, head kept", 4, 1, 74, 72);
+    if (lost_events != lost_events_before + 1 || lost_total != lost_before + 72)
+      fail($sformatf("second case: lost %0d words in %0d reports, expected 72 in one",
+                     lost_total - lost_before, lost_events - lost_events_before));
+
+    // a delete of a 64-word array is served from the head that stayed
+    live_blocks_of(4, list);
+    victim = -1;
+    foreach (list[i]) if (blocks[list[i]].size == 64) victim = list[i];
+    if (victim < 0) begin
+      fail("second case: no 64-word array to delete");
+      return;
+    end
+    start_command();
+    free_block(victim);
+    expect_block("second case, delete from the kept head", 4, 60, 1'b1, 86);
+    build_all();
+    commit(3);
+    wait_idle();
+    check_occupancy("second case");
+  endtask
+
+  // directed: the single list keeps three words in registers, so two single words are popped
+  // before the refill of the first pop goes out
+  task automatic case_single_pops();
+    int first;
+    int unsigned started;
+    int unsigned got;
+    bit ok;
+    $display("case: two single pops before a refill");
+    first = blocks.size();
+    start_command();
+    for (int k = 0; k < 8; k++) expect_block("single case, word", 5, 1, 1'b1, 511 - k);
+    build_all();
+    commit(3);
+    wait_idle();
+    start_command();
+    for (int k = 0; k < 4; k++) free_block(first + k);
+    commit(3);
+    wait_idle();
+    // the updater's carrier window holds the refill back, as it does while a route update
+    // allocates
+    latency_min = 300;
+    ride = 1'b1;
+    start_command();
+    expect_block("single case, first pop", 5, 1, 1'b1, 508);
+    started = cycle;
+    allocate(5, 1, ok, got);
+    if (!ok || got != 509 || cycle - started > 40)
+      fail($sformatf("single case: second pop %s at %0d after %0d cycles", ok ? "granted" : "refused",
+                     got, cycle - started));
+    ride = 1'b0;
+    latency_min = 2;
+    build_all();
+    commit(3);
+    wait_idle();
+    check_occupancy("single case");
+  endtask
+
+  // directed: a release that unlinks a block from the middle of its list gives the block after
+  // it the previous link, which a later unlink of that block follows
+  task automatic case_middle_unlink();
+    int first;
+    int unsigned sizes[9] = '{4, 2, 4, 2, 2, 4, 2, 4, 2};
+    int unsigned at;
+    $display("case: unlink from the middle of a list");
+    first = blocks.size();
+    start_command();
+    at = 0;
+    foreach (sizes[k]) begin
+      expect_block("middle case, block", 6, sizes[k], 1'b1, at);
+      at += sizes[k];
+    end
+    build_all();
+    commit(3);
+    wait_idle();
+    if (blocks.size() < first + 9) begin
+      fail("middle case: the blocks were not handed out");
+      return;
+    end
+
+    // the four-word list holds D, C, B, A; B merges with the word pair above it from the middle
+    start_command();
+    free_block(first);
+    free_block(first + 2);
+    free_block(first + 5);
+    free_block(first + 7);
+    commit(3);
+    wait_idle();
+    free_alone(first + 3);
+    start_command();
+    expect_block("middle case, merged block", 6, 6, 1'b1, 6);
+    build_all();
+    commit(3);
+    wait_idle();
+
+    // A is unlinked from behind C, whose first word takes A's next link
+    free_alone(first + 1);
+    check_occupancy("middle case");
+  endtask
+
   // directed: an ordinary request that would raise the high-water mark from a list is refused
   // while the gap holds only the old reserve, and a delete of the largest array then finds it.
   // Had the raise been granted, the gap would hold 22 words against the 23 that a delete of the
@@ -1338,6 +1617,8 @@ module tb #(
       end
       allocs = $urandom_range(3);
       if (words_in_use(m) > depth_of(m) * 3 / 4) allocs = $urandom_range(1);
+      // no carrier takes a held refill here, so only the allocations that need one send it
+      ride = ($urandom_range(2) == 0);
       for (int unsigned a = 0; a < allocs; a++) begin
         int unsigned size;
         int unsigned other;
@@ -1357,6 +1638,7 @@ module tb #(
         if ($urandom_range(1) != 0) build(blocks.size() - 1);
       end
       repeat ($urandom_range(20)) @(posedge clk);
+      ride = 1'b0;
       if ($urandom_range(9) == 0) begin
         if ($urandom_range(1) != 0) build_all();
         abort();
@@ -1559,6 +1841,10 @@ module tb #(
       case_reserve();
       case_reserve_mark();
       case_large();
+      case_large_neighbours();
+      case_large_refill_parity();
+      case_single_pops();
+      case_middle_unlink();
       case_raise_then_delete();
       case_equal_rebuild();
       case_short_holder();
