@@ -1282,6 +1282,11 @@ Seed Occupancy Request Free  Gap Largest free  Blocks High-water Reserve
 6    86.4%     4       279   9   30            55     31         33
 ==== ========= ======= ===== === ============= ====== ========== =======
 
+With the singly linked large list, the same seeds gave 87.2%, 84.8%, 88.6%,
+86.3%, 84.4% and 87.5%. Seeds 2 and 5 miss the target on the growth of an
+array to 25 and 26 words, with the gap at 35 and 39 words and no free block
+below it longer than 25 words.
+
 A list link that reads back with bad parity ends its list. The blocks after
 it are added to ``LOST_WORDS``, the list is marked broken until reset, and no
 release merges with a free neighbour of a broken list's size. The request is

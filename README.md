@@ -155,14 +155,14 @@ layout-estimate slack at the ASAP7 slow corner.
 | Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 62 (also over 200,000 cycles) | `make figures`, `make figures-full` (latency, rate_burst) |
 | Latency of a lookup not recirculated, derived worst case inside the envelope (a maintenance stream starting after the pause before the longest burst) | at most 64 cycles | 65 (missed, see Known issues) | `make test` (tb/worst_queueing) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 (40 under the burst) | `make figures-full` (rate_share, rate_burst) |
-| Maintenance slots of the worst route update shape (122 derived with size-list blocks, 140 with the large list) | at most 128 | 94 | `make figures` (slots_worst_shape) |
-| Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
+| Maintenance slots of the worst route update shape (128 derived with its single words from the single region, with size-list blocks or the large list; up to 189 with every single split from a multi-word block) | at most 128 | 89 on commit d8e4dbf (94 before it, when fewer refills rode) | `make test TESTS=tb/slots_worst_shape SIMULATORS=poppy SEEDS=1`, the run of `make figures` |
+| Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites (46 derived for a pop, 50 for a split of the large head) | at most 46 | 36 on commit d8e4dbf (38 before it) | `make test TESTS=tb/ecmp_groups SIMULATORS=poppy SEEDS=1`, the run of `make figures` |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
 | Cycles to load the random rules of tb/acl_random_scan | none set | 630,948 for 256 rules; 2,576,392 for 1,024 rules (539 s in Verilator, 538 s CPU) | `make test`, `make test-long` (tb/acl_random_scan) |
-| Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 84.8% to 87.8% (seed 4 missed at 84.8%) | `make figures` (alloc_fill) |
-| Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 95.2% to 96.3% | `make alloc-fill` |
+| Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 84.4% to 88.6% on commit d8e4dbf (seeds 2 and 5 missed at 84.8% and 84.4%) | `make test TESTS=tb/alloc_fill SIMULATORS=poppy SEEDS="1 2 3 4 5 6"`, the runs of `make figures` |
+| Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 93.4% to 94.6% on the RTL of commit d8e4dbf before its formatting, which changed only white space (95.2% to 96.3% before the singly linked large list) | `make alloc-fill` |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator, in the IPv4 half of capacity case A on commit c10f142 (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=capacity_single_vrf VERILATOR_OPT=-O2` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
@@ -513,16 +513,17 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 ## Known issues
 
 - Under insert and delete churn in the reduced configuration the first NO_MEMORY, always in compact
-  S2, came at 87.3%, 87.1%, 87.8%, 84.8%, 86.9% and 86.4% occupancy with seeds 1 to 6 of
-  `tb/alloc_fill` in the simulator of `make figures`. Seed 4 misses the 85% target, on the growth of an
-  array to 28 words with 311 words free: 33 in the gap, where the reserve held 34 after a delete had
-  drawn it, and 278 below it in 58 blocks, most of 1 to 27 words. The one block that held the reserve
-  (60 words) would have kept 32 words after the split, fewer than the 35 a listed block needs. With the
-  fixed reserve of 64 words that the allocator had before, the same seeds gave 84.9%, 85.7%, 89.9%,
-  84.7%, 84.4% and 86.3%, and with the first version of the rule from the high-water mark 87.3%,
-  87.1%, 86.1%, 85.6%, 84.5% and 86.6% (the architecture gives the free space at each failure). After
-  two changes of the allocator's placement and two of its reserve rule, the miss of seed 4 is left as
-  it stands.
+  S2, came at 87.2%, 84.8%, 88.6%, 86.3%, 84.4% and 87.5% occupancy with seeds 1 to 6 of
+  `tb/alloc_fill` in the simulator of `make figures`, on commit d8e4dbf. Seeds 2 and 5 miss the 85%
+  target, each on the growth of an array to 25 or 26 words with 311 or 319 words free: a gap of 35 or
+  39 words against a reserve of 33 or 36 and the request, and 276 or 280 words below it in 56 or 57 blocks,
+  the longest 25 words at an odd start. Before the singly linked large list the same seeds gave 87.3%,
+  87.1%, 87.8%, 84.8%, 86.9% and 86.4%, with seed 4 missing. The mean is about the same, and the
+  release rules of the new list rarely applied in compact S2 in seed 2 (three upper large neighbours
+  left in place in the whole run), so the change moves each run's path rather than a rule costing
+  room, but two seeds now miss where one did. With the fixed reserve of 64 words that the allocator had
+  earlier, the same seeds gave 84.9%, 85.7%, 89.9%, 84.7%, 84.4% and 86.3% (the architecture gives the
+  free space at each failure).
 - The shipped figure is measured on the allocator alone, not through the command port, because a
   top-level fill of a shipped memory would take days of simulation. `make alloc-fill` runs the
   allocator's unit testbench in the shipped configuration on compact S2, the memory that fails first
@@ -531,17 +532,31 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   proportions and sizes that `tb/alloc_fill` printed for compact S2 over seeds 1 to 6 (blocks of 1 to
   34 words), and the freed block is released only once the commit has retired. Whether compact S2 is
   also the memory that fails first in a shipped configuration under top-level churn was not measured.
-- A route delete can still fail NO_MEMORY when earlier deletes have drawn the allocator's reserve down
-  and no free block is as long as the array it needs, although the interface says it never does. The
-  allocator refuses every other request in that memory until the reserve is held again, so the blocks
-  that deletes free stay for the next delete. The limit was the same with the fixed reserve, after as
-  many such deletes as fit in it.
-- The derived slot bounds do not hold once the large list (blocks merged past 64 words) is used. A
-  split that pops the large head costs 5 slots, or 6 with a fragment word, and a release that merges
-  onto the large list up to 13 (15 in the member RAM). With every split and release of the worst route
-  update on the large list it comes to 140 slots, over the limit of 128, and an ECMP write of 64 members
-  to 54. A split that leaves more than 64 words of the large head in place costs less than a split of a
-  size-list block. No case builds these shapes, and the measured maxima stay at 94 and 38.
+  The four seeds gave 93.6%, 93.4%, 93.6% and 94.6% with the singly linked large list, against 95.2% to
+  96.3% before it, each refusing the growth of an array to 24 to 26 words with 5,969 to 7,245 words
+  free. Why the shipped depth lost one to two points was not found; a release that leaves a large
+  neighbour in place (above it when that neighbour is not the head, or below a block that returns to
+  the gap) keeps two free runs apart, which is one candidate.
+- A route delete can still fail NO_MEMORY, although the interface says it never does, once earlier
+  deletes have taken words of the allocator's reserve and no free block or the gap is as long as the
+  array it needs (design review DR-A4). The architecture gives two sequences in compact S2: a small
+  delete that splits the block a larger delete freed, and a delete that took 24 words of the gap
+  before one that needs 31. No rule for placing the arrays avoids them. Moving the delete's new array
+  into its own freed block after its commit retires would close both, at up to 77 slots and a second
+  build pass from the trie updater, and is not built. The allocator refuses every other request in
+  the memory until the reserve is held again, so the blocks that deletes free stay for the next delete.
+- The worst route update is derived at 128 slots only while its single words come from the single
+  list or the top pointer. A single that splits a multi-word block costs up to 5 slots (2 for a
+  two-word block), and with every single of the shape served that way the update could take up to 189
+  (design review DR-A1). A worst-shape update that fails PARITY at its last copy read undoes its
+  allocations after the carrier window has closed and takes up to 132 (DR-A6). An ECMP write of 64
+  members is derived at 46 slots when its allocation is a pop, 49 when it splits a size-list block and
+  50 when it pops the large head, whose refill reads go out alone. The earlier derivation counted a
+  release at 9 slots and a split at 3, where the RTL issues up to 11 and 5. No case builds these
+  shapes, and the measured maxima stay at 94 and 38.
+- Blocks of the large list behind its second block never count as holding the reserve, so two short
+  blocks pushed in front of a long one can refuse every ordinary request in the memory well below the
+  85% target (design review DR-A5). The rule before the singly linked large list had the same limit.
 - The whole block misses 575 MHz by 20.2 ps by the layout estimate (`make synth` on commit a209123),
   in the allocator, on a path that meets the clock by 25.6 ps when the allocator is synthesized alone.
   Runs on unchanged logic have moved such paths by 40 ps or more, so the margin of the block is
