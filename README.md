@@ -516,8 +516,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   S2, came at 87.2%, 84.8%, 88.6%, 86.3%, 84.4% and 87.5% occupancy with seeds 1 to 6 of
   `tb/alloc_fill` in the simulator of `make figures`, on commit d8e4dbf. Seeds 2 and 5 miss the 85%
   target, each on the growth of an array to 25 or 26 words with 311 or 319 words free: a gap of 35 or
-  39 words against a reserve of 33 or 36 and the request, and 276 or 280 words below it in 56 or 57 blocks,
-  the longest 25 words at an odd start. Before the singly linked large list the same seeds gave 87.3%,
+  39 words against a reserve of 33 or 36 and the request, and 276 or 280 words below it in 56 or 57
+  blocks, the longest 25 words at an odd start. Before the singly linked large list the same seeds gave 87.3%,
   87.1%, 87.8%, 84.8%, 86.9% and 86.4%, with seed 4 missing. The mean is about the same, and the
   release rules of the new list rarely applied in compact S2 in seed 2 (three upper large neighbours
   left in place in the whole run), so the change moves each run's path rather than a rule costing
