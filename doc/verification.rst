@@ -167,7 +167,11 @@ next-hop       member choice against the C hash, empty and unwritten groups,
 allocator      pops and refills, bump pointers, splits and one-word
                remainders, release with every neighbour combination and
                between two neighbours that follow each other deep in one
-               list, merges onto the large list, splits of the large head in
+               list, merges onto the large list, growth in place of a lower
+               large neighbour, an upper large neighbour merged as head and
+               left when deeper, the two-read refill of the large list and a
+               bad length of its second block, two pops of the single list
+               before a refill returns, splits of the large head in
                place, with a fragment word above and to a size list,
                release hold and allocation hold, the reserve from the
                high-water mark and a raise of it from a list, a delete after
@@ -769,7 +773,9 @@ The sizes and environments are:
   in cycle 257 with the allocator idle. ``alloc/release`` then frees [2,3]
   and [10,11], which merge with list blocks on both sides, and ends in cycle
   278, once the first of the two releases has unlinked its lower neighbour.
-  From there on every input is free for 14 cycles.
+  From there on every input is free for 14 cycles. These cycle numbers were
+  measured before the large list became singly linked, which takes one write
+  fewer to push [12,17], and were not measured again.
 
 No two reorder entries hold one sequence number because ``sched/credit``
 keeps the slots out within the four entries with consecutive sequence
