@@ -36,7 +36,8 @@ has_top = $(filter rtl/pnj_lpm.sv,$(call list_files,$(1)))
 list_tops = $(if $(call has_top,$(1)),pnj_lpm,$(call list_modules,$(call list_files,$(1))))
 macro_tops = $(if $(call has_top,rtl/lpm.f),pnj_lpm,pnj_ram_sp pnj_rf_1r1w)
 
-.PHONY: all check-tools lint test test-long elab formal model mutants figures figures-full host-fill alloc-fill \
+.PHONY: all check-tools lint test test-long elab formal model queue-model mutants figures figures-full host-fill \
+  alloc-fill \
   coverage times synth-stage synth-units synth pnr gate equiv equiv-synth FORCE
 all: lint test elab
 
@@ -397,6 +398,28 @@ times:
 # murphi models, outside CI; the models' own script checks each model and its variants
 model:
 	@sh dv/murphi/run.sh $(BUILD)/model
+
+# queueing cycle model, outside CI: a trace of tb/latency in Verilator replayed exactly, the earlier
+# worst case of tb/worst_queueing, then the search with two seeds, which fails over 64 cycles
+QUEUE_ITERATIONS ?= 400000
+QUEUE_SEEDS ?= 1 2
+
+$(BUILD)/queue/pnj_queue: dv/model/pnj_queue.c
+	@mkdir -p $(@D)
+	@gcc -O2 -Wall -Wextra -Werror -o $@ $<
+
+queue-model: $(BUILD)/queue/pnj_queue $(VERILATOR_BUILDS)/tb/verilator/build.status
+	@grep -q '^BUILT' $(VERILATOR_BUILDS)/tb/verilator/build.status || { cat $(VERILATOR_BUILDS)/tb/verilator/build.status; exit 1; }
+	@$(call verilator_command,tb/latency,1) +queue_trace=$(BUILD)/queue/latency.trace > $(BUILD)/queue/latency.log 2>&1; \
+	  tail -n 1 $(BUILD)/queue/latency.log | grep -q '^TEST PASSED' || { tail -n 5 $(BUILD)/queue/latency.log; exit 1; }
+	@$< replay $(BUILD)/queue/latency.trace
+	@$< plan | head -n 1; $< plan 72 | head -n 1
+	@for seed in $(QUEUE_SEEDS); do \
+	  $< --seed $$seed --iterations $(QUEUE_ITERATIONS) search > $(BUILD)/queue/search-$$seed.log; \
+	  grep -v '^  ' $(BUILD)/queue/search-$$seed.log; \
+	  awk '/^search: .* worst latency/ { found = 1; if ($$(NF - 2) > 64) bad = 1 } END { exit !(found && !bad) }' \
+	    $(BUILD)/queue/search-$$seed.log || { echo "queue-model: over 64 cycles with seed $$seed"; exit 1; }; \
+	done
 
 # mutants
 MUTANT_TABLE := dv/mutants/mutants.tsv

@@ -81,6 +81,7 @@ make figures-full        # the 200,000-cycle rate runs, the memory runs and capa
 make host-fill           # the host table filled at full size, four seeds (outside CI)
 make alloc-fill          # compact S2 churned to its first refusal at its shipped depth, four seeds (outside CI)
 make model               # Murphi models of the slot protocol (outside CI)
+make queue-model         # queueing cycle model: a trace of tb/latency replayed, the envelope searched (outside CI)
 make synth-stage         # one trie stage and the root, alone, at 575 MHz
 make synth-units         # the scheduler and the next-hop resolver, each alone, at 575 MHz
 make synth               # the whole block at full size, with its macros per RAM (outside CI)
