@@ -22,7 +22,8 @@ pnj_sched          input FIFO, slot issue, sequence numbers, reorder credits,
                    ECMP hash, owed idle slots
 pnj_vrf_table      root pointer and default result per VRF and family
 pnj_trie_root      S0, the stride-8 root node
-pnj_recirc         merge of recirculations at S1, split at S10 exit
+pnj_recirc         merge of recirculations at S1 with the idle slots owed for
+                   them, split at S10 exit
 pnj_trie_stage     S1 to S10, stride-6 nodes in a wide RAM and a compact RAM
 pnj_result_stage   result RAM read for the best trie match
 pnj_host_table     exact match of /32 and /128, two-way cuckoo with stash
@@ -91,12 +92,12 @@ idle needs a reorder credit (128 in all, one returned per retired entry) and
 takes the next 7-bit sequence number, which is its reorder index. The ECMP
 hash is computed here and travels in ``admit_t``.
 
-Every recirculation that takes S1 makes the merge pulse ``bubble_o``, and the
-scheduler then owes one idle slot. The slot from S0 displaced by the
-recirculation waits in the merge FIFO, and the owed idle slot, which the
-merge drops instead of queueing, lets it catch up. The queue depths and the
-envelope within which no request stalls are given in the interface
-specification.
+A recirculation that needs an idle slot makes the merge pulse ``bubble_o``
+(see Recirculation), and the scheduler then owes one idle slot. The slot from
+S0 displaced by the recirculation waits in the merge FIFO, and an idle slot
+that reaches the merge lets it catch up, because the merge drops the idle
+slot instead of queueing it. The queue depths and the envelope within which
+no request stalls are given in the interface specification.
 
 Recirculation
 ~~~~~~~~~~~~~
@@ -105,17 +106,31 @@ At S10 exit a lookup or walk with ``pass2 = 0``, family IPv6 and a next node
 other than ``FmtNone`` is sent back with ``pass2 = 1``, carrying its
 sequence number, key, next node, best match and parity flag. The S10 output
 register is its only queue: it takes S1 in the next cycle, ahead of any slot
-from S0, which then waits in the merge FIFO. The scheduler owes one idle slot
-for each recirculation that kept a slot from S1 (S0 delivered a slot or the
-merge FIFO held one), and none for a recirculation that filled an idle
-position. It re-enters at S1, where depths 11 to 20 sit in the same stage memories as
-depths 1 to 10. It reaches the result stage once, at the end of pass 2. It
-keeps its reorder entry, so a full reorder buffer never blocks it.
+from S0, which then waits in the merge FIFO. It re-enters at S1, where depths
+11 to 20 sit in the same stage memories as depths 1 to 10. It reaches the
+result stage once, at the end of pass 2. It keeps its reorder entry, so a
+full reorder buffer never blocks it.
 
-When S0 delivers an idle slot while the merge FIFO holds one, the FIFO does
-not grow, but an idle slot is still owed. That slot can reach an empty merge
-FIFO later and pass S1 unused, and the interface specification counts the
-cycle it took at the scheduler in its queueing derivation.
+Every idle slot that reaches the merge in a cycle without a recirculation
+pops one slot from a merge FIFO that holds one, whether the scheduler owed it
+or issued it for want of work. The merge therefore counts the idle slots on
+their way from the scheduler. It keeps the kind of the scheduler's output
+slot (``issue_idle_i``, from ``pnj_sched``'s ``slot_o``) for the last four
+cycles and registers its own ``bubble_o``. In a cycle with a recirculation
+the FIFO will hold its count plus one when S0 delivers a slot, and its count
+when S0 delivers an idle slot, which the recirculation takes. The merge owes
+an idle slot when that number is larger than the idle slots on their way,
+which are those of ``issue_idle_i`` and its four registered values, plus one
+when ``bubble_o`` was high in the cycle before. These five cycles are the
+VRF table's two and the root stage's three, and a fifth registered value of
+``issue_idle_i`` is checked against the kind of the slot that S0 delivers.
+
+The FIFO thus never holds more slots than the idle slots on their way to it,
+at most seven, and the merge FIFO of eight entries cannot overflow, inside
+the envelope or out of it. A recirculation that fills an idle position with
+the FIFO empty owes nothing. An idle slot counted for one recirculation can be
+taken by a later one, which then finds the FIFO's count above the idle slots
+left and owes one itself.
 
 Trie
 ----

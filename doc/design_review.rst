@@ -14,8 +14,10 @@ alone. DR-43 comes from a review, on the same terms, of a proposed read
 register after the bank mux of S1 to S3, with copy writes moved past the
 newest copy read of their stage. That proposal was not adopted. DR-44 to
 DR-47 come from a review, on the same terms, of the change that lets a second
-block of the large list hold the reserve. Each fault was fixed in the plan as
-stated, except where the table says otherwise.
+block of the large list hold the reserve. DR-L0 comes from the review of the
+plan for the change that brings the worst queueing inside the envelope back
+to the latency target. Each fault was fixed in the plan as stated, except
+where the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -433,3 +435,19 @@ stated, except where the table says otherwise.
      - low
      - Not adopted, because it relies on an unread block as DR-44 does.
      - none
+   * - DR-L0
+     - The latency payback starts from 65 cycles, not 64. The
+       specification's worst case (CTRL.MAINT_SHARE 16, 13 requests back to
+       back after a pause of 3 cycles, four recirculated lookups at every
+       16th request) already gives 65 cycles with no cycle added, 67 with S1
+       at three cycles and 69 with S1 and S3.
+     - high
+     - One cycle is won on the recirculated path even with no stage cycle
+       added, plus two for each stage that takes a third cycle, named in the
+       specification before the RTL. The merge owes an idle slot only when
+       the idle slots on their way cannot empty the merge FIFO, which brings
+       that case to 59 cycles and the worst case of the search to 64. No
+       stage takes a third cycle in this version. The queueing bound is
+       searched again in the cycle model after any change of loop length.
+     - ``tb/worst_queueing`` at 64 cycles or less and out of the known
+       failures, the rate runs at both envelope limits, ``make queue-model``

@@ -701,9 +701,13 @@ plus one cycle for every maintenance slot admitted between the two, less the
 cycles between their acceptances that hold no request, taken for the
 recirculated lookup that gives the largest sum. The latency target of at most
 64 cycles for every lookup that is not recirculated holds while this queueing
-stays within 9 cycles. Inside the envelope below, with ``rsp_ready_i`` high,
-it reaches 10 cycles (see Queueing), so the target is missed by one cycle
-there.
+stays within 9 cycles, which it does inside the envelope below with
+``rsp_ready_i`` high (see Queueing).
+
+A cycle added to any of S1 to S10 adds two cycles to a recirculated lookup,
+and so to the lookups behind it, and changes the loop that the queueing
+depends on. After any change of a cycle count between the scheduler and the
+exit of S10 the queueing bound must be searched again in the cycle model.
 
 Rate and no-stall envelope
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -729,53 +733,82 @@ Queueing
 ~~~~~~~~
 
 Each recirculation takes the first trie stage (S1) for one cycle, and the slot
-from the root stage that would have used it waits in a merge FIFO until the
-scheduler returns an idle slot. The queueing of a lookup, from its acceptance
-to its entry into S1, is the sum of two terms:
+from the root stage that would have used it waits in a merge FIFO. An idle
+slot that reaches the merge while the FIFO holds a slot, in a cycle without a
+recirculation, lets the FIFO's head into S1. The scheduler issues an idle slot
+for a recirculation only when the idle slots already on their way to the
+merge cannot empty the FIFO: it owes one when the FIFO's count after the
+recirculation is more than the idle slots issued in the five cycles before
+and the one owed from the cycle before. The FIFO therefore never holds more
+slots than the idle slots on their way to it, and every owed idle slot
+reaches a FIFO that still holds a slot, unless a later recirculation takes
+S1 in its cycle and is counted again for it.
 
-* one cycle for each idle slot owed to a recirculation and each forced
-  maintenance slot that the scheduler issues while the lookup, or a lookup
-  ahead of it, waits in the input FIFO, less one for each cycle of that wait
-  in which no request is accepted,
+The queueing of a lookup, from its acceptance to its entry into S1, is the
+sum of two terms:
+
+* one cycle for each owed idle slot and each forced maintenance slot that
+  the scheduler issues while the lookup, or a lookup ahead of it, waits in the
+  input FIFO, less one for each cycle of that wait in which no request is
+  accepted,
 * one cycle for each recirculation that takes S1 after the lookup is admitted
   and before it enters S1, while it passes the VRF table and the root stage
   and waits in the merge FIFO.
 
-A cycle without a request shortens the queueing only while lookups wait in the
-input FIFO. The idle slot that such a cycle gives while none waits can be
-taken by a recirculation at the merge, and a recirculation that takes S1 while
-the merge FIFO holds a slot owes an idle slot even when the root stage
-delivers an idle one. That owed slot can then reach an empty merge FIFO, and
-the cycle it cost at the scheduler is not given back.
-
 The second term is at most 4, because the recirculations that take S1 while a
 lookup passes from the scheduler to S1 come from fewer than 16 consecutive
-requests. The worst case inside the envelope has CTRL.MAINT_SHARE at 16 and
-comes at the end of the longest burst, 13 requests accepted back to back after
-a pause of three cycles, with recirculated lookups in groups of four at every
-16th request. For the second recirculated lookup of a group at the end of the
-burst, and the lookup accepted two cycles after it:
+requests. A cycle without a request shortens the first term while lookups
+wait in the input FIFO, and its idle slot, while on its way to the merge,
+also stands in for the idle slot that a recirculation would otherwise owe.
 
-* the group 32 requests ahead recirculates as the burst starts, during the
-  pause's idle slots, and its four owed idle slots are issued while the burst
-  waits (4 cycles),
-* a maintenance stream that starts after the pause takes a forced slot at
-  once (1 cycle),
-* the group 16 requests ahead recirculates while the recirculated lookup
-  passes from the scheduler to S1 (4 cycles),
-* the next forced slot, 16 cycles after the first, is admitted between the
-  two lookups (1 cycle).
+The first term is not bounded in closed form, because a wait can span more
+than one burst. The bound comes from a cycle model of the scheduler, the
+merge FIFO, the recirculation loop and in-order retirement, in which every
+other unit is its fixed number of cycles from the pipeline table of the
+architecture document. Replaying a trace of ``tb/latency`` (requests
+accepted, maintenance slots taken by the scheduler, recirculations and the
+first valid cycle of each response) it gives the response cycle of every
+lookup exactly. Its search runs windows of 240 cycles from an idle block:
 
-The recirculated lookup queues 9 cycles and takes 64, and the lookup behind
-it queues 10 and takes 65. Within one burst the two terms together count the
-recirculations of at most two groups and two forced slots, so 10 cycles is
-the bound there. A wait over more than one burst was not bounded in closed
-form. A search of request and maintenance patterns inside the envelope, in a
-cycle model of the scheduler, the merge FIFO and in-order retirement that
-gives the latency of every lookup of ``tb/latency`` exactly, found none over
-10 cycles. With no maintenance slot waiting the same requests give 8 cycles
-(63), and in the model with maintenance slots waiting throughout, 9 cycles
-(64). ``tb/worst_queueing`` builds the first case and the worst one.
+* families built like the worst cases below: requests as dense as
+  ``0.776 n + 3`` allows with one pause of 0 to 6 cycles anywhere from cycle
+  20 to 100, groups of one to four recirculated requests at every 16th
+  request at each of the 16 offsets, maintenance slots never waiting,
+  waiting throughout, or waiting from one of ten cycles around the pause,
+  and CTRL.MAINT_SHARE at 0, 16, 17, 18, 20, 24, 32, 64 and 255,
+* a random local search from the worst family and from random patterns with
+  two pauses, which adds, removes and moves requests, recirculations, runs of
+  maintenance slots and the cycles since the last maintenance slot, and keeps
+  a change that does not shorten the worst latency.
+
+Every pattern keeps to ``0.776 n + 3``, to 4 recirculated lookups in any 16
+requests and to 18 in any 128. The share of 14% holds for any such window
+once plain requests are placed long enough before it. Maintenance slots may
+wait in any cycle, which is more than the update engine offers, and none of
+them recirculates.
+
+In 13.4 million patterns (the model of ``make queue-model`` with the rule
+above, seeds 1 and 2, on commit 54428a1) the search found no lookup that is
+not recirculated with more than 9 cycles of queueing (64 in all), no wait at
+the merge over 4 cycles, and at most 7 requests in the input FIFO and 4 slots
+in the merge FIFO. The worst case has CTRL.MAINT_SHARE at 16 and maintenance
+slots waiting throughout, with requests as dense as the envelope allows after
+a pause of four cycles and recirculated lookups in groups of four at every
+16th request. The second recirculated lookup of the fifth group queues 9
+cycles, 5 in the input FIFO (owed idle slots of the group ahead and forced
+maintenance slots, less the cycles without a request) and 4 at the merge, and
+the lookup accepted in the next cycle leaves one cycle after it, at 64. A rule
+that owes an idle slot for every recirculation that keeps a slot from S1 gives
+10 cycles (65) in the same search. Such a slot can reach an empty merge FIFO
+and pass S1 unused, as when a maintenance stream starts right after the pause
+before the longest burst, 13 requests back to back after three cycles without
+one. The same requests with maintenance slots waiting from the end of the
+pause give 4 cycles (59) with the rule above. ``tb/worst_queueing`` builds
+that case, with the update engine idle and with an ECMP write whose member
+writes wait from the end of the pause, and each worst lookup must take the
+latency that the model gives for the run. The worst case of the search is not
+built by a testbench, because no command keeps a maintenance slot waiting in
+every cycle.
 
 The queues need at least these depths for no stall inside the envelope. A
 deeper queue changes nothing inside it, and outside it turns request stalls
@@ -784,12 +817,12 @@ into longer latency:
 ============================ ===== ===========================================
 Queue                        Depth Derivation
 ============================ ===== ===========================================
-input FIFO                   8     one entry per cycle of waiting at the
+input FIFO                   7     one entry per cycle of waiting at the
                                    scheduler, less the cycles without an
-                                   arrival; 8 in the worst case above
-merge FIFO                   4     one entry per recirculation whose idle slot
-                                   has not yet reached the merge; the loop is
-                                   shorter than 16 requests
+                                   arrival; at most 7 in the search
+merge FIFO                   4     at most 4 in the search; never more than
+                                   the idle slots on their way to the merge,
+                                   six issued and one owed, in any case
 recirculation                0     served in the cycle after it leaves S10
 ============================ ===== ===========================================
 

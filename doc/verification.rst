@@ -379,12 +379,13 @@ envelope_edges           bursts of up to 13 requests back to back after a
                          envelope allows, route updates at 500,000 a second
                          and ``MAINT_SHARE`` changed among 0, 16, 17, 40 and
                          255: no request stall and at most 64 cycles
-worst_queueing           the worst queueing case of the interface
-                         specification, requests on fixed cycles, once with
-                         the update engine idle and once with an ECMP write
-                         whose member writes start after the pause: each
-                         worst lookup must take the latency derived for it,
-                         and at most 64 cycles
+worst_queueing           the longest burst after a pause of the interface
+                         specification (Queueing), requests on fixed cycles,
+                         once with the update engine idle and once with an
+                         ECMP write whose member writes start after the
+                         pause: each worst lookup must take the latency that
+                         the cycle model gives for the run, and at most 64
+                         cycles
 recirc_backpressure      most lookups recirculated, held responses, deep
                          route updates and ``MAINT_SHARE`` changed at random
                          from 16 to 255; then plain lookups with gaps under
@@ -579,6 +580,23 @@ cycle by cycle, with its tables and only the stalls and bypasses of the
 architecture. Both check ownership of every block, data, order and deadlock,
 at the smallest size where requests collide. ``make model`` runs them outside
 CI. Any abstraction they make is listed beside the models.
+
+Queueing model
+--------------
+
+The queueing bound of the interface specification (Figures, Queueing) is
+searched in a cycle model in C (``dv/model/pnj_queue.c``). It holds the
+scheduler, the merge FIFO with its rule for owed idle slots, the
+recirculation loop and retirement in admission order, and takes every other
+unit as its fixed cycles. The top-level testbench writes a trace of one run
+with ``+queue_trace=FILE`` (``dv/model/pnj_queue_trace.sv``), and the model
+replays it and must give the first valid cycle of every response exactly.
+``make queue-model`` builds the model, replays a trace of ``tb/latency`` in
+Verilator, runs the requests of ``tb/worst_queueing`` and then the search
+with two seeds, outside CI. It fails on a replay that differs and on
+a lookup that is not recirculated over 64 cycles. The model must follow every
+change of a cycle count or of the merge rule between the scheduler and the
+exit of S10.
 
 Measurements
 ------------
