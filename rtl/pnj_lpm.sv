@@ -195,14 +195,15 @@ module pnj_lpm
 
   // recirculation merge and split
   pnj_recirc u_recirc (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .s0_slot_i  (slot_root),
-      .s1_slot_o  (slot_stage_in[1]),
-      .s10_slot_i (slot_stage_out[NumStages]),
-      .done_slot_o(slot_done),
-      .bubble_o   (bubble),
-      .recirc_o   (recirc)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .s0_slot_i   (slot_root),
+      .s1_slot_o   (slot_stage_in[1]),
+      .s10_slot_i  (slot_stage_out[NumStages]),
+      .done_slot_o (slot_done),
+      .issue_idle_i(slot_sched.kind == SlotIdle),
+      .bubble_o    (bubble),
+      .recirc_o    (recirc)
   );
 
   // stride-6 stages

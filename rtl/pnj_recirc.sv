@@ -11,11 +11,15 @@ module pnj_recirc
     output slot_t s1_slot_o,
     input  slot_t s10_slot_i,
     output slot_t done_slot_o,
+    input  logic  issue_idle_i,
     output logic  bubble_o,
     output logic  recirc_o
 );
 
   localparam int unsigned MergeCountWidth = $clog2(MergeDepth + 1);
+  localparam int unsigned FrontCycles = 5;
+  localparam int unsigned ComingWidth = $clog2(FrontCycles + 2);
+  localparam int unsigned AfterWidth = 1 + ((MergeCountWidth > ComingWidth) ? MergeCountWidth : ComingWidth);
 
   logic                             s0_busy;
   logic                             merge_push;
@@ -24,6 +28,11 @@ module pnj_recirc
   slot_t                            merge_head;
   logic       [MergeCountWidth-1:0] merge_count;
   logic                             merge_push_ready;
+
+  logic       [    FrontCycles-1:0] issue_idle_q;
+  logic                             owed_q;
+  logic       [    ComingWidth-1:0] idle_coming;
+  logic       [     AfterWidth-1:0] merge_after;
 
   logic                             s10_walks;
   logic                             recirc_push;
@@ -53,8 +62,30 @@ module pnj_recirc
   assign s0_busy = s0_slot_i.kind != SlotIdle;
   assign merge_pop = merge_waiting && !recirc_push;
   assign merge_push = s0_busy && (recirc_push || merge_waiting);
-  // an idle slot is owed only when the recirculation keeps a slot from s1
-  assign bubble_o = recirc_push && (s0_busy || merge_waiting);
+
+  // owed idle slots
+  // An idle slot is owed only when the idle slots on their way cannot empty the merge fifo. The
+  // history covers the vrf table's two cycles and the root stage's three, and bubble_o reaches the
+  // scheduler's output a cycle after its own, so it is counted once more from a register.
+  always_comb begin
+    idle_coming = ComingWidth'(owed_q) + ComingWidth'(issue_idle_i);
+    for (int unsigned cycle = 0; cycle < FrontCycles - 1; cycle++) begin
+      idle_coming += ComingWidth'(issue_idle_q[cycle]);
+    end
+  end
+
+  assign merge_after = AfterWidth'(merge_count) + AfterWidth'(s0_busy);
+  assign bubble_o = recirc_push && (merge_after > AfterWidth'(idle_coming));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_idle_q <= '1;
+      owed_q <= 1'b0;
+    end else begin
+      issue_idle_q <= {issue_idle_q[FrontCycles-2:0], issue_idle_i};
+      owed_q <= bubble_o;
+    end
+  end
 
   pnj_fifo #(
       .Depth        (MergeDepth),
@@ -106,6 +137,9 @@ module pnj_recirc
   assign recirc_o = recirc_q;
 
   `PNJ_ASSERT(merge_bound_a, merge_count <= MergeCountWidth'(MergeDepth))
+  `PNJ_ASSERT(front_cycles_a, issue_idle_q[FrontCycles-1] == !s0_busy)
+  `PNJ_ASSERT(merge_covered_a,
+              merge_count <= MergeCountWidth'(idle_coming) + MergeCountWidth'(!s0_busy))
   `PNJ_ASSERT(merge_room_a, merge_push |-> merge_push_ready)
   `PNJ_ASSERT(merge_holds_work_a, merge_waiting |-> merge_head.kind != SlotIdle)
   `PNJ_ASSERT(pass2_is_ipv6_a,

@@ -632,7 +632,7 @@ static void usage(void) {
 
 int main(int argc, char **argv) {
   int tail = 5;
-  int rule = 0;
+  int rule = 1;
   long iterations = 200000;
   int verbose = 0;
   int i = 1;

@@ -135,14 +135,15 @@ module tb;
   pnj_recirc #(
       .MergeDepth(MergeDepth)
   ) u_recirc (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .s0_slot_i  (s0_slot),
-      .s1_slot_o  (s1_slot),
-      .s10_slot_i (s10_slot),
-      .done_slot_o(done_slot),
-      .bubble_o   (bubble),
-      .recirc_o   (recirc)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .s0_slot_i   (s0_slot),
+      .s1_slot_o   (s1_slot),
+      .s10_slot_i  (s10_slot),
+      .done_slot_o (done_slot),
+      .issue_idle_i(sched_slot.kind == SlotIdle),
+      .bubble_o    (bubble),
+      .recirc_o    (recirc)
   );
 
   // known answer of the hash module: crc-16/ccitt-false of "123456789"
@@ -487,6 +488,7 @@ module tb;
   function automatic void model_merge(slot_t s0, slot_t s10, output bit bubble_due,
                                       output slot_t done);
     bit walks;
+    int idle_coming;
     walks = s10.kind == SlotLookup || (s10.kind == SlotMaint && s10.op.walk);
     done = s10;
     model_recirc = 1'b0;
@@ -497,8 +499,14 @@ module tb;
       model_recirc = s10.kind == SlotLookup;
     end
 
-    // a recirculation takes s1 in the cycle it leaves s10
-    bubble_due = recirc_queue.size() != 0 && (s0.kind != SlotIdle || merge_queue.size() != 0);
+    // a recirculation takes s1 in the cycle it leaves s10, and owes an idle slot only when the idle
+    // slots on their way from the scheduler cannot empty the merge fifo
+    idle_coming = int'(model_owed);
+    for (int unsigned k = 0; k < FrontLatency; k++) begin
+      idle_coming += int'(front_history[(cycle-k)%HistorySize].kind == SlotIdle);
+    end
+    bubble_due = recirc_queue.size() != 0
+        && merge_queue.size() + int'(s0.kind != SlotIdle) > idle_coming;
     if (recirc_queue.size() != 0) begin
       model_s1 = recirc_queue.pop_front();
       if (s0.kind != SlotIdle) merge_queue.push_back(s0);
