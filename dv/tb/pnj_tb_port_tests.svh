@@ -144,14 +144,14 @@
 
   // worst queueing inside the envelope
 
-  // Requests come as densely as 0.776 n + 3 allows, with a pause at cycles 68 to 70, and requests 0 to 65
-  // recirculate in groups of four at every 16th request, 18 of 134.
-  function void worst_plan(output bit plan[$], output bit recirc[$]);
+  // Requests come as densely as 0.776 n + 3 allows, with a pause of pause_length cycles from pause_at, and
+  // requests 0 to 65 recirculate in groups of four at every 16th request, 18 of about 134.
+  function void worst_plan(int pause_at, int pause_length, output bit plan[$], output bit recirc[$]);
     int times[$];
     plan.delete();
     recirc.delete();
     for (int t = 0; t < 170; t++) begin
-      bit take = t < 68 || t > 70;
+      bit take = t < pause_at || t >= pause_at + pause_length;
       for (int i = 0; take && i < times.size(); i++)
         if (1000 * (times.size() - i + 1) > 776 * (t - times[i] + 1) + 3000) take = 1'b0;
       plan.push_back(take);
@@ -244,17 +244,25 @@
     recirc_clusters(4, bases);
     env.write(RegCtrl, 32'h10);
     settle();
-    worst_plan(plan, recirc);
+    worst_plan(68, 3, plan, recirc);
     if (!inside_envelope(plan, recirc)) env.fail("the plan is outside the no-stall envelope");
     env.write(RegStallCycles, 0);
     env.stall_cycles = 0;
 
-    worst_run("engine_idle", plan, recirc, -1, 63, 66, 63);
+    // The expected latencies are those of the cycle model for each run.
+    worst_run("engine_idle", plan, recirc, -1, 58, 20, 59);
 
     // The ecmp write goes 18 cycles ahead, so that its group read takes a forced slot at cycle 4 and its
     // member writes wait for slots from cycle 72, right after the pause. A change of the updater's timing
     // moves the stream and shows as a different worst lookup.
-    worst_run("maintenance_after_pause", plan, recirc, plusarg_int("ecmp_lead", 18), 65, 67, 64);
+    worst_run("maintenance_after_pause", plan, recirc, plusarg_int("ecmp_lead", 18), 59, 66, 59);
+
+    // The requests of the search's worst case, a pause of four cycles from cycle 22, with the member writes
+    // of an ecmp write waiting for slots through most of the run. Of the leads from 0 to 160 cycles, 48
+    // gave the longest latency. The search's 64 cycles need a maintenance slot waiting in every cycle.
+    worst_plan(22, 4, plan, recirc);
+    if (!inside_envelope(plan, recirc)) env.fail("the plan of the search's worst case is outside the envelope");
+    worst_run("maintenance_throughout", plan, recirc, plusarg_int("ecmp_lead_throughout", 48), 62, 66, 62);
 
     env.read(RegStallCycles, stalls);
     if (stalls != 0 || env.stall_cycles != 0)
