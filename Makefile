@@ -399,10 +399,18 @@ times:
 model:
 	@sh dv/murphi/run.sh $(BUILD)/model
 
-# queueing cycle model, outside CI: a trace of tb/latency in Verilator replayed exactly, the earlier
-# worst case of tb/worst_queueing, then the search with two seeds, which fails over 64 cycles
+# queueing cycle model, outside CI: traces of tb/latency and tb/worst_queueing in Verilator replayed
+# exactly, the requests of tb/worst_queueing, then the search with two seeds, which fails over 64 cycles
 QUEUE_ITERATIONS ?= 400000
 QUEUE_SEEDS ?= 1 2
+
+# a top-level case run in Verilator with its trace, which the model must replay exactly
+define queue_trace
+$(call verilator_command,tb/$(1),1) +queue_trace=$(BUILD)/queue/$(1).trace > $(BUILD)/queue/$(1).log 2>&1 || true; \
+grep -v -e '^- .*: Verilog \$$finish$$' $(BUILD)/queue/$(1).log | tail -n 1 | grep -q '^TEST PASSED' || \
+  { tail -n 5 $(BUILD)/queue/$(1).log; exit 1; }; \
+$(BUILD)/queue/pnj_queue replay $(BUILD)/queue/$(1).trace
+endef
 
 $(BUILD)/queue/pnj_queue: dv/model/pnj_queue.c
 	@mkdir -p $(@D)
@@ -410,9 +418,8 @@ $(BUILD)/queue/pnj_queue: dv/model/pnj_queue.c
 
 queue-model: $(BUILD)/queue/pnj_queue $(VERILATOR_BUILDS)/tb/verilator/build.status
 	@grep -q '^BUILT' $(VERILATOR_BUILDS)/tb/verilator/build.status || { cat $(VERILATOR_BUILDS)/tb/verilator/build.status; exit 1; }
-	@$(call verilator_command,tb/latency,1) +queue_trace=$(BUILD)/queue/latency.trace > $(BUILD)/queue/latency.log 2>&1; \
-	  tail -n 1 $(BUILD)/queue/latency.log | grep -q '^TEST PASSED' || { tail -n 5 $(BUILD)/queue/latency.log; exit 1; }
-	@$< replay $(BUILD)/queue/latency.trace
+	@$(call queue_trace,latency)
+	@$(call queue_trace,worst_queueing)
 	@$< plan | head -n 1; $< plan 72 | head -n 1
 	@for seed in $(QUEUE_SEEDS); do \
 	  $< --seed $$seed --iterations $(QUEUE_ITERATIONS) search > $(BUILD)/queue/search-$$seed.log; \
