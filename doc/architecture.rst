@@ -114,16 +114,27 @@ full reorder buffer never blocks it.
 Every idle slot that reaches the merge in a cycle without a recirculation
 pops one slot from a merge FIFO that holds one, whether the scheduler owed it
 or issued it for want of work. The merge therefore counts the idle slots on
-their way from the scheduler. It keeps the kind of the scheduler's output
-slot (``issue_idle_i``, from ``pnj_sched``'s ``slot_o``) for the last four
-cycles and registers its own ``bubble_o``. In a cycle with a recirculation
-the FIFO will hold its count plus one when S0 delivers a slot, and its count
-when S0 delivers an idle slot, which the recirculation takes. The merge owes
-an idle slot when that number is larger than the idle slots on their way,
-which are those of ``issue_idle_i`` and its four registered values, plus one
-when ``bubble_o`` was high in the cycle before. These five cycles are the
-VRF table's two and the root stage's three, and a fifth registered value of
-``issue_idle_i`` is checked against the kind of the slot that S0 delivers.
+their way from the scheduler. In a cycle with a recirculation the FIFO will
+hold its count plus one when S0 delivers a slot, and its count when S0
+delivers an idle slot, which the recirculation takes. The merge raises
+``bubble_o`` in that cycle when this number is larger than the idle slots on
+their way, which are:
+
+* the scheduler's output slot of this cycle (``issue_idle_i``, the kind of
+  ``pnj_sched``'s ``slot_o``) and of the four cycles before, held in a
+  history register, which cover the VRF table's two cycles and the root
+  stage's three,
+* the slot owed in the cycle before, from a register of ``bubble_o``. The
+  scheduler registers ``bubble_o``, issues the idle slot in the next cycle and
+  shows it on ``slot_o`` in the cycle after that, so the slot is counted by
+  this register in the first cycle after ``bubble_o`` and by the history
+  from the second.
+
+Reset sets the history to idle and the register of ``bubble_o`` to 0, which
+is the state of the empty pipeline. A fifth bit of the history, the slot
+issued six cycles before, is checked against the kind of the slot that S0
+delivers, and the merge FIFO's count is checked against the idle slots on
+their way, S0's idle slot included.
 
 The FIFO thus never holds more slots than the idle slots on their way to it,
 at most seven, and the merge FIFO of eight entries cannot overflow, inside

@@ -16,7 +16,8 @@ newest copy read of their stage. That proposal was not adopted. DR-44 to
 DR-47 come from a review, on the same terms, of the change that lets a second
 block of the large list hold the reserve. DR-L0 comes from the review of the
 plan for the change that brings the worst queueing inside the envelope back
-to the latency target. Each fault was fixed in the plan as stated, except
+to the latency target, and DR-L1 to DR-L3 from a review, on the same terms, of
+that change. Each fault was fixed in the plan as stated, except
 where the table says otherwise.
 
 .. list-table::
@@ -451,3 +452,45 @@ where the table says otherwise.
        searched again in the cycle model after any change of loop length.
      - ``tb/worst_queueing`` at 64 cycles or less and out of the known
        failures, the rate runs at both envelope limits, ``make queue-model``
+   * - DR-L1
+     - The architecture counted the slot owed in the cycle before by "bubble_o
+       high in the cycle before" without saying that ``bubble_o`` is decided
+       in the cycle of the recirculation. Read as a registered ``bubble_o``,
+       the owed slot is counted twice (recirculations at cycles x and x + 2,
+       each with a slot from S0 and nothing else on the way: the FIFO holds 2
+       with one idle slot coming), and the worst case returns to 65 cycles.
+     - medium
+     - The architecture now gives the timing: ``bubble_o`` is decided in the
+       cycle of the recirculation, the scheduler issues the idle slot in the
+       next cycle and shows it on ``slot_o`` in the one after, and the merge
+       counts it from its own register of ``bubble_o`` in the first cycle and
+       from the history from the second. The RTL and the model count it so,
+       and an assertion checks the merge FIFO's count against the idle slots
+       on their way in every cycle.
+     - ``unit/sched`` (``bubble_o`` against its model in every cycle),
+       ``merge_covered_a`` in every run, ``tb/worst_queueing``
+   * - DR-L2
+     - The specification said that no command keeps a maintenance slot
+       waiting in every cycle, so the search's 64-cycle case was not built.
+       The ACL rule updater streams a slot whenever the scheduler grants one,
+       and under dense lookups at a share of 16 it has one waiting throughout
+       its scan.
+     - medium
+     - Partly fixed. The sentence is gone. ``tb/worst_queueing`` has a third
+       run with the requests of the search's worst case (a pause of four
+       cycles from cycle 22) and an ECMP write whose member writes wait for
+       slots through most of the run, checked against the model's latencies
+       and at most 64 cycles. Its worst lookup takes 62 cycles, because the
+       member writes do not wait in every cycle. The 64-cycle case with an
+       ACL scan was not built, for want of time, and the README lists it.
+     - ``tb/worst_queueing``, its trace replayed by ``make queue-model``
+   * - DR-L3
+     - The reset value of the merge's history of issued slots was not
+       stated. Reset to "not idle", its check against the slot that S0
+       delivers fires after every reset and the merge counts no idle slot on
+       the way where five are.
+     - low
+     - Reset sets the history to idle and the register of ``bubble_o`` to 0,
+       the state of the empty pipeline, and the architecture says so.
+     - ``unit/sched`` (resets in mid-traffic with the assertions on), the
+       top-level reset cases

@@ -805,10 +805,12 @@ before the longest burst, 13 requests back to back after three cycles without
 one. The same requests with maintenance slots waiting from the end of the
 pause give 4 cycles (59) with the rule above. ``tb/worst_queueing`` builds
 that case, with the update engine idle and with an ECMP write whose member
-writes wait from the end of the pause, and each worst lookup must take the
-latency that the model gives for the run. The worst case of the search is not
-built by a testbench, because no command keeps a maintenance slot waiting in
-every cycle.
+writes wait from the end of the pause. It also runs the requests of the
+search's worst case with an ECMP write whose member writes wait for slots
+through most of the run, though not in every cycle, which the 64 cycles need.
+Each worst lookup must take the latency that the model gives for its run. A
+maintenance slot waiting in every cycle is offered by the ACL rule updater
+during a long scan, and no testbench builds the search's worst case with it.
 
 The queues need at least these depths for no stall inside the envelope. A
 deeper queue changes nothing inside it, and outside it turns request stalls

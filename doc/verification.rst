@@ -383,9 +383,11 @@ worst_queueing           the longest burst after a pause of the interface
                          specification (Queueing), requests on fixed cycles,
                          once with the update engine idle and once with an
                          ECMP write whose member writes start after the
-                         pause: each worst lookup must take the latency that
-                         the cycle model gives for the run, and at most 64
-                         cycles
+                         pause, then the requests of the search's worst case
+                         with the member writes of an ECMP write waiting
+                         through most of the run: each worst lookup must take
+                         the latency that the cycle model gives for the run,
+                         and at most 64 cycles
 recirc_backpressure      most lookups recirculated, held responses, deep
                          route updates and ``MAINT_SHARE`` changed at random
                          from 16 to 255; then plain lookups with gaps under
@@ -591,9 +593,9 @@ recirculation loop and retirement in admission order, and takes every other
 unit as its fixed cycles. The top-level testbench writes a trace of one run
 with ``+queue_trace=FILE`` (``dv/model/pnj_queue_trace.sv``), and the model
 replays it and must give the first valid cycle of every response exactly.
-``make queue-model`` builds the model, replays a trace of ``tb/latency`` in
-Verilator, runs the requests of ``tb/worst_queueing`` and then the search
-with two seeds, outside CI. It fails on a replay that differs and on
+``make queue-model`` builds the model, replays traces of ``tb/latency`` and
+``tb/worst_queueing`` in Verilator, runs the requests of ``tb/worst_queueing``
+and then the search with two seeds, outside CI. It fails on a replay that differs and on
 a lookup that is not recirculated over 64 cycles. The model must follow every
 change of a cycle count or of the merge rule between the scheduler and the
 exit of S10.

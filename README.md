@@ -31,9 +31,9 @@ ordering), `architecture.rst` (units, node formats, slot protocol, updaters, all
 `sw/pnj_regs.h`. The team tools and the step each runs are described in `tools/README.rst`.
 
 The block is not released. S1 at its shipped size has not been routed at 575 MHz, six modules that join
-laid-out units are not laid out, a derived worst case inside the no-stall envelope takes 65 cycles
-against the 64-cycle latency target, and the capacity cases have been loaded to their IPv4 count only.
-Known issues lists these and the rest.
+laid-out units are not laid out, the latency bound inside the no-stall envelope meets the 64-cycle target
+with no margin and rests on a search in a cycle model, and the capacity cases have been loaded to their
+IPv4 count only. Known issues lists these and the rest.
 
 ## Features
 
@@ -152,9 +152,10 @@ layout-estimate slack at the ASAP7 slow corner.
 |---|---|---|---|
 | Request stall cycles at 77.6% offered load with 500,000 route updates/s, largest recirculated share | 0 over 200,000 cycles | 0 over 200,000 cycles | `make figures-full` (rate_share) |
 | Request stall cycles, longest recirculating burst | 0 over 200,000 cycles | 0 over 200,000 cycles | `make figures-full` (rate_burst) |
-| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 58 (also over 200,000 cycles) | `make figures`, `make figures-full` (rate_share) |
-| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 62 (also over 200,000 cycles) | `make figures`, `make figures-full` (latency, rate_burst) |
-| Latency of a lookup not recirculated, derived worst case inside the envelope (a maintenance stream starting after the pause before the longest burst) | at most 64 cycles | 65 (missed, see Known issues) | `make test` (tb/worst_queueing) |
+| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 57 over 50,000 cycles on commit c66bd0a (58 over 200,000 cycles before the merge's rule for owed idle slots, not run again) | `make test` (tb/rate_share, seed 1 in the simulator of `make figures`), `make figures-full` (rate_share) |
+| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 60 over 50,000 cycles on commit c66bd0a (62 over 200,000 cycles before the merge's rule for owed idle slots, not run again) | `make test` (tb/latency and tb/rate_burst, seed 1 in the simulator of `make figures`), `make figures-full` (rate_burst) |
+| Latency of a lookup not recirculated, worst case inside the envelope found by the cycle model's search | at most 64 cycles | 64 (13.4 million patterns, see Known issues) | `make queue-model` |
+| Latency of a lookup not recirculated, the requests of that worst case and of the longest burst after a pause, with ECMP member writes as maintenance | at most 64 cycles | 62 and 59 on commit c66bd0a, both simulators, as the cycle model gives them (65 for the second before the merge's rule for owed idle slots) | `make test` (tb/worst_queueing) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 (40 under the burst) | `make figures-full` (rate_share, rate_burst) |
 | Maintenance slots of the worst route update shape (122 derived with size-list blocks, 140 with the large list) | at most 128 | 94 | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
@@ -676,21 +677,18 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   lookup reads the host table at admission and the deep stages some 28 to 48 cycles later. The ports do
   not show whether the engine ever commits a host change and a later deep route change within that
   time, so the pass does not show that this window was reached.
-- A lookup that is not recirculated can take 65 cycles inside the no-stall envelope, one over the
-  64-cycle target. The interface derives 10 cycles of queueing after acceptance for the lookup two
-  cycles behind a recirculated one at the end of the longest burst, when a maintenance stream starts
-  right after the pause before it, and `tb/worst_queueing` builds that case and measured 65 in both
-  simulators (`make test`, commit 0639cf2). With the update engine idle the same requests took 63, as
-  derived. Part of the cost comes from an idle slot owed by a recirculation that takes S1 while the
-  root stage delivers an idle slot and the merge FIFO is not empty, which can pass S1 unused. The
-  derivation is a bound only for a wait within one burst. The 62 cycles of `tb/latency` and
-  `tb/rate_burst` (seed 1, `make test` on commit 2f57196) were 7 cycles of queueing of the
-  recirculated lookup ahead: 3 in the input FIFO (8 owed idle slots and 3 forced maintenance slots
-  against 8 cycles without a request) and 4 in the merge FIFO. A scheduler that owes an idle slot only
-  when the merge FIFO will still hold a slot when it arrives would not pay for the wasted ones, but it
-  needs the idle slots in flight between the scheduler and S1 counted against the merge FIFO, and it
-  has not been designed. One simpler rule, an idle slot owed only when the root stage delivers a slot,
-  was tried in the cycle model and gave 65 on another pattern.
+- The worst latency of a lookup that is not recirculated inside the no-stall envelope is 64 cycles, the
+  target itself, and it comes from a search in the cycle model, not from a closed-form derivation
+  (interface specification, Queueing). The search covers windows of 240 cycles from an idle block, two
+  seeds and 13.4 million patterns, so a pattern that it did not reach could take longer. The merge owes an
+  idle slot only when the idle slots on their way cannot empty the merge FIFO. With the rule before it,
+  which owed one for every recirculation that kept a slot from S1, a maintenance stream starting right
+  after the pause before the longest burst took 65 cycles in `tb/worst_queueing` and the search found 10
+  cycles of queueing. The search's worst case needs a maintenance slot waiting in every cycle, as the ACL
+  rule updater offers during a long scan. `tb/worst_queueing` builds its requests with the member writes
+  of an ECMP write instead, which do not wait in every cycle, and measured 62 (design review DR-L2). A
+  cycle added to any of S1 to S10 adds two to a recirculated lookup and would take the bound over the
+  target, so such a change needs cycles won elsewhere and a new search (DR-L0).
 - A second block of the large list holds the allocator's reserve before its own first word has been
   read. If that word has bad parity when the block becomes head, the large list goes to LOST_WORDS with
   the reserve in it, and a later route delete can fail NO_MEMORY (design review DR-44). No case makes
