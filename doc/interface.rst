@@ -787,30 +787,30 @@ once plain requests are placed long enough before it. Maintenance slots may
 wait in any cycle, which is more than the update engine offers, and none of
 them recirculates.
 
-In 13.4 million patterns (the model of ``make queue-model`` with the rule
-above, seeds 1 and 2, on commit 54428a1) the search found no lookup that is
-not recirculated with more than 9 cycles of queueing (64 in all), no wait at
-the merge over 4 cycles, and at most 7 requests in the input FIFO and 4 slots
-in the merge FIFO. The worst case has CTRL.MAINT_SHARE at 16 and maintenance
-slots waiting throughout, with requests as dense as the envelope allows after
-a pause of four cycles and recirculated lookups in groups of four at every
-16th request. The second recirculated lookup of the fifth group queues 9
-cycles, 5 in the input FIFO (owed idle slots of the group ahead and forced
-maintenance slots, less the cycles without a request) and 4 at the merge, and
-the lookup accepted in the next cycle leaves one cycle after it, at 64. A rule
-that owes an idle slot for every recirculation that keeps a slot from S1 gives
-10 cycles (65) in the same search. Such a slot can reach an empty merge FIFO
-and pass S1 unused, as when a maintenance stream starts right after the pause
-before the longest burst, 13 requests back to back after three cycles without
-one. The same requests with maintenance slots waiting from the end of the
-pause give 4 cycles (59) with the rule above. ``tb/worst_queueing`` builds
-that case, with the update engine idle and with an ECMP write whose member
-writes wait from the end of the pause. It also runs the requests of the
-search's worst case with an ECMP write whose member writes wait for slots
-through most of the run, though not in every cycle, which the 64 cycles need.
-Each worst lookup must take the latency that the model gives for its run. A
-maintenance slot waiting in every cycle is offered by the ACL rule updater
-during a long scan, and no testbench builds the search's worst case with it.
+In 13.4 million patterns (``make queue-model``, seeds 1 and 2, on commit
+c14a98f) the search found no lookup that is not recirculated with more than 9
+cycles of queueing (64 in all), no wait at the merge over 4 cycles, and at
+most 7 requests in the input FIFO and 4 slots in the merge FIFO. The worst
+case has CTRL.MAINT_SHARE at 16 and maintenance slots waiting throughout, with
+requests as dense as the envelope allows after a pause of four cycles and
+recirculated lookups in groups of four at every 16th request. The second
+recirculated lookup of the fifth group queues 9 cycles, 5 in the input FIFO
+(owed idle slots of the group ahead and forced maintenance slots, less the
+cycles without a request) and 4 at the merge, and the lookup accepted in the
+next cycle leaves one cycle after it, at 64. A rule that owes an idle slot for
+every recirculation that keeps a slot from S1 gives 10 cycles (65) in the same
+search. Such a slot can reach an empty merge FIFO and pass S1 unused, as when
+a maintenance stream starts right after the pause before the longest burst, 13
+requests back to back after three cycles without one. The same requests with
+maintenance slots waiting from the end of the pause give 4 cycles (59) with
+the rule above. ``tb/worst_queueing`` builds that case, with the update engine
+idle and with an ECMP write whose member writes wait from the end of the
+pause. It also runs the requests of the search's worst case with an ECMP write
+whose member writes wait for slots through most of the run, though not in
+every cycle, which the 64 cycles need. Each worst lookup must take the latency
+that the model gives for its run. A maintenance slot waiting in every cycle is
+offered by the ACL rule updater during a long scan, and no testbench builds
+the search's worst case with it.
 
 The queues need at least these depths for no stall inside the envelope. A
 deeper queue changes nothing inside it, and outside it turns request stalls

@@ -154,7 +154,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Request stall cycles, longest recirculating burst | 0 over 200,000 cycles | 0 over 200,000 cycles | `make figures-full` (rate_burst) |
 | Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 57 over 50,000 cycles on commit c66bd0a (58 over 200,000 cycles before the merge's rule for owed idle slots, not run again) | `make test` (tb/rate_share, seed 1 in the simulator of `make figures`), `make figures-full` (rate_share) |
 | Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 60 over 50,000 cycles on commit c66bd0a (62 over 200,000 cycles before the merge's rule for owed idle slots, not run again) | `make test` (tb/latency and tb/rate_burst, seed 1 in the simulator of `make figures`), `make figures-full` (rate_burst) |
-| Latency of a lookup not recirculated, worst case inside the envelope found by the cycle model's search | at most 64 cycles | 64 (13.4 million patterns, see Known issues) | `make queue-model` |
+| Latency of a lookup not recirculated, worst case inside the envelope found by the cycle model's search | at most 64 cycles | 64 (13.4 million patterns on commit c14a98f, see Known issues) | `make queue-model` |
 | Latency of a lookup not recirculated, the requests of that worst case and of the longest burst after a pause, with ECMP member writes as maintenance | at most 64 cycles | 62 and 59 on commit c66bd0a, both simulators, as the cycle model gives them (65 for the second before the merge's rule for owed idle slots) | `make test` (tb/worst_queueing) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 (40 under the burst) | `make figures-full` (rate_share, rate_burst) |
 | Maintenance slots of the worst route update shape (122 derived with size-list blocks, 140 with the large list) | at most 128 | 94 | `make figures` (slots_worst_shape) |
@@ -176,6 +176,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of one stride-6 stage (S1, full size) after placement, WC | 0 or more | -4,791.6 ps (missed, not routed) | `make pnr` |
 | Setup slack of the scheduler at 575 MHz | 0 or more | +3.8 ps | `make synth-units` |
 | Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +41.3 ps | `make synth-units` |
+| Setup slack of the recirculation merge and split (`pnj_recirc`) at 575 MHz, commit 9d19678 | 0 or more | +199.2 ps | `make build/synth/pnj_recirc.log` |
 | Setup slack of the trie updater at 575 MHz | 0 or more | +19.5 ps | `make build/synth/pnj_update_trie.log` |
 | Setup slack of the host updater at 575 MHz | 0 or more | +13.3 ps | `make build/synth/pnj_update_host.log` |
 | Setup slack of the ACL rule updater at 575 MHz | 0 or more | +65.8 ps | `make build/synth/pnj_update_acl.log` |
