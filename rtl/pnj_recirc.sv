@@ -65,8 +65,8 @@ module pnj_recirc
 
   // owed idle slots
   // An idle slot is owed only when the idle slots on their way cannot empty the merge fifo. The
-  // history covers the vrf table's two cycles and the root stage's three, and bubble_o reaches the
-  // scheduler's output a cycle after its own, so it is counted once more from a register.
+  // history covers the vrf table's two cycles and the root stage's three. An owed slot shows on
+  // the scheduler's output two cycles after bubble_o, so owed_q covers the cycle between.
   always_comb begin
     idle_coming = ComingWidth'(owed_q) + ComingWidth'(issue_idle_i);
     for (int unsigned cycle = 0; cycle < FrontCycles - 1; cycle++) begin
