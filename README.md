@@ -690,6 +690,11 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   of an ECMP write instead, which do not wait in every cycle, and measured 62 (design review DR-L2). A
   cycle added to any of S1 to S10 adds two to a recirculated lookup and would take the bound over the
   target, so such a change needs cycles won elsewhere and a new search (DR-L0).
+- `tb/recirc_backpressure` in Verilator with seed 2 reaches at most 151 lookups outstanding under its
+  random backpressure and fails its claim of 152 (`make test SEEDS="1 2"` on commit 8b649a2). The same
+  seed reached 152 before the merge's rule for owed idle slots changed the cycles of its traffic. Seed 1
+  in Verilator and seeds 1 and 2 in the team simulator reach 152 and pass. The case reaches 152 about once
+  a run, by chance, so it does not show reliably that the block can hold 152 lookups under backpressure.
 - A second block of the large list holds the allocator's reserve before its own first word has been
   read. If that word has bad parity when the block becomes head, the large list goes to LOST_WORDS with
   the reserve in it, and a later route delete can fail NO_MEMORY (design review DR-44). No case makes
