@@ -14,15 +14,17 @@ alone. DR-43 comes from a review, on the same terms, of a proposed read
 register after the bank mux of S1 to S3, with copy writes moved past the
 newest copy read of their stage. That proposal was not adopted. DR-44 to
 DR-47 come from a review, on the same terms, of the change that lets a second
-block of the large list hold the reserve. DR-T0 and DR-C0 come from a review
-of the plan for the physical structure of the large memories. DR-T1 on, and
-DR-C1 on, come from a review, on the same terms, of the change that tiles the
-macro arrays and takes the address add of the stages by carry select, and of
-the change that takes every copy write from the copy register. DR-A1 to DR-A8
-come from a review, on the same terms, of the change that makes the large
-list singly linked with its second block's length read before it counts,
-which closes DR-44. Each fault was fixed in the plan as stated, except where
-the table says otherwise.
+block of the large list hold the reserve. DR-48 to DR-50 come from a review of the
+plan for the physical structure of the large memories and for the latency
+that it must win back. DR-51 comes from a review, on the same terms, of the
+change that tiles the macro arrays and takes the address add of the stages by
+carry select, DR-52 and DR-53 of the change that takes every copy write from
+the copy register, DR-54 to DR-61 of the change that makes the large list
+singly linked with its second block's length read before it counts, which
+closes DR-44, and DR-62 to DR-64 of the change that owes an idle slot at the
+merge only when the idle slots on their way cannot empty the merge FIFO.
+Each fault was fixed in the plan as stated, except where the table says
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -440,7 +442,7 @@ the table says otherwise.
      - low
      - Not adopted, because it relies on an unread block as DR-44 does.
      - none
-   * - DR-T0
+   * - DR-48
      - An add moved behind the stage register lands in front of the next
        field's crossing. With S1's output register moved ahead of its add,
        S2's read cycle carries a 19-bit carry-propagate add (about 1 ns at
@@ -456,22 +458,7 @@ the table says otherwise.
      - ``unit/trie_stage`` and ``unit/trie_root`` (bases whose low six bits
        carry into the upper bits). The layout of S1 and the root at their
        shipped size was not made in this change.
-   * - DR-T1
-     - The rule that a write takes its word from the write-data FIFO or the
-       copy register contradicted the copy protocol as the Copy register
-       section gave it. In a plain copy of two compact words in S1, slot 0
-       reads old word 0 at cycle c, and slot 1 writes new word 0 at c + 1
-       from the newest copy word, which at c + 1 is still on the tiles' OR.
-       The write either forwards the RAM output across the other bank's
-       field or takes a stale word.
-     - low if the copy order of the Copy register section changes with or
-       before the tiles, high if not
-     - Field crossings states that a copy read runs at least two slots ahead
-       of the write that takes its word and cites the Copy register section.
-       The copy order there, and the forward in the trie stage, are changed
-       with the copy register of the stage, and landed with the tiles.
-     - ``unit/trie_stage`` with the copy order of the copy register change
-   * - DR-C0
+   * - DR-49
      - A copy write that takes its word from the read in the slot directly
        ahead crosses the macro field twice in one cycle, and a copy write that
        takes it from the register instead, two slots behind its read, meets
@@ -486,7 +473,38 @@ the table says otherwise.
        slots, so the copy rows of the slot table stay as they were.
      - ``unit/trie_stage``, ``unit/vrf_result``, ``unit/update_trie`` (every
        array size, rank and bank), ``tb/slots_worst_shape``
-   * - DR-C1
+   * - DR-50
+     - The latency payback starts from 65 cycles, not 64. The
+       specification's worst case (CTRL.MAINT_SHARE 16, 13 requests back to
+       back after a pause of 3 cycles, four recirculated lookups at every
+       16th request) already gives 65 cycles with no cycle added, 67 with S1
+       at three cycles and 69 with S1 and S3.
+     - high
+     - One cycle is won on the recirculated path even with no stage cycle
+       added, plus two for each stage that takes a third cycle, named in the
+       specification before the RTL. The merge owes an idle slot only when
+       the idle slots on their way cannot empty the merge FIFO, which brings
+       that case to 59 cycles and the worst case of the search to 64. No
+       stage takes a third cycle in this version. The queueing bound is
+       searched again in the cycle model after any change of loop length.
+     - ``tb/worst_queueing`` at 64 cycles or less and out of the known
+       failures, the rate runs at both envelope limits, ``make queue-model``
+   * - DR-51
+     - The rule that a write takes its word from the write-data FIFO or the
+       copy register contradicted the copy protocol as the Copy register
+       section gave it. In a plain copy of two compact words in S1, slot 0
+       reads old word 0 at cycle c, and slot 1 writes new word 0 at c + 1
+       from the newest copy word, which at c + 1 is still on the tiles' OR.
+       The write either forwards the RAM output across the other bank's
+       field or takes a stale word.
+     - low if the copy order of the Copy register section changes with or
+       before the tiles, high if not
+     - Field crossings states that a copy read runs at least two slots ahead
+       of the write that takes its word and cites the Copy register section.
+       The copy order there, and the forward in the trie stage, are changed
+       with the copy register of the stage, and landed with the tiles.
+     - ``unit/trie_stage`` with the copy order of the copy register change
+   * - DR-52
      - The change said that no updater copies result arrays, but gave no other
        way for the old results to reach a new array, while the shape table, the
        result FIFO depth and the cover points still counted the old shifted
@@ -501,7 +519,7 @@ the table says otherwise.
        the worst route update is not changed by them. The shifted result
        copy, at ``2w + 1`` slots, remains for the result stage alone.
      - ``unit/update_trie``, ``unit/vrf_result``, ``tb/copy_every_rank``
-   * - DR-C2
+   * - DR-53
      - The register's shift and fill were ambiguous: filled literally into the
        newest place while a new copy read shifts the register, every copy
        write of the second newest word would take the word read before its
@@ -512,7 +530,7 @@ the table says otherwise.
        place, and to the newest otherwise.
      - ``unit/trie_stage`` (register compared with its model before every
        slot, copies back to back and with lookups between), ``unit/vrf_result``
-   * - DR-A1
+   * - DR-54
      - A single word that neither the single list nor the top pointer can
        give splits a multi-word block, two slots for a two-word block. One
        such single puts the worst route update at 129 slots, fifteen at 131,
@@ -524,7 +542,7 @@ the table says otherwise.
        interface give the bound with its condition and the figure of up to
        189 slots, and the README lists it.
      - none
-   * - DR-A2
+   * - DR-55
      - A refill return could fill a register whose block had moved, after an
        undo or a push made while the read was out, and a block could then be
        handed out twice.
@@ -534,7 +552,7 @@ the table says otherwise.
        formed again after every change. The allocator asserts it.
      - ``unit/alloc`` (every case, ``no_refill_during_change_a``; random
        churn with refills held back), ``make formal`` (``alloc``)
-   * - DR-A3
+   * - DR-56
      - A growth in place of the large head or second block left its length
        register short, so a later split of it could take live words above it.
      - medium
@@ -542,7 +560,7 @@ the table says otherwise.
        when it grows that block, and the check read must give the length that
        the last word gave.
      - ``unit/alloc`` (large neighbours)
-   * - DR-A4
+   * - DR-57
      - A delete also fails without any split, when an earlier delete took
        reserve words for a shorter array, and the interface still says that a
        delete never fails NO_MEMORY.
@@ -552,7 +570,7 @@ the table says otherwise.
        updater and is not built. The interface keeps the requirement, and the
        README lists the cases.
      - none
-   * - DR-A5
+   * - DR-58
      - Large blocks behind the second never hold the reserve, so two short
        pushes onto the large list can refuse every ordinary request at about
        64% occupancy. The rule before this change had the same limit.
@@ -560,24 +578,66 @@ the table says otherwise.
      - Not fixed. Counting blocks whose length has not been read brings back
        the exception of DR-44. The README lists it.
      - ``tb/alloc_fill`` (occupancy at the first NO_MEMORY)
-   * - DR-A6
+   * - DR-59
      - A worst-shape update that fails at its last copy read spends more than
        128 slots, because its undo runs with the window closed.
      - medium
      - Not fixed. The slot table gives the undo, the architecture the failed
        update's 132 slots, and the README lists it.
      - none
-   * - DR-A7
+   * - DR-60
      - Two pops of the large head in one memory could leave a head whose
        length was still unread, and its bad length had no rule.
      - low
      - A pop of the large head waits until the second block's length has been
        read, as the RTL does, so the head's length is always known.
      - ``unit/alloc`` (random churn, ``large_head_only_a``)
-   * - DR-A8
+   * - DR-61
      - After a bad length drops the blocks behind the head, the kept head's
        link still names them and could bring them back.
      - low
      - No change. The count ends each list, so the link of its last block is
        never read. The architecture now says so.
      - ``unit/alloc`` (bad length of the second block)
+   * - DR-62
+     - The architecture counted the slot owed in the cycle before by "bubble_o
+       high in the cycle before" without saying that ``bubble_o`` is decided
+       in the cycle of the recirculation. Read as a registered ``bubble_o``,
+       the owed slot is counted twice (recirculations at cycles x and x + 2,
+       each with a slot from S0 and nothing else on the way: the FIFO holds 2
+       with one idle slot coming), and the worst case returns to 65 cycles.
+     - medium
+     - The architecture now gives the timing: ``bubble_o`` is decided in the
+       cycle of the recirculation, the scheduler issues the idle slot in the
+       next cycle and shows it on ``slot_o`` in the one after, and the merge
+       counts it from its own register of ``bubble_o`` in the first cycle and
+       from the history from the second. The RTL and the model count it so,
+       and an assertion checks the merge FIFO's count against the idle slots
+       on their way in every cycle.
+     - ``unit/sched`` (``bubble_o`` against its model in every cycle),
+       ``merge_covered_a`` in every run, ``tb/worst_queueing``
+   * - DR-63
+     - The specification said that no command keeps a maintenance slot
+       waiting in every cycle, so the search's 64-cycle case was not built.
+       The ACL rule updater streams a slot whenever the scheduler grants one,
+       and under dense lookups at a share of 16 it has one waiting throughout
+       its scan.
+     - medium
+     - Partly fixed. The sentence is gone. ``tb/worst_queueing`` has a third
+       run with the requests of the search's worst case (a pause of four
+       cycles from cycle 22) and an ECMP write whose member writes wait for
+       slots through most of the run, checked against the model's latencies
+       and at most 64 cycles. Its worst lookup takes 62 cycles, because the
+       member writes do not wait in every cycle. The 64-cycle case with an
+       ACL scan was not built, for want of time, and the README lists it.
+     - ``tb/worst_queueing``, its trace replayed by ``make queue-model``
+   * - DR-64
+     - The reset value of the merge's history of issued slots was not
+       stated. Reset to "not idle", its check against the slot that S0
+       delivers fires after every reset and the merge counts no idle slot on
+       the way where five are.
+     - low
+     - Reset sets the history to idle and the register of ``bubble_o`` to 0,
+       the state of the empty pipeline, and the architecture says so.
+     - ``unit/sched`` (resets in mid-traffic with the assertions on), the
+       top-level reset cases

@@ -31,9 +31,9 @@ ordering), `architecture.rst` (units, node formats, slot protocol, updaters, all
 `sw/pnj_regs.h`. The team tools and the step each runs are described in `tools/README.rst`.
 
 The block is not released. S1 at its shipped size has not been routed at 575 MHz, six modules that join
-laid-out units are not laid out, a derived worst case inside the no-stall envelope takes 65 cycles
-against the 64-cycle latency target, and the capacity cases have been loaded to their IPv4 count only.
-Known issues lists these and the rest.
+laid-out units are not laid out, the latency bound inside the no-stall envelope meets the 64-cycle target
+with no margin and rests on a search in a cycle model, and the capacity cases have been loaded to their
+IPv4 count only. Known issues lists these and the rest.
 
 ## Features
 
@@ -81,6 +81,7 @@ make figures-full        # the 200,000-cycle rate runs, the memory runs and capa
 make host-fill           # the host table filled at full size, four seeds (outside CI)
 make alloc-fill          # compact S2 churned to its first refusal at its shipped depth, four seeds (outside CI)
 make model               # Murphi models of the slot protocol (outside CI)
+make queue-model         # queueing cycle model: a trace of tb/latency replayed, the envelope searched (outside CI)
 make synth-stage         # one trie stage and the root, alone, at 575 MHz
 make synth-units         # the scheduler and the next-hop resolver, each alone, at 575 MHz
 make synth               # the whole block at full size, with its macros per RAM (outside CI)
@@ -151,9 +152,10 @@ layout-estimate slack at the ASAP7 slow corner.
 |---|---|---|---|
 | Request stall cycles at 77.6% offered load with 500,000 route updates/s, largest recirculated share | 0 over 200,000 cycles | 0 over 200,000 cycles | `make figures-full` (rate_share) |
 | Request stall cycles, longest recirculating burst | 0 over 200,000 cycles | 0 over 200,000 cycles | `make figures-full` (rate_burst) |
-| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 58 (also over 200,000 cycles) | `make figures`, `make figures-full` (rate_share) |
-| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 62 (also over 200,000 cycles) | `make figures`, `make figures-full` (latency, rate_burst) |
-| Latency of a lookup not recirculated, derived worst case inside the envelope (a maintenance stream starting after the pause before the longest burst) | at most 64 cycles | 65 (missed, see Known issues) | `make test` (tb/worst_queueing) |
+| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 57 over 50,000 cycles on commit c66bd0a (58 over 200,000 cycles before the merge's rule for owed idle slots, not run again) | `make test` (tb/rate_share, seed 1 in the simulator of `make figures`), `make figures-full` (rate_share) |
+| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 60 over 50,000 cycles on commit c66bd0a (62 over 200,000 cycles before the merge's rule for owed idle slots, not run again) | `make test` (tb/latency and tb/rate_burst, seed 1 in the simulator of `make figures`), `make figures-full` (rate_burst) |
+| Latency of a lookup not recirculated, worst case inside the envelope found by the cycle model's search | at most 64 cycles | 64 (13.4 million patterns on commit c14a98f, see Known issues) | `make queue-model` |
+| Latency of a lookup not recirculated, the requests of that worst case and of the longest burst after a pause, with ECMP member writes as maintenance | at most 64 cycles | 62 and 59 on commit c66bd0a, both simulators, as the cycle model gives them (65 for the second before the merge's rule for owed idle slots) | `make test` (tb/worst_queueing) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 (40 under the burst) | `make figures-full` (rate_share, rate_burst) |
 | Maintenance slots of the worst route update shape (128 derived with its single words from the single region, with size-list blocks or the large list; up to 189 with every single split from a multi-word block) | at most 128 | 89 on commit d8e4dbf (94 before it, when fewer refills rode) | `make test TESTS=tb/slots_worst_shape SIMULATORS=poppy SEEDS=1`, the run of `make figures` |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites (46 derived for a pop, 50 for a split of the large head) | at most 46 | 36 on commit d8e4dbf (38 before it) | `make test TESTS=tb/ecmp_groups SIMULATORS=poppy SEEDS=1`, the run of `make figures` |
@@ -174,6 +176,7 @@ layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of one stride-6 stage (S1, full size) after placement, WC | 0 or more | -4,791.6 ps (missed, not routed) | `make pnr` |
 | Setup slack of the scheduler at 575 MHz | 0 or more | +3.8 ps | `make synth-units` |
 | Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +41.3 ps | `make synth-units` |
+| Setup slack of the recirculation merge and split (`pnj_recirc`) at 575 MHz, commit 9d19678 | 0 or more | +199.2 ps | `make build/synth/pnj_recirc.log` |
 | Setup slack of the trie updater at 575 MHz | 0 or more | +19.5 ps | `make build/synth/pnj_update_trie.log` |
 | Setup slack of the host updater at 575 MHz | 0 or more | +13.3 ps | `make build/synth/pnj_update_host.log` |
 | Setup slack of the ACL rule updater at 575 MHz | 0 or more | +65.8 ps | `make build/synth/pnj_update_acl.log` |
@@ -546,7 +549,7 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   the gap) keeps two free runs apart, which is one candidate.
 - A route delete can still fail NO_MEMORY, although the interface says it never does, once earlier
   deletes have taken words of the allocator's reserve and no free block or the gap is as long as the
-  array it needs (design review DR-A4). The architecture gives two sequences in compact S2: a small
+  array it needs (design review DR-57). The architecture gives two sequences in compact S2: a small
   delete that splits the block a larger delete freed, and a delete that took 24 words of the gap
   before one that needs 31. No rule for placing the arrays avoids them. Moving the delete's new array
   into its own freed block after its commit retires would close both, at up to 77 slots and a second
@@ -555,15 +558,15 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 - The worst route update is derived at 128 slots only while its single words come from the single
   list or the top pointer. A single that splits a multi-word block costs up to 5 slots (2 for a
   two-word block), and with every single of the shape served that way the update could take up to 189
-  (design review DR-A1). A worst-shape update that fails PARITY at its last copy read undoes its
-  allocations after the carrier window has closed and takes up to 132 (DR-A6). An ECMP write of 64
+  (design review DR-54). A worst-shape update that fails PARITY at its last copy read undoes its
+  allocations after the carrier window has closed and takes up to 132 (DR-59). An ECMP write of 64
   members is derived at 46 slots when its allocation is a pop, 49 when it splits a size-list block and
   50 when it pops the large head, whose refill reads go out alone. The earlier derivation counted a
   release at 9 slots and a split at 3, where the RTL issues up to 11 and 5. No case builds these
   shapes, and the measured maxima stay at 94 and 38.
 - Blocks of the large list behind its second block never count as holding the reserve, so two short
   blocks pushed in front of a long one can refuse every ordinary request in the memory well below the
-  85% target (design review DR-A5). The rule before the singly linked large list had the same limit.
+  85% target (design review DR-58). The rule before the singly linked large list had the same limit.
 - The whole block misses 575 MHz by 20.2 ps by the layout estimate (`make synth` on commit a209123),
   in the allocator, on a path that meets the clock by 25.6 ps when the allocator is synthesized alone.
   Runs on unchanged logic have moved such paths by 40 ps or more, so the margin of the block is
@@ -716,21 +719,23 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   lookup reads the host table at admission and the deep stages some 28 to 48 cycles later. The ports do
   not show whether the engine ever commits a host change and a later deep route change within that
   time, so the pass does not show that this window was reached.
-- A lookup that is not recirculated can take 65 cycles inside the no-stall envelope, one over the
-  64-cycle target. The interface derives 10 cycles of queueing after acceptance for the lookup two
-  cycles behind a recirculated one at the end of the longest burst, when a maintenance stream starts
-  right after the pause before it, and `tb/worst_queueing` builds that case and measured 65 in both
-  simulators (`make test`, commit 0639cf2). With the update engine idle the same requests took 63, as
-  derived. Part of the cost comes from an idle slot owed by a recirculation that takes S1 while the
-  root stage delivers an idle slot and the merge FIFO is not empty, which can pass S1 unused. The
-  derivation is a bound only for a wait within one burst. The 62 cycles of `tb/latency` and
-  `tb/rate_burst` (seed 1, `make test` on commit 2f57196) were 7 cycles of queueing of the
-  recirculated lookup ahead: 3 in the input FIFO (8 owed idle slots and 3 forced maintenance slots
-  against 8 cycles without a request) and 4 in the merge FIFO. A scheduler that owes an idle slot only
-  when the merge FIFO will still hold a slot when it arrives would not pay for the wasted ones, but it
-  needs the idle slots in flight between the scheduler and S1 counted against the merge FIFO, and it
-  has not been designed. One simpler rule, an idle slot owed only when the root stage delivers a slot,
-  was tried in the cycle model and gave 65 on another pattern.
+- The worst latency of a lookup that is not recirculated inside the no-stall envelope is 64 cycles, the
+  target itself, and it comes from a search in the cycle model, not from a closed-form derivation
+  (interface specification, Queueing). The search covers windows of 240 cycles from an idle block, two
+  seeds and 13.4 million patterns, so a pattern that it did not reach could take longer. The merge owes an
+  idle slot only when the idle slots on their way cannot empty the merge FIFO. With the rule before it,
+  which owed one for every recirculation that kept a slot from S1, a maintenance stream starting right
+  after the pause before the longest burst took 65 cycles in `tb/worst_queueing` and the search found 10
+  cycles of queueing. The search's worst case needs a maintenance slot waiting in every cycle, as the ACL
+  rule updater offers during a long scan. `tb/worst_queueing` builds its requests with the member writes
+  of an ECMP write instead, which do not wait in every cycle, and measured 62 (design review DR-63). A
+  cycle added to any of S1 to S10 adds two to a recirculated lookup and would take the bound over the
+  target, so such a change needs cycles won elsewhere and a new search (DR-50).
+- `tb/recirc_backpressure` in Verilator with seed 2 reaches at most 151 lookups outstanding under its
+  random backpressure and fails its claim of 152 (`make test SEEDS="1 2"` on commit 8b649a2). The same
+  seed reached 152 before the merge's rule for owed idle slots changed the cycles of its traffic. Seed 1
+  in Verilator and seeds 1 and 2 in the team simulator reach 152 and pass. The case reaches 152 about once
+  a run, by chance, so it does not show reliably that the block can hold 152 lookups under backpressure.
 - A second block of the large list holds the allocator's reserve before its own first word has been
   read. If that word has bad parity when the block becomes head, the large list goes to LOST_WORDS with
   the reserve in it, and a later route delete can fail NO_MEMORY (design review DR-44). No case makes
