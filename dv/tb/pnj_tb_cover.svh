@@ -134,6 +134,16 @@
         end
         "reset_random_point_tables":
           list = '{"reset_in_traffic", "reset_during_ecmp_write", "reset_during_acl_write", "reset_during_acl_delete"};
+        "fill_delete_root": list = '{"status_NO_MEMORY", "ordered_in_flight", "full_delete_root"};
+        "fill_delete_wide":
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "full_delete_wide_node", "reserve_drawn_wide_node"};
+        "fill_delete_compact":
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "full_delete_compact_node", "reserve_drawn_compact_node"};
+        "fill_delete_result": list = '{"status_NO_MEMORY", "ordered_in_flight", "full_delete_result", "reserve_drawn_result"};
+        "fill_delete_member": list = '{"status_NO_MEMORY", "ordered_in_flight", "full_empty_ecmp"};
+        "slots_large_list":
+          list = '{"large_list_split_ecmp", "large_head_pop_ecmp", "large_list_release_ecmp", "large_list_split_route",
+                   "large_head_pop_route", "large_list_release_route"};
         default: ;
       endcase
       foreach (list[i]) claim(list[i]);

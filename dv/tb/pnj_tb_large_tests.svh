@@ -1,0 +1,294 @@
+  // large list of the allocator seen through the backdoor: words and blocks of each watched memory, every cycle
+
+  int watch_index[$];
+  int watch_down[$];
+  int watch_up[$];
+  int watch_pop[$];
+  string watch_log[$];
+  bit watch_on;
+
+  task watch_large();
+    int words[$];
+    int count[$];
+    watch_down.delete();
+    watch_up.delete();
+    watch_pop.delete();
+    watch_log.delete();
+    foreach (watch_index[i]) begin
+      words.push_back(walker.port.alloc_value(watch_index[i], 7));
+      count.push_back(walker.port.alloc_value(watch_index[i], LargeItem));
+      watch_down.push_back(0);
+      watch_up.push_back(0);
+      watch_pop.push_back(0);
+    end
+    while (watch_on && !env.abort) begin
+      env.wait_cycles(1);
+      foreach (watch_index[i]) begin
+        int w = walker.port.alloc_value(watch_index[i], 7);
+        int c = walker.port.alloc_value(watch_index[i], LargeItem);
+        if (w == words[i] && c == count[i]) continue;
+        watch_log.push_back($sformatf("cycle %0d, memory index %0d: %0d words in %0d blocks to %0d in %0d, head %0d", env.cycle, watch_index[i],
+                                      words[i], count[i], w, c, walker.port.alloc_value(watch_index[i], 8)));
+        // allocations come before the releases of the same command
+        if (w < words[i] && watch_up[i] == 0) begin
+          watch_down[i]++;
+          if (c < count[i]) watch_pop[i]++;
+        end
+        if (w > words[i]) watch_up[i]++;
+        words[i] = w;
+        count[i] = c;
+      end
+    end
+  endtask
+
+  // limits of the interface
+  localparam int RouteSlotBound = 128;
+  localparam int EcmpSlotBound = 46;
+
+  // commands sent back to back with their large lists watched until the releases of the last are done. A
+  // release runs once its commit has retired, in the next command, so the train shows it counted there.
+  task watched_train(pnj_command train[$], int indexes[$], output int slots, input int window = 3000);
+    logic [31:0] value;
+    int status;
+    watch_index = indexes;
+    watch_on = 1'b1;
+    fork
+      watch_large();
+    join_none
+    env.write(RegMaxUpdateSlots, 0);
+    foreach (train[i]) env.send(train[i]);
+    wait_commands();
+    env.wait_cycles(window);
+    watch_on = 1'b0;
+    env.wait_cycles(2);
+    env.read(RegMaxUpdateSlots, value);
+    slots = int'(value);
+    foreach (train[i])
+      foreach (env.history[h])
+        if (env.history[h].command == train[i])
+          env.note($sformatf("  %s: first beat at cycle %0d, completion at %0d", train[i].name, env.history[h].first_cycle,
+                             env.history[h].presented_cycle));
+    foreach (watch_log[i]) env.note({"  ", watch_log[i]});
+  endtask
+
+  // member RAM: groups of 64 members take 32 words each from the bottom, in write order. Group 0 is rewritten
+  // from the large head, which leaves 64 words, group 10 from a lone 32-word block with its old block between
+  // two large free blocks, and group 4 from the 64 words while that old block is released.
+  task ecmp_large_list();
+    int status;
+    int slots;
+    int empties[] = '{7, 8, 9, 11, 12, 13, 1, 2, 3, 5};
+    pnj_command train[$];
+    pnj_ecmp_observer observer = ecmp_observer();
+    ecmp_covering_routes();
+    for (int g = 0; g < 15; g++) begin
+      pnj_command c = fresh_write(g, 64);
+      ecmp_group_routes(g);
+      ecmp_pool(g, 4);
+      c.expect_completion(StOk);
+      issue(c, status);
+    end
+    settle();
+    env.note({"member RAM with 15 groups of 64: ", free_space(22)});
+    foreach (empties[i]) begin
+      pnj_command c = fresh_write(empties[i], 0);
+      c.expect_completion(StOk);
+      issue(c, status);
+    end
+    settle();
+    env.note({"member RAM with three large free blocks and a lone one: ", free_space(22)});
+    if (walker.port.alloc_value(22, LargeItem) != 3 || walker.port.alloc_value(22, 8) != 96)
+      env.fail($sformatf("member RAM: %0d blocks on the large list with a head of %0d words, the case builds three with a head of 96",
+                         walker.port.alloc_value(22, LargeItem), walker.port.alloc_value(22, 8)));
+
+    train.push_back(fresh_write(0, 64));
+    train.push_back(fresh_write(10, 64));
+    train.push_back(fresh_write(4, 64));
+    foreach (train[i]) train[i].expect_completion(StOk);
+    env.rate = 0.9;
+    env.auto_lookups = 1 << 30;
+    watched_train(train, '{22}, slots);
+    env.auto_lookups = 0;
+    env.rate = 0.2;
+    settle();
+    env.note({"member RAM after the rewrites: ", free_space(22)});
+    if (watch_down[0] > 0) env.scenarios.hit("large_list_split_ecmp");
+    if (watch_pop[0] > 0) env.scenarios.hit("large_head_pop_ecmp");
+    if (watch_up[0] > 0) env.scenarios.hit("large_list_release_ecmp");
+    figure("max_update_slots_ecmp_64_large_list", $sformatf("%0d", slots), $sformatf("%0d", EcmpSlotBound));
+    env.note($sformatf("64-member rewrites on the large list: at most %0d slots, %0d splits (%0d pops) and %0d releases on the large list",
+                       slots, watch_down[0], watch_pop[0], watch_up[0]));
+    if (slots > EcmpSlotBound)
+      env.fail($sformatf("a 64-member ECMP write on the large list used %0d maintenance slots, over %0d", slots,
+                         EcmpSlotBound));
+    ecmp_look(0, 20);
+    ecmp_look(4, 20);
+    ecmp_look(10, 20);
+    settle();
+  endtask
+
+  // helper arrays grown one entry a command, until the gap of their memory runs low. Each growth frees the
+  // array before, so the trail merges into large free blocks below the array.
+
+  int helper_positions[int];
+
+  function bit gap_low(int index, int request);
+    return walker.port.alloc_value(index, 0) - request < walker.port.alloc_value(index, 5);
+  endfunction
+
+  // compact S1: tails below a root, one /8 each
+  task grow_compact_s1();
+    int p = helper_positions.exists(11) ? helper_positions[11] : 0;
+    pnj_command c = route_add(id(), 1'b0, 20, 8, ipv4(p, 0, 0, 0), random_result());
+    int status;
+    c.expect_completion(StOk);
+    issue(c, status);
+    helper_positions[11] = p + 1;
+  endtask
+
+  // compact S2: tails below one wide depth-1 node after another
+  task grow_compact_s2();
+    int k = helper_positions.exists(12) ? helper_positions[12] : 0;
+    pnj_command c = route_add(id(), 1'b0, 21, 16, ipv4(k / 48, (k % 48) << 2, 0, 0), random_result());
+    int status;
+    c.expect_completion(StOk);
+    issue(c, status);
+    helper_positions[12] = k + 1;
+  endtask
+
+  // wide S1: wide depth-1 nodes of two children, forty to a root chunk
+  task grow_wide_s1();
+    int k = helper_positions.exists(1) ? helper_positions[1] : 0;
+    int p = 64 * (k / 40) + k % 40;
+    pnj_command c = route_add(id(), 1'b0, 22, 16, ipv4(p, 8'h00, 0, 0), random_result());
+    int status;
+    c.expect_completion(StOk);
+    issue(c, status);
+    c = route_add(id(), 1'b0, 22, 16, ipv4(p, 8'hC4, 0, 0), random_result());
+    c.expect_completion(StOk);
+    issue(c, status);
+    helper_positions[1] = k + 1;
+  endtask
+
+  // the shape of slots_worst_shape: root chunk 1 with 32 wide and 31 tail children and a chain at 0x41 that
+  // holds an ipv6 /127, and the second /127 that turns the chain wide
+  task worst_shape_routes(int vrf, output route_t routes[$], output logic [127:0] second);
+    logic [7:0] chain_position = 8'h41;
+    logic [127:0] first;
+    routes.delete();
+    for (int p = 64; p < 128; p++) begin
+      if (p[0] == 1'b0) begin
+        routes.push_back(route(vrf, 1'b1, 16, {8'(p), 8'h00, 112'b0}));
+        routes.push_back(route(vrf, 1'b1, 16, {8'(p), 8'hC4, 112'b0}));
+      end else if (8'(p) != chain_position) begin
+        routes.push_back(route(vrf, 1'b1, 16, {8'(p), 8'h5C, 112'b0}));
+      end
+    end
+    routes.push_back(route(vrf, 1'b1, 8, {chain_position, 120'b0}));
+    first = {chain_position, 6'b000000, 114'(env.random128())};
+    routes.push_back(route(vrf, 1'b1, 127, first));
+    second = prefix_mask({chain_position, 6'b111111, 114'(env.random128())}, 127, 1'b1);
+  endtask
+
+  // two copies of the worst shape in vrfs 7 and 8, added and deleted in pairs back to back, so that the
+  // releases of the first of a pair run in the second
+  task route_large_list();
+    route_t routes[2][$];
+    logic [127:0] second[2];
+    int slots;
+    int most = 0;
+    int most_splits = -1;
+    int best_rep = -1;
+    int indexes[] = '{1, 11, 12};
+    int requests[] = '{33, 31, 2};
+    start();
+    pnj_model_config(819, 0, -1);
+    env.rate = 0.2;
+    env.rsp_ready_percent = 90;
+
+    // helpers: wide S1 first, whose nodes also take compact S1 and S2 words, then compact S1 and S2
+    while (!gap_low(1, 33) && !env.abort && (!helper_positions.exists(1) || helper_positions[1] < 160)) grow_wide_s1();
+    while (!gap_low(11, 31) && !env.abort && (!helper_positions.exists(11) || helper_positions[11] < 256)) grow_compact_s1();
+    while (!gap_low(12, 2) && !env.abort && (!helper_positions.exists(12) || helper_positions[12] < 480)) grow_compact_s2();
+    settle();
+    foreach (indexes[i])
+      env.note($sformatf("helpers: memory index %0d after %0d growths, %s", indexes[i],
+                         helper_positions.exists(indexes[i]) ? helper_positions[indexes[i]] : 0, free_space(indexes[i])));
+
+    for (int k = 0; k < 2; k++) begin
+      worst_shape_routes(7 + k, routes[k], second[k]);
+      add_routes(routes[k]);
+      foreach (routes[k][i]) pool_route(routes[k][i]);
+      pool_route(route(7 + k, 1'b1, 127, second[k]));
+    end
+    walk_check("with the worst shapes beside the helpers");
+
+    for (int rep = 0; rep < plusarg_int("reps", 8) && !env.abort; rep++) begin
+      int splits = 0;
+      int pops = 0;
+      int releases = 0;
+      pnj_command train[$];
+      foreach (indexes[i])
+        env.note($sformatf("before the adds of round %0d: memory index %0d, %s", rep, indexes[i], free_space(indexes[i])));
+      for (int k = 0; k < 2; k++) begin
+        train.push_back(route_add(id(), 1'b1, 7 + k, 127, second[k], random_result()));
+        train[k].expect_completion(StOk);
+      end
+      env.rate = 0.9;
+      env.auto_lookups = 1 << 30;
+      watched_train(train, indexes, slots);
+      foreach (indexes[i]) begin
+        if (watch_down[i] > 0) splits++;
+        if (watch_pop[i] > 0) pops++;
+        if (watch_up[i] > 0) releases++;
+      end
+      if (splits > 0) env.scenarios.hit("large_list_split_route");
+      if (pops > 0) env.scenarios.hit("large_head_pop_route");
+      if (releases > 0) env.scenarios.hit("large_list_release_route");
+      env.note($sformatf("worst shape adds of round %0d: at most %0d slots, splits on the large list in %0d of the three memories, pops in %0d, releases onto it in %0d",
+                         rep, slots, splits, pops, releases));
+      if (slots > most || (slots == most && splits > most_splits)) begin
+        most = slots;
+        most_splits = splits;
+        best_rep = rep;
+      end
+      if (slots > RouteSlotBound)
+        env.fail($sformatf("a worst shape add of round %0d used %0d maintenance slots with splits on the large list in %0d memories, over %0d",
+                           rep, slots, splits, RouteSlotBound));
+
+      train.delete();
+      for (int k = 0; k < 2; k++) begin
+        train.push_back(route_delete(id(), 1'b1, 7 + k, 127, second[k]));
+        train[k].expect_completion(StOk);
+      end
+      watched_train(train, indexes, slots);
+      env.auto_lookups = 0;
+      env.rate = 0.2;
+      env.note($sformatf("worst shape deletes of round %0d: at most %0d slots", rep, slots));
+      if (slots > RouteSlotBound)
+        env.fail($sformatf("a worst shape delete of round %0d used %0d maintenance slots, over %0d", rep, slots,
+                           RouteSlotBound));
+      for (int k = 0; k < 2; k++) begin
+        foreach (routes[k][i]) if (i % 8 == rep % 8) look_around(7 + k, 1'b1, routes[k][i].len, routes[k][i].prefix);
+        look_around(7 + k, 1'b1, 127, second[k]);
+      end
+
+      // every helper one entry longer, so that the heads differ in the next round
+      grow_wide_s1();
+      grow_compact_s1();
+      grow_compact_s2();
+    end
+    figure("max_update_slots_worst_shape_large_list", $sformatf("%0d", most), $sformatf("%0d", RouteSlotBound));
+    env.note($sformatf("most slots of a worst shape add: %0d in round %0d, with splits on the large list in %0d memories",
+                       most, best_rep, most_splits));
+    walk_check("after the worst shape rounds");
+  endtask
+
+  task test_slots_large_list();
+    start();
+    pnj_model_config(819, 0, -1);
+    env.rsp_ready_percent = 90;
+    ecmp_large_list();
+    route_large_list();
+    check_counters();
+  endtask
