@@ -72,12 +72,12 @@
   endtask
 
   // member RAM: groups of 64 members take 32 words each from the bottom, in write order. Group 0 is rewritten
-  // from the large head, which leaves 64 words, group 10 from a lone 32-word block with its old block between
-  // two large free blocks, and group 4 from the 64 words while that old block is released.
+  // from the large head, which leaves 64 words, group 10 from those with its old block between two large free
+  // blocks, and group 4 behind it while that old block is released.
   task ecmp_large_list();
     int status;
     int slots;
-    int empties[] = '{7, 8, 9, 11, 12, 13, 1, 2, 3, 5};
+    int empties[] = '{7, 8, 9, 11, 12, 13, 1, 2, 3};
     pnj_command train[$];
     pnj_ecmp_observer observer = ecmp_observer();
     ecmp_covering_routes();
@@ -96,7 +96,7 @@
       issue(c, status);
     end
     settle();
-    env.note({"member RAM with three large free blocks and a lone one: ", free_space(22)});
+    env.note({"member RAM with three large free blocks: ", free_space(22)});
     if (walker.port.alloc_value(22, LargeItem) != 3 || walker.port.alloc_value(22, 8) != 96)
       env.fail($sformatf("member RAM: %0d blocks on the large list with a head of %0d words, the case builds three with a head of 96",
                          walker.port.alloc_value(22, LargeItem), walker.port.alloc_value(22, 8)));
