@@ -192,7 +192,7 @@ $(BUILD)/test/%.run: $$(call run_build,$$*) FORCE
 
 # measured figures: the measurement cases of the top-level testbench, one seed (alloc_fill six),
 # FIGURE lines collected
-FIGURE_CASES := latency rate_share rate_burst memstats alloc_fill ecmp_groups slots_worst_shape
+FIGURE_CASES := latency rate_share rate_burst memstats alloc_fill ecmp_groups slots_worst_shape slots_large_list
 FIGURE_ALLOC_SEEDS := 1 2 3 4 5 6
 figure_logs = $(if $(filter alloc_fill,$(1)),$(foreach seed,$(FIGURE_ALLOC_SEEDS),\
   $(BUILD)/test/tb/$(1)/$(SIM_NAME)-$(seed).log),$(BUILD)/test/tb/$(1)/$(SIM_NAME)-1.log)

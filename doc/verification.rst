@@ -564,6 +564,57 @@ alloc_one_word_remainder   splits leaving one word, then a release beside it
 update_slot_worst          the worst shape of every row of the slot table
 ========================== ==================================================
 
+Allocator in full memories and on the large list:
+
+========================== ==================================================
+Test                       Case
+========================== ==================================================
+fill_delete_root           two root prefixes in each VRF and family, added to
+                           the first NO_MEMORY of the root pool, then every
+                           route deleted, the first prefix of each root first
+fill_delete_wide           depth-1 wide nodes of two /16 children, 64 and 58
+                           to a root chunk in turn, added to the first
+                           NO_MEMORY of wide S1, then every route deleted
+fill_delete_compact        /16 tails below depth-1 wide nodes, 64 and 58 to a
+                           node in turn, to the first NO_MEMORY of compact
+                           S2, then every route deleted
+fill_delete_result         root prefixes, 64 results (63 in chunks 0 and 3)
+                           and 58 to a root chunk in turn, to the first
+                           NO_MEMORY of the result RAM, then every route
+                           deleted
+fill_delete_member         groups of 64 and 6 members in turn to the first
+                           NO_MEMORY of the member RAM, then every group
+                           emptied and every route deleted
+slots_large_list           64-member rewrites back to back in a member RAM
+                           laid out with three large free blocks, the first
+                           from the large head and the second from a lone
+                           block with its old block between two large free
+                           blocks; then the worst route update shape of
+                           ``slots_worst_shape`` in two VRFs beside helper
+                           arrays that leave the gaps of wide S1, compact S1
+                           and compact S2 below their reserves and their free
+                           words on the large list, added and deleted in
+                           pairs for eight rounds: ``MAX_UPDATE_SLOTS``
+                           against 128 and 46
+========================== ==================================================
+
+In the five fill cases every route delete and every empty must complete OK.
+Deletes are sent one at a time while lookups are offered in a fifth of the
+cycles, and their order fragments the free space: every other route of the
+list comes first, and that first part takes a route of a big array and of a
+medium one in turn. A delete that shrinks a medium array can then only split
+the block that the big delete before it freed, so the next big delete finds
+no block long enough once the gap has been drawn down. The rest of the routes
+follow. At the end ``OCCUPANCY`` reads 0 for every allocatable memory, the
+free words of each allocator equal its depth, ``LOST_WORDS`` is 0 and the
+walker finds no word in use. A delete that fails is added back and sent again
+once the others are done, so that the case also shows whether the memory
+empties. The result RAM takes about 7,600 adds of root prefixes to its first
+NO_MEMORY, some 3 million cycles, so ``fill_delete_result`` runs in ``make
+test-long`` only. The large lists of ``slots_large_list`` are watched through the
+backdoor every cycle, and a case in which a split or a release never touches
+them fails on its cover points.
+
 Each counterexample found by the protocol models becomes a directed test.
 
 Protocol models
@@ -594,6 +645,9 @@ latency, lookups not           at most 64 cycles ``make figures``
 recirculated
 queueing after acceptance      at most 9 cycles  ``make figures``
 slots per route update         at most 128       ``make figures``
+slots of the worst route       at most 128 and   ``make figures``
+update and of a 64-member      46                (``slots_large_list``)
+ECMP write on the large list
 bits per IPv4 prefix, /24-     at most 96        ``make figures``
 concentrated random case
 bits per prefix, all nine      printed           ``make figures``
@@ -894,6 +948,10 @@ Cover points
 * host hit from each way and from the stash, displacement path of four moves
 * ACL match by the lowest and the highest rule index, port at lo and hi
 * reset during every command kind
+* a route delete in every allocatable memory at its first NO_MEMORY, and one
+  that leaves the gap below the reserve
+* a split of the large head and a release onto the large list, in a route
+  update and in an ECMP write
 
 The top-level testbench counts the scenarios it can see at its ports and in
 the model, and prints one ``COVER`` line per count when a case ends. Each case
@@ -953,6 +1011,16 @@ acl_port_at_hi               end of the rule's range
 lost_words                   ``LOST_WORDS`` grown by a broken free list
 wide_for_compact             the walker finds a wide node in place of a
                              compact one
+full_delete_K,               a route delete completing OK in a memory of
+full_empty_ecmp              class K filled to its first NO_MEMORY (first
+                             part of the deletes), or a group emptied in the
+                             full member RAM
+reserve_drawn_K              such a delete leaving the gap of its memory
+                             below the reserve
+large_list_split_R,          a split of the large list, a pop of its head or a
+large_head_pop_R,            release onto it while a worst-shape route update
+large_list_release_R         (R ``route``) or a 64-member ECMP write (R
+                             ``ecmp``) runs
 ============================ ================================================
 
 Regression runs
@@ -982,6 +1050,8 @@ acl_random_scan    256 rules, 20 updates    1,024 rules, 20 updates
 acl_update_slots   64 rules (130 boundaries 254 rules (508 boundaries per
                    per field)               field), slots against the
                                             derived worst case
+fill_delete_result not run                  the result RAM filled to its
+                                            first NO_MEMORY and emptied
 ================== ======================== ==============================
 
 Every run is a job of its own, and the slowest runs are started first, so

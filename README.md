@@ -140,12 +140,12 @@ table's format is given in the verification plan (Coverage). In the run above it
 
 ## Measured results
 
-Simulation figures come from the reduced test configuration, seed 1, in the team simulator. The
-`make figures` lines are from the cases `latency`, `rate_share`, `rate_burst`, `memstats`, `alloc_fill`,
-`ecmp_groups` and `slots_worst_shape` of `dv/tb/tests.txt`. The host table figures come from the host
-fill testbench (host updater, slot issuer and host table with a stand-in scheduler) at full size, with
-random keys, IPv4 and IPv6 mixed, in one VRF or spread over 4,096 VRFs. Synthesis figures are the
-layout-estimate slack at the ASAP7 slow corner.
+Simulation figures come from the reduced test configuration, seed 1, in the team simulator.
+The `make figures` lines are from the cases `latency`, `rate_share`, `rate_burst`, `memstats`,
+`alloc_fill`, `ecmp_groups`, `slots_worst_shape` and `slots_large_list` of `dv/tb/tests.txt`. The host
+table figures come from the host fill testbench (host updater, slot issuer and host table with a
+stand-in scheduler) at full size, with random keys, IPv4 and IPv6 mixed, in one VRF or spread over 4,096
+VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -157,6 +157,8 @@ layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 (40 under the burst) | `make figures-full` (rate_share, rate_burst) |
 | Maintenance slots of the worst route update shape (122 derived with size-list blocks, 140 with the large list) | at most 128 | 94 | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
+| Maintenance slots of the worst route update shape with its splits and releases on the large list, most over eight rounds | at most 128 | 102 (commit 52708ac) | `make test` (tb/slots_large_list), also printed by `make figures` |
+| Maintenance slots of one ECMP write of 64 members that pops the large head, beside a release between two large free blocks | at most 46 | 38 (commit 52708ac) | `make test` (tb/slots_large_list), also printed by `make figures` |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
@@ -535,13 +537,31 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   and no free block is as long as the array it needs, although the interface says it never does. The
   allocator refuses every other request in that memory until the reserve is held again, so the blocks
   that deletes free stay for the next delete. The limit was the same with the fixed reserve, after as
-  many such deletes as fit in it.
+  many such deletes as fit in it. `tb/fill_delete_compact` builds the case and fails on it (listed in
+  `dv/known_failures.txt`): with compact S2 at its first NO_MEMORY, 46 deletes that shrink a 64-entry
+  array failed NO_MEMORY with more than 200 words free, each after a delete that shrank a 58-entry array
+  had split the block the one before it freed (seeds 1 and 2, both simulators, `make test` on commit
+  2c70c3a). `tb/fill_delete_result`, run by `make test-long`, fails the same way in the result RAM: 7
+  deletes that shrink a 64-result root chunk failed with about 240 words free in blocks of 30 words or
+  fewer (seed 1, Verilator). Every failed delete completed OK when sent again once the others were done.
 - The derived slot bounds do not hold once the large list (blocks merged past 64 words) is used. A
   split that pops the large head costs 5 slots, or 6 with a fragment word, and a release that merges
   onto the large list up to 13 (15 in the member RAM). With every split and release of the worst route
   update on the large list it comes to 140 slots, over the limit of 128, and an ECMP write of 64 members
   to 54. A split that leaves more than 64 words of the large head in place costs less than a split of a
-  size-list block. No case builds these shapes, and the measured maxima stay at 94 and 38.
+  size-list block. `tb/slots_large_list` builds both shapes on the large list and measured at most 102
+  and 38 (`make test`, seeds 1 and 2 in both simulators, commit 52708ac). Its 64-member rewrite popped
+  the large head and the old block that it released lay between two large free blocks. Its worst route
+  updates split the large list in up to three of the memories of the shape at once but popped the head
+  in only one, so the 140 derived for all three pops with a fragment word and both releases on the large
+  list was not built.
+- `MAX_UPDATE_SLOTS` and `LAST_UPDATE_SLOTS` show no slot of a release. In `tb/slots_large_list` the
+  release of the block that one 64-member rewrite freed ran after the first beat of the next rewrite was
+  taken and before its completion, merging onto the large list, and still no command counted more than
+  38 slots, where that rewrite's 32 member writes, group read and commit, a slot for its allocation and
+  the two neighbour reads and two tag writes of the release come to at least 39. The interface counts a deferred release in the command during which it runs. If a
+  command starts only once the allocator is idle, no release ever runs in one, and the measured slot
+  figures leave out the release that each derived bound includes.
 - The whole block misses 575 MHz by 20.2 ps by the layout estimate (`make synth` on commit a209123),
   in the allocator, on a path that meets the clock by 25.6 ps when the allocator is synthesized alone.
   Runs on unchanged logic have moved such paths by 40 ps or more, so the margin of the block is
