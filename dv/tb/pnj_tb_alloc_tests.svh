@@ -32,16 +32,19 @@
   // the held routes of the first part, big and medium ones each by slot and then group so that their
   // arrays take turns, and the rest
   function void split_held(output held_route_t big[$], output held_route_t shorter[$], output held_route_t rest[$]);
-    held_route_t by_slot[2][longint];
+    held_route_t big_by_slot[longint];
+    held_route_t short_by_slot[longint];
     big.delete();
     shorter.delete();
     rest.delete();
     foreach (fill_held[i]) begin
+      longint key = (longint'(fill_held[i].slot) << 32) | longint'(fill_held[i].group);
       if (fill_held[i].part != 1'b0) rest.push_back(fill_held[i]);
-      else by_slot[fill_held[i].big][(longint'(fill_held[i].slot) << 32) | longint'(fill_held[i].group)] = fill_held[i];
+      else if (fill_held[i].big) big_by_slot[key] = fill_held[i];
+      else short_by_slot[key] = fill_held[i];
     end
-    foreach (by_slot[1][key]) big.push_back(by_slot[1][key]);
-    foreach (by_slot[0][key]) shorter.push_back(by_slot[0][key]);
+    foreach (big_by_slot[key]) big.push_back(big_by_slot[key]);
+    foreach (short_by_slot[key]) shorter.push_back(short_by_slot[key]);
   endfunction
 
   function logic [127:0] ipv4(int a, int b, int c, int d);

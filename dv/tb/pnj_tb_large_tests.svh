@@ -216,9 +216,11 @@
                          helper_positions.exists(indexes[i]) ? helper_positions[indexes[i]] : 0, free_space(indexes[i])));
 
     for (int k = 0; k < 2; k++) begin
-      worst_shape_routes(7 + k, routes[k], second[k]);
-      add_routes(routes[k]);
-      foreach (routes[k][i]) pool_route(routes[k][i]);
+      route_t shape[$];
+      worst_shape_routes(7 + k, shape, second[k]);
+      routes[k] = shape;
+      add_routes(shape);
+      foreach (shape[i]) pool_route(shape[i]);
       pool_route(route(7 + k, 1'b1, 127, second[k]));
     end
     walk_check("with the worst shapes beside the helpers");
@@ -269,7 +271,8 @@
         env.fail($sformatf("a worst shape delete of round %0d used %0d maintenance slots, over %0d", rep, slots,
                            RouteSlotBound));
       for (int k = 0; k < 2; k++) begin
-        foreach (routes[k][i]) if (i % 8 == rep % 8) look_around(7 + k, 1'b1, routes[k][i].len, routes[k][i].prefix);
+        route_t shape[$] = routes[k];
+        foreach (shape[i]) if (i % 8 == rep % 8) look_around(7 + k, 1'b1, shape[i].len, shape[i].prefix);
         look_around(7 + k, 1'b1, 127, second[k]);
       end
 
