@@ -1,5 +1,11 @@
   // large list of the allocator seen through the backdoor: words and blocks of each watched memory, every cycle
 
+  typedef struct {
+    longint cycle;
+    int words;
+    int blocks;
+  } large_change_t;
+
   int watch_index[$];
   int watch_down[$];
   int watch_up[$];
@@ -10,34 +16,56 @@
   task watch_large();
     int words[$];
     int count[$];
-    watch_down.delete();
-    watch_up.delete();
-    watch_pop.delete();
+    large_change_t changes[$][$];
     watch_log.delete();
     foreach (watch_index[i]) begin
+      large_change_t none[$];
       words.push_back(walker.port.alloc_value(watch_index[i], 7));
       count.push_back(walker.port.alloc_value(watch_index[i], LargeItem));
-      watch_down.push_back(0);
-      watch_up.push_back(0);
-      watch_pop.push_back(0);
+      changes.push_back(none);
     end
     while (watch_on && !env.abort) begin
       env.wait_cycles(1);
       foreach (watch_index[i]) begin
         int w = walker.port.alloc_value(watch_index[i], 7);
         int c = walker.port.alloc_value(watch_index[i], LargeItem);
+        large_change_t change;
         if (w == words[i] && c == count[i]) continue;
-        watch_log.push_back($sformatf("cycle %0d, memory index %0d: %0d words in %0d blocks to %0d in %0d, head %0d", env.cycle, watch_index[i],
-                                      words[i], count[i], w, c, walker.port.alloc_value(watch_index[i], 8)));
-        // allocations come before the releases of the same command
-        if (w < words[i] && watch_up[i] == 0) begin
-          watch_down[i]++;
-          if (c < count[i]) watch_pop[i]++;
-        end
-        if (w > words[i]) watch_up[i]++;
+        watch_log.push_back($sformatf("cycle %0d, memory index %0d: %0d words in %0d blocks to %0d in %0d, head %0d",
+                                      env.cycle, watch_index[i], words[i], count[i], w, c,
+                                      walker.port.alloc_value(watch_index[i], 8)));
+        change.cycle = env.cycle;
+        change.words = w - words[i];
+        change.blocks = c - count[i];
+        changes[i].push_back(change);
         words[i] = w;
         count[i] = c;
       end
+    end
+
+    // a block taken off the list and a block put back within a few cycles are one release that merged
+    watch_down.delete();
+    watch_up.delete();
+    watch_pop.delete();
+    foreach (changes[i]) begin
+      int down = 0;
+      int up = 0;
+      int pop = 0;
+      for (int k = 0; k < changes[i].size(); k++) begin
+        bit merged = 1'b0;
+        if (changes[i][k].words > 0) begin
+          up++;
+          continue;
+        end
+        for (int j = k + 1; j < changes[i].size() && changes[i][j].cycle - changes[i][k].cycle <= 8; j++)
+          if (changes[i][j].words > 0) merged = 1'b1;
+        if (merged) continue;
+        down++;
+        if (changes[i][k].blocks < 0) pop++;
+      end
+      watch_down.push_back(down);
+      watch_up.push_back(up);
+      watch_pop.push_back(pop);
     end
   endtask
 
@@ -266,7 +294,24 @@
       watched_train(train, indexes, slots);
       env.auto_lookups = 0;
       env.rate = 0.2;
-      env.note($sformatf("worst shape deletes of round %0d: at most %0d slots", rep, slots));
+      splits = 0;
+      pops = 0;
+      releases = 0;
+      foreach (indexes[i]) begin
+        if (watch_down[i] > 0) splits++;
+        if (watch_pop[i] > 0) pops++;
+        if (watch_up[i] > 0) releases++;
+      end
+      if (splits > 0) env.scenarios.hit("large_list_split_route");
+      if (pops > 0) env.scenarios.hit("large_head_pop_route");
+      if (releases > 0) env.scenarios.hit("large_list_release_route");
+      env.note($sformatf("worst shape deletes of round %0d: at most %0d slots, splits on the large list in %0d of the three memories, pops in %0d, releases onto it in %0d",
+                         rep, slots, splits, pops, releases));
+      if (slots > most) begin
+        most = slots;
+        most_splits = splits;
+        best_rep = rep;
+      end
       if (slots > RouteSlotBound)
         env.fail($sformatf("a worst shape delete of round %0d used %0d maintenance slots, over %0d", rep, slots,
                            RouteSlotBound));
@@ -282,7 +327,7 @@
       grow_compact_s2();
     end
     figure("max_update_slots_worst_shape_large_list", $sformatf("%0d", most), $sformatf("%0d", RouteSlotBound));
-    env.note($sformatf("most slots of a worst shape add: %0d in round %0d, with splits on the large list in %0d memories",
+    env.note($sformatf("most slots of a worst shape update: %0d in round %0d, with splits on the large list in %0d memories",
                        most, best_rep, most_splits));
     walk_check("after the worst shape rounds");
   endtask
