@@ -585,11 +585,11 @@ fill_delete_result         root prefixes, 64 results (63 in chunks 0 and 3)
 fill_delete_member         groups of 64 and 6 members in turn to the first
                            NO_MEMORY of the member RAM, then every group
                            emptied and every route deleted
-slots_large_list           64-member rewrites back to back in a member RAM
-                           laid out with three large free blocks, the first
-                           from the large head and the second from a lone
-                           block with its old block between two large free
-                           blocks; then the worst route update shape of
+slots_large_list           three 64-member rewrites back to back in a member
+                           RAM laid out with three large free blocks, the
+                           first from the large head and the second with its
+                           old block between two large free blocks; then the
+                           worst route update shape of
                            ``slots_worst_shape`` in two VRFs beside helper
                            arrays that leave the gaps of wide S1, compact S1
                            and compact S2 below their reserves and their free
@@ -611,9 +611,9 @@ walker finds no word in use. A delete that fails is added back and sent again
 once the others are done, so that the case also shows whether the memory
 empties. The result RAM takes about 7,600 adds of root prefixes to its first
 NO_MEMORY, some 3 million cycles, so ``fill_delete_result`` runs in ``make
-test-long`` only. The large lists of ``slots_large_list`` are watched through the
-backdoor every cycle, and a case in which a split or a release never touches
-them fails on its cover points.
+test-long`` only. The large lists of ``slots_large_list`` are watched through
+the backdoor every cycle, and a case in which a split, a pop of the head or a
+release never touches them fails on its cover points.
 
 Each counterexample found by the protocol models becomes a directed test.
 
