@@ -559,9 +559,10 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   release of the block that one 64-member rewrite freed ran after the first beat of the next rewrite was
   taken and before its completion, merging onto the large list, and still no command counted more than
   38 slots, where that rewrite's 32 member writes, group read and commit, a slot for its allocation and
-  the two neighbour reads and two tag writes of the release come to at least 39. The interface counts a deferred release in the command during which it runs. If a
-  command starts only once the allocator is idle, no release ever runs in one, and the measured slot
-  figures leave out the release that each derived bound includes.
+  the two neighbour reads and two tag writes of the release come to at least 39. The interface counts
+  a deferred release in the command during which it runs. If a command starts only once the allocator
+  is idle, no release ever runs in one, and the measured slot figures leave out the release that each
+  derived bound includes.
 - The whole block misses 575 MHz by 20.2 ps by the layout estimate (`make synth` on commit a209123),
   in the allocator, on a path that meets the clock by 25.6 ps when the allocator is synthesized alone.
   Runs on unchanged logic have moved such paths by 40 ps or more, so the margin of the block is
