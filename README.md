@@ -157,8 +157,8 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 (40 under the burst) | `make figures-full` (rate_share, rate_burst) |
 | Maintenance slots of the worst route update shape (122 derived with size-list blocks, 140 with the large list) | at most 128 | 94 | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites | at most 46 | 38 | `make figures` (ecmp_groups) |
-| Maintenance slots of the worst route update shape with its splits and releases on the large list, most over eight rounds | at most 128 | 102 (commit 52708ac) | `make test` (tb/slots_large_list), also printed by `make figures` |
-| Maintenance slots of one ECMP write of 64 members that pops the large head, beside a release between two large free blocks | at most 46 | 38 (commit 52708ac) | `make test` (tb/slots_large_list), also printed by `make figures` |
+| Maintenance slots of the worst route update shape with its splits and releases on the large list, most over eight rounds | at most 128 | 102 (commit 70bbe9d) | `make test` (tb/slots_large_list), also printed by `make figures` |
+| Maintenance slots of one ECMP write of 64 members that pops the large head, beside a release between two large free blocks | at most 46 | 38 (commit 70bbe9d) | `make test` (tb/slots_large_list), also printed by `make figures` |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
@@ -541,16 +541,17 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   `dv/known_failures.txt`): with compact S2 at its first NO_MEMORY, 46 deletes that shrink a 64-entry
   array failed NO_MEMORY with more than 200 words free, each after a delete that shrank a 58-entry array
   had split the block the one before it freed (seeds 1 and 2, both simulators, `make test` on commit
-  2c70c3a). `tb/fill_delete_result`, run by `make test-long`, fails the same way in the result RAM: 7
+  52708ac). `tb/fill_delete_result`, run by `make test-long`, fails the same way in the result RAM: 7
   deletes that shrink a 64-result root chunk failed with about 240 words free in blocks of 30 words or
-  fewer (seed 1, Verilator). Every failed delete completed OK when sent again once the others were done.
+  fewer (seeds 1 and 2 in both simulators, the same commit). Every failed delete completed OK when sent
+  again once the others were done.
 - The derived slot bounds do not hold once the large list (blocks merged past 64 words) is used. A
   split that pops the large head costs 5 slots, or 6 with a fragment word, and a release that merges
   onto the large list up to 13 (15 in the member RAM). With every split and release of the worst route
   update on the large list it comes to 140 slots, over the limit of 128, and an ECMP write of 64 members
   to 54. A split that leaves more than 64 words of the large head in place costs less than a split of a
   size-list block. `tb/slots_large_list` builds both shapes on the large list and measured at most 102
-  and 38 (`make test`, seeds 1 and 2 in both simulators, commit 52708ac). Its 64-member rewrite popped
+  and 38 (`make test`, seeds 1 and 2 in both simulators, commit 70bbe9d). Its 64-member rewrite popped
   the large head and the old block that it released lay between two large free blocks. Its worst route
   updates split the large list in up to three of the memories of the shape at once but popped the head
   in only one, so the 140 derived for all three pops with a fragment word and both releases on the large
