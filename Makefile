@@ -94,6 +94,7 @@ random_start = $(call list_modules,$(filter rtl/% dv/models/%,$(call list_files,
 
 # the slowest runs start first, so that the parallel make does not end on one of them
 LONG_FIRST := tb/acl_table_full tb/acl_random_scan tb/root_chunk_full tb/acl_rules tb/reset_random_point_tables \
+  tb/fill_delete_compact tb/fill_delete_wide \
   tb/exhaustion_delete_all tb/memstats tb/alloc_fill tb/exhaustion_mid_insert tb/acl_update_slots tb/full/full_size \
   unit/update_acl unit/acl
 ORDERED_TESTS = $(foreach test,$(LONG_FIRST),$(filter $(test),$(TESTS))) $(filter-out $(LONG_FIRST),$(TESTS))
@@ -193,7 +194,7 @@ $(BUILD)/test/%.run: $$(call run_build,$$*) FORCE
 
 # measured figures: the measurement cases of the top-level testbench, one seed (alloc_fill six),
 # FIGURE lines collected
-FIGURE_CASES := latency rate_share rate_burst memstats alloc_fill ecmp_groups slots_worst_shape
+FIGURE_CASES := latency rate_share rate_burst memstats alloc_fill ecmp_groups slots_worst_shape slots_large_list
 FIGURE_ALLOC_SEEDS := 1 2 3 4 5 6
 figure_logs = $(if $(filter alloc_fill,$(1)),$(foreach seed,$(FIGURE_ALLOC_SEEDS),\
   $(BUILD)/test/tb/$(1)/$(SIM_NAME)-$(seed).log),$(BUILD)/test/tb/$(1)/$(SIM_NAME)-1.log)

@@ -141,12 +141,12 @@ table's format is given in the verification plan (Coverage). In the run above it
 
 ## Measured results
 
-Simulation figures come from the reduced test configuration, seed 1, in the team simulator. The
-`make figures` lines are from the cases `latency`, `rate_share`, `rate_burst`, `memstats`, `alloc_fill`,
-`ecmp_groups` and `slots_worst_shape` of `dv/tb/tests.txt`. The host table figures come from the host
-fill testbench (host updater, slot issuer and host table with a stand-in scheduler) at full size, with
-random keys, IPv4 and IPv6 mixed, in one VRF or spread over 4,096 VRFs. Synthesis figures are the
-layout-estimate slack at the ASAP7 slow corner.
+Simulation figures come from the reduced test configuration, seed 1, in the team simulator.
+The `make figures` lines are from the cases `latency`, `rate_share`, `rate_burst`, `memstats`,
+`alloc_fill`, `ecmp_groups`, `slots_worst_shape` and `slots_large_list` of `dv/tb/tests.txt`. The host
+table figures come from the host fill testbench (host updater, slot issuer and host table with a
+stand-in scheduler) at full size, with random keys, IPv4 and IPv6 mixed, in one VRF or spread over 4,096
+VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -159,6 +159,8 @@ layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 (40 under the burst) | `make figures-full` (rate_share, rate_burst) |
 | Maintenance slots of the worst route update shape (128 derived with its single words from the single region, with size-list blocks or the large list; up to 189 with every single split from a multi-word block) | at most 128 | 89 on commit d8e4dbf (94 before it, when fewer refills rode) | `make test TESTS=tb/slots_worst_shape SIMULATORS=poppy SEEDS=1`, the run of `make figures` |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites (46 derived for a pop, 50 for a split of the large head) | at most 46 | 36 on commit d8e4dbf (38 before it) | `make test TESTS=tb/ecmp_groups SIMULATORS=poppy SEEDS=1`, the run of `make figures` |
+| Maintenance slots of the worst route update shape with its splits and releases on the large list, most over eight rounds | at most 128 | 102 (commit 70bbe9d) | `make test` (tb/slots_large_list), also printed by `make figures` |
+| Maintenance slots of one ECMP write of 64 members that pops the large head, beside a release between two large free blocks | at most 46 | 38 (commit 70bbe9d) | `make test` (tb/slots_large_list), also printed by `make figures` |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
@@ -555,6 +557,14 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   into its own freed block after its commit retires would close both, at up to 77 slots and a second
   build pass from the trie updater, and is not built. The allocator refuses every other request in
   the memory until the reserve is held again, so the blocks that deletes free stay for the next delete.
+  `tb/fill_delete_compact` builds the case and fails on it (listed in `dv/known_failures.txt`): with
+  compact S2 at its first NO_MEMORY, 46 deletes that shrink a 64-entry array failed NO_MEMORY with
+  more than 200 words free, each after a delete that shrank a 58-entry array had split the block the
+  one before it freed (seeds 1 and 2, both simulators, on commit 52708ac, and seed 1 again with the
+  singly linked large list). `tb/fill_delete_result`, run by `make test-long`, fails the same way in
+  the result RAM: 7 deletes that shrink a 64-result root chunk failed with about 240 words free in
+  blocks of 30 words or fewer. Every failed delete completed OK when sent again once the others were
+  done.
 - The worst route update is derived at 128 slots only while its single words come from the single
   list or the top pointer. A single that splits a multi-word block costs up to 5 slots (2 for a
   two-word block), and with every single of the shape served that way the update could take up to 189
@@ -562,8 +572,19 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   allocations after the carrier window has closed and takes up to 132 (DR-59). An ECMP write of 64
   members is derived at 46 slots when its allocation is a pop, 49 when it splits a size-list block and
   50 when it pops the large head, whose refill reads go out alone. The earlier derivation counted a
-  release at 9 slots and a split at 3, where the RTL issues up to 11 and 5. No case builds these
-  shapes, and the measured maxima stay at 94 and 38.
+  release at 9 slots and a split at 3, where the RTL issues up to 11 and 5. `tb/slots_large_list`
+  builds both shapes on the large list and measured at most 102 and 38 (`make test`, seeds 1 and 2 in
+  both simulators, commit 70bbe9d), and 100 and 37 with the singly linked large list (seed 1). Its
+  worst route updates split the large list in up to three of the memories of the shape at once but
+  popped the head in only one, so the derived worst case was not built.
+- `MAX_UPDATE_SLOTS` and `LAST_UPDATE_SLOTS` show no slot of a release. In `tb/slots_large_list` the
+  release of the block that one 64-member rewrite freed ran after the first beat of the next rewrite was
+  taken and before its completion, merging onto the large list, and still no command counted more than
+  38 slots, where that rewrite's 32 member writes, group read and commit, a slot for its allocation and
+  the two neighbour reads and two tag writes of the release come to at least 39. The interface counts
+  a deferred release in the command during which it runs. If a command starts only once the allocator
+  is idle, no release ever runs in one, and the measured slot figures leave out the release that each
+  derived bound includes.
 - Blocks of the large list behind its second block never count as holding the reserve, so two short
   blocks pushed in front of a long one can refuse every ordinary request in the memory well below the
   85% target (design review DR-58). The rule before the singly linked large list had the same limit.
