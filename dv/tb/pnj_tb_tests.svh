@@ -1017,15 +1017,16 @@ class pnj_tests;
   // words per memory in the capacity derivation of the specification, by occupancy index
   function int capacity_words(int index, bit spread);
     int single[NumAlloc] = '{2, 288, 18432, 7915, 113, 1, 1, 1, 1, 1, 1, 3249, 3249, 279923, 49882, 11213, 7725, 7075,
-                             3249, 3249, 3249, 15166, 0};
+                             3249, 3249, 3249, 15166, 8192};
     int wide[NumAlloc] = '{8192, 24437, 364, 4, 0, 0, 0, 0, 0, 0, 0, 279872, 93345, 54178, 44344, 11038, 7820, 7139,
-                           3258, 3258, 3258, 19, 0};
+                           3258, 3258, 3258, 19, 8192};
     return spread ? wide[index] : single[index];
   endfunction
 
   function int capacity_reserve(int index);
     if (index == 0) return 1;
-    if (index <= 20) return 65;
+    if (index <= 20) return 66;
+    if (index == 21) return 33;
     return 32;
   endfunction
 
@@ -1033,11 +1034,16 @@ class pnj_tests;
   task capacity_table(string name, bit spread, int loaded, bit judge);
     int words[NumAlloc];
     read_occupancy(words);
-    for (int a = 0; a < NumAlloc - 1; a++) begin
+    for (int a = 0; a < NumAlloc; a++) begin
+      int larger = capacity_words(a, 1'b0) > capacity_words(a, 1'b1) ? capacity_words(a, 1'b0) : capacity_words(a, 1'b1);
       real measured = 100.0 * real'(words[a] + capacity_reserve(a)) / real'(alloc_depth(a));
       real derived = 100.0 * real'(capacity_words(a, spread) + capacity_reserve(a)) / real'(alloc_depth(a));
-      figure($sformatf("occupancy_%s_%0d_memory_%0d", name, loaded, a), $sformatf("%0d words %0.1f%%", words[a],
-             measured), reduced ? "none" : $sformatf("%0d words %0.1f%%", capacity_words(a, spread), derived));
+      real table_occupancy = 100.0 * real'(larger) / real'(alloc_depth(a));
+      figure($sformatf("occupancy_%s_%0d_memory_%0d", name, loaded, a),
+             $sformatf("%0d words %0.1f%% with reserve %0.1f%% without", words[a], measured,
+                       100.0 * real'(words[a]) / real'(alloc_depth(a))),
+             reduced ? "none" : $sformatf("%0d words %0.1f%% with reserve, table %0.1f%% of %0d words",
+                                          capacity_words(a, spread), derived, table_occupancy, alloc_depth(a)));
       // the table rounds its occupancy to one decimal
       if (judge && measured > derived + 0.05)
         env.fail($sformatf("occupancy index %0d at %0.2f%%, over the %0.1f%% of the capacity derivation", a, measured,
@@ -1056,7 +1062,6 @@ class pnj_tests;
     longint lo;
     int result;
     int loaded = 0;
-    int next_report = 16384;
     bit full_count;
     start();
     case_count = pnj_gen_case(pnj_gen_case_number(name), plusarg_int("count", 256), seed, 0);
@@ -1070,12 +1075,16 @@ class pnj_tests;
         if (family != family_pass) continue;
         load(route_add(id(), 1'(family), vrf, len, {hi, lo}, result));
         loaded++;
-        if (loaded == next_report) begin
+
+        // progress often enough that a run stopped early still shows its count and occupancy
+        if (loaded % 16384 == 0) begin
           settle();
           env.note($sformatf("%0d of %0d prefixes loaded at cycle %0d, %0d OK", loaded, case_count, env.cycle,
                              env.status_count[StOk]));
           capacity_table(name, spread, loaded, 1'b0);
-          next_report *= 2;
+        end else if (loaded % 2048 == 0) begin
+          env.note($sformatf("%0d of %0d prefixes sent at cycle %0d, %0d OK", loaded, case_count, env.cycle,
+                             env.status_count[StOk]));
         end
       end
       settle();
