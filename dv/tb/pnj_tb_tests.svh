@@ -1086,16 +1086,21 @@ class pnj_tests;
           env.note($sformatf("%0d of %0d prefixes sent at cycle %0d, %0d OK", loaded, case_count, env.cycle,
                              env.status_count[StOk]));
         end
+
+        // a simulator's output to a file is buffered, and a run killed at its time limit would lose hours of it
+        if (loaded % 2048 == 0) $fflush();
       end
       settle();
       if (family_pass == 0 && walker.walk_tables() == 0 && walker.walk_prefixes[0] > 0)
         figure($sformatf("bits_per_ipv4_prefix_%s_%0d", name, walker.walk_prefixes[0]),
                $sformatf("%0.1f", walker.trie_bits() / real'(walker.walk_prefixes[0])), full_count ? "96" : "none");
+      $fflush();
     end
     if (env.status_count[StOk] != case_count)
       env.fail($sformatf("%0d of %0d prefixes loaded", env.status_count[StOk], case_count));
     env.note($sformatf("%0d prefixes loaded at cycle %0d", loaded, env.cycle));
     capacity_table(name, spread, loaded, full_count);
+    $fflush();
 
     for (int i = 0; i < 3 * case_count; i++) begin
       pnj_gen_lookup(i, vrf, family, hi, lo);
