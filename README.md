@@ -33,7 +33,9 @@ ordering), `architecture.rst` (units, node formats, slot protocol, updaters, all
 The block is not released. S1 at its shipped size has not been routed at 575 MHz, six modules that join
 laid-out units are not laid out, the latency bound inside the no-stall envelope meets the 64-cycle target
 with no margin and rests on a search in a cycle model, and the capacity cases have been loaded to their
-IPv4 count only. Known issues lists these and the rest.
+IPv4 count only, on older RTL. A route delete can still fail NO_MEMORY in a memory at its first
+NO_MEMORY, and the 128-slot bound of a route update holds only while its single words come from the
+single region. Known issues lists these and the rest.
 
 ## Features
 
@@ -42,7 +44,12 @@ Built and tested at the top level:
 - Lookup pipeline: scheduler with reorder credits, admission from the port when no lookup waits and a
   forced maintenance share, VRF table, stride-8 root with per-chunk bases, ten stride-6 stages (wide,
   compact leaf, chain and tail nodes, two cycles each), IPv6 recirculation merged at S1, result stage,
-  128-entry reorder buffer, ECMP resolver.
+  128-entry reorder buffer, ECMP resolver. An idle slot is owed to a recirculation only when the idle
+  slots already on their way to the merge cannot empty the merge FIFO.
+- Macro arrays built of tiles of four macro rows, each with its own row decode and its own registered
+  hit and row select, so that a cycle of a stage crosses its macro field once. The stages and the root
+  add a base to a count of at most 63 by carry select. Copy writes take their word from the stage's copy
+  register only, in a bank-paired order that keeps a copy at `n + 2` slots.
 - Route add and delete through the command port, IPv4 and IPv6, in a canonical trie shape, with
   copy-on-write commit, parity barrier, deferred free on retirement of the commit slot, and a coalescing
   allocator per memory with a reserve for deletes. Allocator refill reads ride in the trie updater's
@@ -690,6 +697,15 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   derivation gives for the whole case, so the IPv6 prefixes will take it past the derivation. Whether
   they fit in its 20,480 words was not measured. Of the nine 262,144-prefix memory runs only case A's
   IPv4 half has been made on this version.
+
+  Both runs were started again on commit 54449a2, one thread each, with the case printing a progress
+  line every 2,048 prefixes and the occupancy of every memory against the derivation every 16,384.
+  One thread at `-O2` ran case A at 10,847 cycles a second on a lightly loaded machine (317 cycles an
+  IPv4 add, 86 MB), and three threads gave no gain for three times the CPU. Both runs ended with the
+  shell that had started them, case A at 59,392 prefixes (cycle 18,647,311, every add OK) and case B at
+  8,192, and the ten runs of the memory-case table at 32,768 prefixes, started beside them at the
+  lowest priority, ended with them before any of them finished. No figure of this paragraph replaces
+  one above.
 - The ACL rule updater, the host updater, the route update planner, the allocator and the top level
   were split into sub-modules, so that no RTL file is over 600 lines of logic. The equivalence checker
   proved the host split and the top-level split equivalent to the single modules, the latter with every
