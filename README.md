@@ -157,22 +157,22 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Request stall cycles at 77.6% offered load with 500,000 route updates/s, largest recirculated share | 0 over 200,000 cycles | 0 over 200,000 cycles | `make figures-full` (rate_share) |
-| Request stall cycles, longest recirculating burst | 0 over 200,000 cycles | 0 over 200,000 cycles | `make figures-full` (rate_burst) |
-| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 57 over 50,000 cycles on commit c66bd0a (58 over 200,000 cycles before the merge's rule for owed idle slots, not run again) | `make test` (tb/rate_share, seed 1 in the simulator of `make figures`), `make figures-full` (rate_share) |
-| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 60 over 50,000 cycles on commit c66bd0a (62 over 200,000 cycles before the merge's rule for owed idle slots, not run again) | `make test` (tb/latency and tb/rate_burst, seed 1 in the simulator of `make figures`), `make figures-full` (rate_burst) |
+| Request stall cycles at 77.6% offered load with 500,000 route updates/s, largest recirculated share | 0 over 200,000 cycles | 0 over 200,000 cycles on commit 4b23c77 | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS="rate_share rate_burst"` (rate_share) |
+| Request stall cycles, longest recirculating burst | 0 over 200,000 cycles | 0 over 200,000 cycles on commit 4b23c77 | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS="rate_share rate_burst"` (rate_burst) |
+| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 57 over 50,000 cycles on commit 4b23c77 (`make figures`), 58 over 200,000 cycles on the same commit (`make figures-full`) | `make figures` (rate_share), `make figures-full` (rate_share) |
+| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 60 over 50,000 cycles and over 200,000 cycles on commit 4b23c77 | `make figures` (latency, rate_burst), `make figures-full` (rate_burst) |
 | Latency of a lookup not recirculated, worst case inside the envelope found by the cycle model's search | at most 64 cycles | 64 (13.4 million patterns on commit c14a98f, see Known issues) | `make queue-model` |
 | Latency of a lookup not recirculated, the requests of that worst case and of the longest burst after a pause, with ECMP member writes as maintenance | at most 64 cycles | 62 and 59 on commit c66bd0a, both simulators, as the cycle model gives them (65 for the second before the merge's rule for owed idle slots) | `make test` (tb/worst_queueing) |
-| Maintenance slots of one route update, most seen in the rate runs | at most 128 | 42 (40 under the burst) | `make figures-full` (rate_share, rate_burst) |
-| Maintenance slots of the worst route update shape (128 derived with its single words from the single region, with size-list blocks or the large list; up to 189 with every single split from a multi-word block) | at most 128 | 89 on commit d8e4dbf (94 before it, when fewer refills rode) | `make test TESTS=tb/slots_worst_shape SIMULATORS=poppy SEEDS=1`, the run of `make figures` |
-| Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites (46 derived for a pop, 50 for a split of the large head) | at most 46 | 36 on commit d8e4dbf (38 before it) | `make test TESTS=tb/ecmp_groups SIMULATORS=poppy SEEDS=1`, the run of `make figures` |
+| Maintenance slots of one route update, most seen in the rate runs | at most 128 | 43 (41 under the burst) on commit 4b23c77 | `make figures-full` (rate_share, rate_burst) |
+| Maintenance slots of the worst route update shape (128 derived with its single words from the single region, with size-list blocks or the large list; up to 189 with every single split from a multi-word block) | at most 128 | 90 on commit 4b23c77 (94 before the singly linked large list and the bank-paired copy order) | `make figures` (slots_worst_shape) |
+| Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites (46 derived for a pop, 50 for a split of the large head) | at most 46 | 36 on commit 4b23c77 (38 before the singly linked large list) | `make figures` (ecmp_groups) |
 | Maintenance slots of the worst route update shape with its splits and releases on the large list, most over eight rounds | at most 128 | 102 (commit 70bbe9d) | `make test` (tb/slots_large_list), also printed by `make figures` |
 | Maintenance slots of one ECMP write of 64 members that pops the large head, beside a release between two large free blocks | at most 46 | 38 (commit 70bbe9d) | `make test` (tb/slots_large_list), also printed by `make figures` |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
 | Cycles to load the random rules of tb/acl_random_scan | none set | 630,948 for 256 rules; 2,576,392 for 1,024 rules (539 s in Verilator, 538 s CPU) | `make test`, `make test-long` (tb/acl_random_scan) |
-| Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 84.4% to 88.6% on commit d8e4dbf (seeds 2 and 5 missed at 84.8% and 84.4%) | `make test TESTS=tb/alloc_fill SIMULATORS=poppy SEEDS="1 2 3 4 5 6"`, the runs of `make figures` |
+| Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 87.2%, 84.8%, 88.6%, 86.3%, 84.4% and 87.5% on commit 4b23c77 (seeds 2 and 5 missed) | `make figures` (alloc_fill) |
 | Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 93.4% to 94.6% on the RTL of commit d8e4dbf before its formatting, which changed only white space (95.2% to 96.3% before the singly linked large list) | `make alloc-fill` |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator, in the IPv4 half of capacity case A on commit c10f142 (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=capacity_single_vrf VERILATOR_OPT=-O2` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
