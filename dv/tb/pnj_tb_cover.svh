@@ -74,6 +74,9 @@
     // what the cases of the top-level testbench set out to reach
     function void claim_case(string name);
       string list[$];
+      string kinds[3] = '{"compact", "wide", "result"};
+      int sizes[2] = '{8, 64};
+      string moves[4] = '{"insert_first", "insert_last", "remove_first", "remove_last"};
       case (name)
         "malformed_commands":
           for (int reason = 1; reason <= 8; reason++) list.push_back($sformatf("malformed_reason_%0d", reason));
@@ -134,6 +137,26 @@
         end
         "reset_random_point_tables":
           list = '{"reset_in_traffic", "reset_during_ecmp_write", "reset_during_acl_write", "reset_during_acl_delete"};
+        "copy_back_to_back":
+          list = '{"copy_back_to_back", "copy_edge_lookup", "copy_edge_in_update", "ordered_in_flight",
+                   "commit_between_lookups", "copy_insert_first", "copy_insert_last", "copy_remove_first",
+                   "copy_remove_last"};
+        "copy_two_stages":
+          list = '{"copy_back_to_back", "copy_both_arrays_s1", "copy_both_arrays_s2", "copy_s1_after_s2",
+                   "copy_s2_after_s1", "copy_result_after_s1", "copy_result_after_s2", "copy_s1_after_result",
+                   "copy_s2_after_result", "copy_edge_in_update", "ordered_in_flight"};
+        "copy_array_ends": begin
+          foreach (kinds[k])
+            foreach (sizes[n]) foreach (moves[m]) list.push_back($sformatf("copy_%s_%0d_%s", kinds[k], sizes[n], moves[m]));
+          list.push_back("copy_single_compact_even");
+          list.push_back("copy_single_compact_odd");
+          list.push_back("copy_single_result_even");
+          list.push_back("copy_single_result_odd");
+        end
+        "copy_parity":
+          list = '{"status_PARITY", "update_parity_compact_node", "update_parity_wide_node", "update_parity_result",
+                   "lookup_parity_compact_node", "lookup_parity_wide_node", "lookup_parity_result",
+                   "copy_parity_retry"};
         default: ;
       endcase
       foreach (list[i]) claim(list[i]);
@@ -386,5 +409,65 @@
       if ((req.src_port == range[47:32] && range[63:48] != range[47:32]) ||
           (req.dst_port == range[15:0] && range[31:16] != range[15:0]))
         env.scenarios.hit("acl_port_at_hi");
+    endfunction
+  endclass
+
+  // route updates of the copy cases, named "[stage] ...", and lookups one bit past a prefix edge
+  class pnj_copy_observer extends pnj_observer;
+    pnj_env env;
+    bit edges[string];
+    string last_stage;
+    longint last_presented = -1;
+
+    function new(pnj_env env);
+      this.env = env;
+    endfunction
+
+    static function string key_of(int vrf, bit family, logic [127:0] addr);
+      return $sformatf("%0d/%0d/%0h", vrf, family, family ? addr : {96'b0, addr[31:0]});
+    endfunction
+
+    static function string stage_of(string name);
+      if (name.len() < 3 || name[0] != "[") return "";
+      for (int i = 1; i < name.len(); i++) if (name[i] == "]") return name.substr(1, i - 1);
+      return "";
+    endfunction
+
+    function void add_edge(int vrf, bit family, logic [127:0] addr);
+      edges[key_of(vrf, family, addr)] = 1'b1;
+    endfunction
+
+    // an update that starts within a few cycles of the completion before it is back to back with it
+    virtual function void completion(history_t entry, int index);
+      string stage = stage_of(entry.command.name);
+      if (entry.status != StOk || stage == "") begin
+        last_stage = "";
+        last_presented = -1;
+        return;
+      end
+      if (last_presented >= 0 && entry.first_cycle <= last_presented + 8) begin
+        env.scenarios.hit("copy_back_to_back");
+        if (stage != last_stage) env.scenarios.hit($sformatf("copy_%s_after_%s", stage, last_stage));
+      end
+      last_stage = stage;
+      last_presented = entry.presented_cycle;
+    endfunction
+
+    virtual function void restart();
+      last_stage = "";
+      last_presented = -1;
+    endfunction
+
+    virtual function void response(lookup_record_t record, response_t rsp, longint cycle);
+      request_t req = record.item.req;
+      int list[$];
+      if (rsp.parity_error || !edges.exists(key_of(int'(req.vrf), req.family, req.dst))) return;
+      env.scenarios.hit("copy_edge_lookup");
+      env.commands_in_flight(record, list);
+      foreach (list[i])
+        if (stage_of(env.command_at(list[i]).name) != "") begin
+          env.scenarios.hit("copy_edge_in_update");
+          break;
+        end
     endfunction
   endclass

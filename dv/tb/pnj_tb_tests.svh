@@ -2323,6 +2323,7 @@ class pnj_tests;
   `include "pnj_tb_corner_tests.svh"
   `include "pnj_tb_port_tests.svh"
   `include "pnj_tb_cmd_tests.svh"
+  `include "pnj_tb_copy_tests.svh"
 
   task run_test(string name);
     bit known;
@@ -2375,6 +2376,7 @@ class pnj_tests;
           if (!known) run_corner_test(name, known);
           if (!known) run_port_test(name, known);
           if (!known) run_cmd_test(name, known);
+          if (!known) run_copy_test(name, known);
           if (!known) env.fail($sformatf("unknown test %s", name));
         end
     endcase
