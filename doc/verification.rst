@@ -564,6 +564,55 @@ alloc_one_word_remainder   splits leaving one word, then a release beside it
 update_slot_worst          the worst shape of every row of the slot table
 ========================== ==================================================
 
+Array copies in the trie and result stages, with lookups of every entry of
+the arrays and of the addresses one bit outside each entry's prefix running
+throughout:
+
+========================== ==================================================
+Test                       Case
+========================== ==================================================
+copy_back_to_back          trains of twelve route updates sent at once, each
+                           adding or removing a child of one of two depth-1
+                           nodes whose child arrays are in compact S2, a
+                           third of them at rank 0 or at the last rank, with
+                           a reset in the middle
+copy_two_stages            a child of root chunk 0 and a child of a depth-1
+                           node turned wide and back, each update copying
+                           its parent's compact and wide arrays, then trains
+                           that copy in S1, S2 and the result RAM in turn
+copy_array_ends            inserts and removes at rank 0 and at the last rank
+                           of compact and wide child arrays and of result
+                           arrays of 8 and 64 entries, and inserts into
+                           one-entry arrays held in single words of both
+                           banks, each update alone with its
+                           ``LAST_UPDATE_SLOTS`` against the slot table
+copy_parity                a bad word in a compact child array, a wide child
+                           array and a result array, each met by an update
+                           that completes PARITY with ``OCCUPANCY``, the walk
+                           and every lookup as before, lookups that read the
+                           word flagged and counted, and the same update
+                           completing OK once the word is rewritten
+========================== ==================================================
+
+The slots of an update are held between two sums of the slot table. The lower
+one is a walk slot, exactly ``n + 2`` for each node array copy of ``n`` new
+words, the words written from the write-data FIFO and the commit. The upper one
+adds a second walk slot and, for each new block and each old one, the most that
+an allocation (6) and a release (13) can take with the large list. A new result
+array is written from the FIFO, one slot a word. The allocator's share depends
+on its lists, so a single update does not show the copy slots alone. A block of
+two words or more starts on the even bank, so the bank of an array's old block
+can only be chosen for a one-entry array, which is a single word. The case builds
+those first, while the single words of the fresh memories alternate in bank,
+and counts the old block's bank of every insert.
+
+No top-level case reads the tiles of a memory back to back. In the reduced
+configuration every stage memory is a single macro row a bank (the wide RAMs hold
+256 words a bank, the compact RAMs 1,024, the result RAM 2,048 and the root pool
+64), and in both configurations the top-level testbench holds its RAMs as flop
+arrays, which the backdoor reads. The tile decode, the hit and the row-select
+copy of each tile are covered by the RAM wrapper's unit testbench.
+
 Each counterexample found by the protocol models becomes a directed test.
 
 Protocol models
@@ -881,6 +930,13 @@ Cover points
 * forced maintenance slot taken ahead of a waiting lookup
 * reorder buffer full, and a recirculation while it is full
 * copy at every rank, with insert and with delete, in node and result RAMs
+* insert and remove at rank 0 and at the last rank of compact, wide and result
+  arrays of 8 and 64 entries
+* insert into a one-entry compact and result array whose word is on each bank
+* one update copying a node's compact and wide arrays, in S1 and in S2
+* route updates back to back copying in one stage, and switching between S1,
+  S2 and the result RAM
+* a copied word with bad parity in a compact, a wide and a result array
 * result copy with every half-word source
 * allocation from list, bump and split, each size class
 * release merging below, above, both, and onto the large list
@@ -953,6 +1009,24 @@ acl_port_at_hi               end of the rule's range
 lost_words                   ``LOST_WORDS`` grown by a broken free list
 wide_for_compact             the walker finds a wide node in place of a
                              compact one
+copy_back_to_back            a route update of a copy case that starts within
+                             8 cycles of the completion of the one before
+copy_S_after_T               the same, copying in S (``s1``, ``s2`` or
+                             ``result``) right after one copying in T
+copy_insert_first, _last,    an update of ``copy_back_to_back`` at rank 0 or
+copy_remove_first, _last     at the last rank of its array
+copy_K_N_M                   move M (``insert_first``, ``insert_last``,
+                             ``remove_first``, ``remove_last``) of an array of
+                             kind K and N entries, its entries counted after
+copy_single_K_B              an insert into a one-entry compact or result
+                             array whose word is on bank B
+copy_both_arrays_s1, _s2     a child moved between its parent's compact and
+                             wide arrays in S1 or S2
+copy_edge_lookup,            a lookup one bit outside a prefix of a copy case
+copy_edge_in_update          answered, and answered with an update of the case
+                             in flight
+copy_parity_retry            an update that met a bad copied word, completed
+                             OK once the word was rewritten
 ============================ ================================================
 
 Regression runs
