@@ -523,6 +523,32 @@
 
   // 4. a copied word with bad parity
 
+  // the root word of a vrf and every word of its three chunk arrays, as stored, by memory and address
+  function void snapshot_tables(int vrf, output logic [1023:0] words[string]);
+    int root = vrf_entry_root(vrf, 1'b0);
+    logic [1023:0] word;
+    arrays_t a;
+    words.delete();
+    if (root < 0) return;
+    void'(port.read_word(1, root, word));
+    words[$sformatf("root word %0d", root)] = word;
+    for (int chunk = 0; chunk < 4; chunk++) begin
+      void'(chunk_arrays(vrf, 1'b0, chunk, a));
+      for (int i = 0; i < a.compact_count; i++) begin
+        void'(port.read_word(12, a.compact_base + i, word));
+        words[$sformatf("compact S1 word %0d", a.compact_base + i)] = word;
+      end
+      for (int i = 0; i < a.wide_count; i++) begin
+        void'(port.read_word(2, a.wide_base + i, word));
+        words[$sformatf("wide S1 word %0d", a.wide_base + i)] = word;
+      end
+      for (int i = 0; i < result_words(a.result_count); i++) begin
+        void'(port.read_word(22, (a.result_base >> 1) + i, word));
+        words[$sformatf("result word %0d", (a.result_base >> 1) + i)] = word;
+      end
+    end
+  endfunction
+
   task copy_parity_case(string kind, int vrf, int mem, int chunk, int bad_entry, route_t update, bit add,
                         route_t bad_routes[$], int bad_limit);
     arrays_t a;
@@ -532,6 +558,8 @@
     int later[NumAlloc];
     int looks = 12;
     int masked = kind == "result" ? 7 : 8;
+    logic [1023:0] prior_words[string];
+    logic [1023:0] later_words[string];
     address_t kept[$] = env.pool;
     pnj_command c;
 
@@ -556,6 +584,7 @@
 
     // the update copies the bad word and fails, with lookups of the good entries around it
     port.flip_bit(mem, bad_word, stored - 1);
+    snapshot_tables(vrf, prior_words);
     pnj_model_config(819, 0, mem);
     c = add ? route_add(id(), 1'b0, update.vrf, update.len, update.prefix, random_result())
             : route_delete(id(), 1'b0, update.vrf, update.len, update.prefix);
@@ -565,6 +594,14 @@
     read_occupancy(later);
     foreach (prior[i])
       if (prior[i] != later[i]) env.fail($sformatf("OCCUPANCY[%0d] %0d before the failed update, %0d after", i, prior[i], later[i]));
+    snapshot_tables(vrf, later_words);
+    foreach (prior_words[key])
+      if (!later_words.exists(key) || later_words[key] !== prior_words[key])
+        env.fail($sformatf("%s changed by the failed update", key));
+    if (later_words.num() != prior_words.num())
+      env.fail($sformatf("%0d words reachable before the failed update, %0d after", prior_words.num(), later_words.num()));
+    env.note($sformatf("root word and %0d array words of vrf %0d compared across the failed update", prior_words.num() - 1,
+                       vrf));
     env.expect_reg(RegIrqStatus, 32'hA, "IRQ_STATUS after the failed update");
     env.write(RegIrqStatus, 32'hA);
     look_edges(update.vrf, 1'b0, update.len, update.prefix);
