@@ -578,8 +578,10 @@ copy_back_to_back          trains of twelve route updates sent at once, each
                            a reset in the middle
 copy_two_stages            a child of root chunk 0 and a child of a depth-1
                            node turned wide and back, each update copying
-                           its parent's compact and wide arrays, then trains
-                           that copy in S1, S2 and the result RAM in turn
+                           its parent's compact and wide arrays, and the
+                           child that turns wide writing its new result
+                           array beside them, then trains that copy in S1,
+                           S2 and the result RAM in turn
 copy_array_ends            inserts and removes at rank 0 and at the last rank
                            of compact and wide child arrays and of result
                            arrays of 8 and 64 entries, and inserts into
@@ -588,30 +590,32 @@ copy_array_ends            inserts and removes at rank 0 and at the last rank
                            ``LAST_UPDATE_SLOTS`` against the slot table
 copy_parity                a bad word in a compact child array, a wide child
                            array and a result array, each met by an update
-                           that completes PARITY with ``OCCUPANCY``, the walk
-                           and every lookup as before, lookups that read the
-                           word flagged and counted, and the same update
-                           completing OK once the word is rewritten
+                           that completes PARITY with ``OCCUPANCY``, the root
+                           word, every word of its arrays and every lookup as
+                           before, lookups that read the word flagged and
+                           counted, then the walk and the same update passing
+                           once the word is rewritten
 ========================== ==================================================
 
 The slots of an update are held between two sums of the slot table. The lower
 one is a walk slot, exactly ``n + 2`` for each node array copy of ``n`` new
-words, the words written from the write-data FIFO and the commit. The upper one
-adds a second walk slot and, for each new block and each old one, the most that
-an allocation (6) and a release (13) can take with the large list. A new result
-array is written from the FIFO, one slot a word. The allocator's share depends
-on its lists, so a single update does not show the copy slots alone. A block of
-two words or more starts on the even bank, so the bank of an array's old block
-can only be chosen for a one-entry array, which is a single word. The case builds
-those first, while the single words of the fresh memories alternate in bank,
-and counts the old block's bank of every insert.
+words, the words written from the write-data FIFO and the commit. The upper
+one adds a second walk slot and, for each new block and each old one, the most
+that an allocation (6) and a release (13) can take with the large list. A new
+result array is written from the FIFO, one slot a word. The allocator's share
+depends on its lists, so a single update does not show the copy slots alone. A
+block of two words or more starts on the even bank, so the bank of an array's
+old block can only be chosen for a one-entry array, which is a single word.
+``copy_array_ends`` builds those first, while the single words of the fresh
+memories alternate in bank, and counts the old block's bank of every insert.
 
 No top-level case reads the tiles of a memory back to back. In the reduced
-configuration every stage memory is a single macro row a bank (the wide RAMs hold
-256 words a bank, the compact RAMs 1,024, the result RAM 2,048 and the root pool
-64), and in both configurations the top-level testbench holds its RAMs as flop
-arrays, which the backdoor reads. The tile decode, the hit and the row-select
-copy of each tile are covered by the RAM wrapper's unit testbench.
+configuration every stage memory is a single macro row a bank (the wide RAMs
+hold 256 words a bank, the compact RAMs 1,024, the result RAM 2,048 and the
+root pool 64), and in both configurations the top-level testbench holds its
+RAMs as flop arrays, which the backdoor reads. The tile decode, the hit and
+the row-select copy of each tile are covered by the RAM wrapper's unit
+testbench.
 
 Each counterexample found by the protocol models becomes a directed test.
 
