@@ -599,13 +599,14 @@ copy_parity                a bad word in a compact child array, a wide child
 
 The slots of an update are held between two sums of the slot table. The lower
 one is a walk slot, exactly ``n + 2`` for each node array copy of ``n`` new
-words, the words written from the write-data FIFO and the commit. The upper
-one adds a second walk slot and, for each new block and each old one, the most
-that an allocation (6) and a release (13) can take with the large list. A new
-result array is written from the FIFO, one slot a word. The allocator's share
-depends on its lists, so a single update does not show the copy slots alone. A
-block of two words or more starts on the even bank, so the bank of an array's
-old block can only be chosen for a one-entry array, which is a single word.
+words, the other reads and the words written from the write-data FIFO, and the
+commit. The upper one adds a second walk slot and, for each new block and each
+old one, the most that an allocation (6) and a release (13) can take with the
+large list. A change to a result array reads the old array back and writes the
+new one from the FIFO, one slot a word each. The allocator's share depends on
+its lists, so a single update does not show the copy slots alone. A block of
+two words or more starts on the even bank, so the bank of an array's old block
+can only be chosen for a one-entry array, which is a single word.
 ``copy_array_ends`` builds those first, while the single words of the fresh
 memories alternate in bank, and counts the old block's bank of every insert.
 

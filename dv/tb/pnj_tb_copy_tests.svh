@@ -138,8 +138,8 @@
   endtask
 
   // LAST_UPDATE_SLOTS of the command just run, against the slot table: a walk slot, each node
-  // array copy, new words from the write-data FIFO (between fifo_least and fifo_most), the commit,
-  // and the allocator's slots for the new blocks and the releases of the old ones
+  // array copy, other reads and FIFO writes (between fifo_least and fifo_most), the commit, and the
+  // allocator's slots for the new blocks and the releases of the old ones
   task check_update_slots(string what, int copies[$], int fifo_least, int fifo_most, int allocations, int releases);
     logic [31:0] slots;
     int floor = 2 + fifo_least;
@@ -152,7 +152,7 @@
     env.note($sformatf("slots of %s: %0d, at least %0d and at most %0d by the slot table", what, slots, floor, bound));
     if (int'(slots) > bound) env.fail($sformatf("%s took %0d slots, over the %0d of the slot table", what, slots, bound));
     if (int'(slots) < floor)
-      env.fail($sformatf("%s took %0d slots, fewer than the %0d of its walk, copies, FIFO words and commit", what,
+      env.fail($sformatf("%s took %0d slots, fewer than the %0d of its walk, copies, reads, FIFO writes and commit", what,
                          slots, floor));
   endtask
 
@@ -416,8 +416,9 @@
                            : route_delete(id(), 1'b0, r.vrf, r.len, r.prefix));
       void'(chunk_arrays(array.vrf, 1'b0, array.chunk, later));
       words = words_of(array.kind, later);
-      // a new result array is written from the FIFO, a node array copied
-      if (array.kind == "result") check_update_slots(what, no_copies, words, words, int'(words > 0), int'(old_words > 0));
+      // the old result array is read back and the new one written from the FIFO, a node array copied
+      if (array.kind == "result")
+        check_update_slots(what, no_copies, old_words + words, old_words + words, int'(words > 0), int'(old_words > 0));
       else check_update_slots(what, '{words}, 0, 0, int'(words > 0), int'(old_words > 0));
     end else if (add) begin
       // a tail first, then a second /16 turns it wide and moves it to the wide array
