@@ -156,6 +156,15 @@
                          slots, floor));
   endtask
 
+  // deep ipv6 routes, whose lookups recirculate through S1 and S2 while copies run there
+  task add_recirculating(int vrf);
+    route_t deep[$];
+    for (int i = 0; i < 2; i++) deep.push_back(route(vrf, 1'b1, 100, random_prefix(1'b1, 100)));
+    add_routes(deep);
+    foreach (deep[i])
+      for (int k = 0; k < 8; k++) env.add_pool(12'(vrf), 1'b1, deep[i].prefix | (env.random128() & ~prefix_mask('1, 100, 1'b1)));
+  endtask
+
   // 1. copies in one stage back to back
 
   task test_copy_back_to_back();
@@ -179,6 +188,7 @@
       add_routes(routes);
       for (int c = 0; c < 64; c++) pool_prefix(vrf, 1'b0, 16, node_child_prefix(nodes[k], c));
     end
+    add_recirculating(vrf);
     walk_check("with two nodes of 20 compact children");
 
     env.rate = 0.7;
@@ -269,6 +279,7 @@
     for (int p = 34; p < 42; p++) pool_prefix(vrf, 1'b0, 16, tail_prefix(p));
     for (int c = 24; c < 32; c++) pool_prefix(vrf, 1'b0, 16, node_child_prefix(node, c));
     for (int v = 7; v <= 12; v++) pool_prefix(vrf, 1'b0, 7, chunk2_prefix(v));
+    add_recirculating(vrf);
     walk_check("with the arrays of S1, S2 and the result RAM");
 
     // a child that moves between the compact and wide arrays of its parent copies both
@@ -379,6 +390,20 @@
     return route(array.vrf, 1'b0, 16, tail_prefix(entry, second));
   endfunction
 
+  // entries of the array below the entry's own place, from the root word
+  function int rank_of(copy_array_t array, int entry);
+    logic [1023:0] word;
+    logic [255:0] child_map;
+    logic [255:0] compact_map;
+    int chunk = array.chunk;
+    if (!port.read_word(1, vrf_entry_root(array.vrf, 1'b0), word)) return -1;
+    child_map = word[998:743];
+    compact_map = word[742:487];
+    if (array.kind == "result") return walker.popcount_range({1'b0, word[486:232]}, 64 * chunk, 128 + entry - 1);
+    if (array.kind == "wide") return walker.popcount_range(child_map & ~compact_map, 64 * chunk, entry);
+    return walker.popcount_range(child_map & compact_map, 64 * chunk, entry);
+  endfunction
+
   task array_look(copy_array_t array, int entry);
     route_t r = entry_route(array, entry);
     look_edges(r.vrf, r.family, r.len, r.prefix);
@@ -396,18 +421,21 @@
     route_t second = entry_route(array, entry, 1);
     int grow = add ? 1 : -1;
     int old_words;
-    string rank = "at rank 0";
+    int rank = rank_of(array, entry);
+    int lead = add ? rank + 1 : rank;
     string memory = "compact";
     string bank = "even";
-    string what;
-    if (move.substr(move.len() - 4, move.len() - 1) == "last") rank = "at the last rank";
+    string what = $sformatf("%s at rank %0d of %s entry %0d in vrf %0d", add ? "insert" : "remove", rank, array.kind,
+                            entry, array.vrf);
     if (array.kind == "result") memory = "result";
-    what = $sformatf("%s %s of %s entry %0d in vrf %0d", add ? "insert" : "remove", rank, array.kind, entry, array.vrf);
     if (!chunk_arrays(array.vrf, 1'b0, array.chunk, prior)) begin
       env.fail($sformatf("backdoor: no root word for vrf %0d", array.vrf));
       return;
     end
     old_words = words_of(array.kind, prior);
+
+    // the copy order of a node array depends on the new words ahead of the first shifted one, modulo 4
+    if (array.kind != "result") env.scenarios.hit($sformatf("copy_order_lead%0d_%s", lead % 4, add ? "insert" : "remove"));
 
     if (array.kind != "wide") begin
       int words;
@@ -475,6 +503,11 @@
       array_move(array, array.highest + 1, 1'b1, "insert_last");
       array_move(array, array.highest + 1, 1'b0, "remove_last");
     end
+    if (array.size < 64 && array.kind != "result")
+      for (int step = 1; step <= 2; step++) begin
+        array_move(array, array.lowest + step, 1'b0, "remove_middle");
+        array_move(array, array.lowest + step, 1'b1, "insert_middle");
+      end
     array_move(array, array.lowest, 1'b0, "remove_first");
     array_move(array, array.lowest, 1'b1, "insert_first");
     array_move(array, array.highest, 1'b0, "remove_last");

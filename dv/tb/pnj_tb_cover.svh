@@ -140,11 +140,11 @@
         "copy_back_to_back":
           list = '{"copy_back_to_back", "copy_edge_lookup", "copy_edge_in_update", "ordered_in_flight",
                    "commit_between_lookups", "copy_insert_first", "copy_insert_last", "copy_remove_first",
-                   "copy_remove_last"};
+                   "copy_remove_last", "recirculated_lookup"};
         "copy_two_stages":
           list = '{"copy_back_to_back", "copy_both_arrays_s1", "copy_both_arrays_s2", "copy_s1_after_s2",
                    "copy_s2_after_s1", "copy_result_after_s1", "copy_result_after_s2", "copy_s1_after_result",
-                   "copy_s2_after_result", "copy_edge_in_update", "ordered_in_flight"};
+                   "copy_s2_after_result", "copy_edge_in_update", "ordered_in_flight", "recirculated_lookup"};
         "copy_array_ends": begin
           foreach (kinds[k])
             foreach (sizes[n]) foreach (moves[m]) list.push_back($sformatf("copy_%s_%0d_%s", kinds[k], sizes[n], moves[m]));
@@ -152,6 +152,10 @@
           list.push_back("copy_single_compact_odd");
           list.push_back("copy_single_result_even");
           list.push_back("copy_single_result_odd");
+          for (int lead = 0; lead < 4; lead++) begin
+            list.push_back($sformatf("copy_order_lead%0d_insert", lead));
+            list.push_back($sformatf("copy_order_lead%0d_remove", lead));
+          end
         end
         "copy_parity":
           list = '{"status_PARITY", "update_parity_compact_node", "update_parity_wide_node", "update_parity_result",
