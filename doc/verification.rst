@@ -566,7 +566,8 @@ update_slot_worst          the worst shape of every row of the slot table
 
 Array copies in the trie and result stages, with lookups of every entry of
 the arrays and of the addresses one bit outside each entry's prefix running
-throughout:
+throughout, and in the first two cases lookups of deep IPv6 routes that
+recirculate through S1 and S2 while the copies run there:
 
 ========================== ==================================================
 Test                       Case
@@ -584,10 +585,11 @@ copy_two_stages            a child of root chunk 0 and a child of a depth-1
                            S2 and the result RAM in turn
 copy_array_ends            inserts and removes at rank 0 and at the last rank
                            of compact and wide child arrays and of result
-                           arrays of 8 and 64 entries, and inserts into
-                           one-entry arrays held in single words of both
-                           banks, each update alone with its
-                           ``LAST_UPDATE_SLOTS`` against the slot table
+                           arrays of 8 and 64 entries, at ranks 1 and 2 of
+                           the child arrays of 8, and inserts into one-entry
+                           arrays held in single words of both banks, each
+                           update alone with its ``LAST_UPDATE_SLOTS``
+                           against the slot table
 copy_parity                a bad word in a compact child array, a wide child
                            array and a result array, each met by an update
                            that completes PARITY with ``OCCUPANCY``, the root
@@ -1025,6 +1027,9 @@ copy_K_N_M                   move M (``insert_first``, ``insert_last``,
                              kind K and N entries, its entries counted after
 copy_single_K_B              an insert into a one-entry compact or result
                              array whose word is on bank B
+copy_order_leadL_insert,     an insert or remove in a node array whose new
+copy_order_leadL_remove      words ahead of the first shifted one number L
+                             modulo 4
 copy_both_arrays_s1, _s2     a child moved between its parent's compact and
                              wide arrays in S1 or S2
 copy_edge_lookup,            a lookup one bit outside a prefix of a copy case
