@@ -615,10 +615,10 @@ memories alternate in bank, and counts the old block's bank of every insert.
 No top-level case reads the tiles of a memory back to back. In the reduced
 configuration every stage memory is a single macro row a bank (the wide RAMs
 hold 256 words a bank, the compact RAMs 1,024, the result RAM 2,048 and the
-root pool 64), and in both configurations the top-level testbench holds its
-RAMs as flop arrays, which the backdoor reads. The tile decode, the hit and
-the row-select copy of each tile are covered by the RAM wrapper's unit
-testbench.
+root pool 64). In both configurations the top-level testbench builds its RAMs
+as flop arrays, which the backdoor reads, and the macro arrays with their tiles
+are part of the synthesis build alone. The tile decode, the hit and the
+row-select copy of each tile are covered by the RAM wrapper's unit testbench.
 
 Each counterexample found by the protocol models becomes a directed test.
 
