@@ -455,9 +455,11 @@
       void'(chunk_arrays(array.vrf, 1'b0, array.chunk, later));
       check_update_slots(what, '{later.compact_count, later.wide_count}, 2, 4, 3, 2);
     end else begin
+      // the tail left behind goes into the compact array, or alone from the FIFO when there was none
       run_amid_lookups(route_delete(id(), 1'b0, second.vrf, second.len, second.prefix));
       void'(chunk_arrays(array.vrf, 1'b0, array.chunk, later));
-      check_update_slots(what, '{later.compact_count, later.wide_count}, 0, 0, 2, 3);
+      if (prior.compact_count == 0) check_update_slots(what, '{later.wide_count}, 1, 1, 2, 3);
+      else check_update_slots(what, '{later.compact_count, later.wide_count}, 0, 0, 2, 3);
       run_amid_lookups(route_delete(id(), 1'b0, r.vrf, r.len, r.prefix));
     end
 
