@@ -156,6 +156,13 @@
                          slots, floor));
   endtask
 
+  task check_most_slots(string name);
+    logic [31:0] most;
+    env.read(RegMaxUpdateSlots, most);
+    figure($sformatf("max_update_slots_%s", name), $sformatf("%0d", most), "128");
+    if (most > 128) env.fail($sformatf("MAX_UPDATE_SLOTS %0d over 128", most));
+  endtask
+
   // deep ipv6 routes, whose lookups recirculate through S1 and S2 while copies run there
   task add_recirculating(int vrf);
     route_t deep[$];
@@ -190,6 +197,7 @@
     end
     add_recirculating(vrf);
     walk_check("with two nodes of 20 compact children");
+    env.write(RegMaxUpdateSlots, 0);
 
     env.rate = 0.7;
     env.auto_lookups = 1 << 30;
@@ -238,6 +246,7 @@
     env.auto_lookups = 0;
     foreach (nodes[k]) for (int c = 0; c < 64; c++) look_edges(vrf, 1'b0, 16, node_child_prefix(nodes[k], c));
     walk_check("after the trains");
+    check_most_slots("copy_back_to_back");
     check_counters();
   endtask
 
@@ -281,6 +290,7 @@
     for (int v = 7; v <= 12; v++) pool_prefix(vrf, 1'b0, 7, chunk2_prefix(v));
     add_recirculating(vrf);
     walk_check("with the arrays of S1, S2 and the result RAM");
+    env.write(RegMaxUpdateSlots, 0);
 
     // a child that moves between the compact and wide arrays of its parent copies both
     for (int round = 0; round < 2; round++) begin
@@ -355,6 +365,7 @@
     env.auto_lookups = 0;
     foreach (routes[i]) look_edges(vrf, 1'b0, routes[i].len, routes[i].prefix);
     walk_check("after the trains");
+    check_most_slots("copy_two_stages");
     check_counters();
   endtask
 
@@ -519,7 +530,6 @@
   task test_copy_array_ends();
     copy_array_t arrays[$];
     copy_array_t array;
-    logic [31:0] most;
     start();
     copy_watch_on();
     env.rate = 0.6;
@@ -551,9 +561,7 @@
       array_ends(arrays[i]);
       walk_check($sformatf("after the ends of the %s array of %0d entries", arrays[i].kind, arrays[i].size));
     end
-    env.read(RegMaxUpdateSlots, most);
-    figure("max_update_slots_copy_array_ends", $sformatf("%0d", most), "128");
-    if (most > 128) env.fail($sformatf("MAX_UPDATE_SLOTS %0d over 128", most));
+    check_most_slots("copy_array_ends");
     check_counters();
   endtask
 
