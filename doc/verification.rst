@@ -611,6 +611,8 @@ two words or more starts on the even bank, so the bank of an array's old block
 can only be chosen for a one-entry array, which is a single word.
 ``copy_array_ends`` builds those first, while the single words of the fresh
 memories alternate in bank, and counts the old block's bank of every insert.
+The first three cases end with ``MAX_UPDATE_SLOTS`` held to the 128 slots of
+the interface.
 
 No top-level case reads the tiles of a memory back to back. In the reduced
 configuration every stage memory is a single macro row a bank (the wide RAMs
