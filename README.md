@@ -785,12 +785,6 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   its envelope phase, 5 cycles, with a lookup that waited 6. The interface now derives 8 cycles of
   waiting in the input FIFO inside the envelope, the bench's budget follows it, and seeds 1 to 5 pass
   in both simulators.
-- `tb/copy_array_ends` fails in both simulators and is listed in `dv/known_failures.txt`. It holds each
-  update's `LAST_UPDATE_SLOTS` to the bank-paired copy order, in which a node array copy of n new words
-  takes exactly n + 2 slots, and this RTL, which still forwards a word read in the slot just ahead of its
-  write, copies in n or n + 1. A change to a 64-entry result array takes 66 slots, a read of every old
-  word and a FIFO write of every new one, which the slot table counted as a copy of 34 before the copy
-  order was specified.
 - Fixed in this version: before commit d989ea7, four of the ten memory cases at 32,768 prefixes in one
   VRF lost adds to NO_MEMORY (run on commit ad1659b), among them the /24-concentrated random-step case
   of the capacity derivation. Each was first refused in a wide RAM that was at most a quarter full,
