@@ -111,25 +111,16 @@ reference model.
 simulator, and `make test SEEDS="1 2"` runs both seeds in both. Every job prints its wall and CPU
 seconds, and `.ci/run` ends with `make times`, which sums them per target.
 
-`.ci/run` on a fresh clone of commit 35a90a2 with an empty HOME and eight jobs took 32.9 minutes and
-165.9 CPU minutes, user and system time, on an eight-core machine that also ran two long simulations at
-high priority and a synthesis (load average 13 to 15). By target, from `make times`: lint 0.8 CPU
-minutes, test 145.8 (246 jobs, 224 passed, 0 failed, the two runs of `tb/worst_queueing` failing as
-listed), elab 0.1, formal 5.4 (10 proofs passed), mutants 13.7 and coverage 0.1 (99.0% of lines and
-98.0% of branches after exclusions, 75 of 75 cover points). Mutants failed on one row whose line the
-RAM wrapper's parity change had moved. The row was realigned, and `make mutants` on a fresh clone of
-commit f936100 killed 78 rows and waived 2 in 12.7 CPU minutes. The later commits change the README
-and share two pieces of the ACL unit bench between its parity cases, after which that bench passed
-seeds 1 to 4 in both simulators and its mutation rows of the first-match encoder and the search were
-killed again. No whole CI run was made on the final commit. At the CPU time of the whole run a two-core machine needs about an hour and a half, inside
-CI's limit of 120 minutes, but no run on two cores has been made. The wall time is over the 30
-minutes aimed at: two of the eight cores were held by the capacity runs at a higher priority
-throughout, and no run of this commit on a free machine was made. The run before, on commit 71f4520
-with 62 mutation rows and 9 proofs, took 28.6 minutes and 141.2 CPU minutes on a machine loaded at
-low priority. The largest jobs are the two Verilator builds of the top-level testbench (about 7 CPU
-minutes each). The build of the ACL updater's unit testbench took 17 to 23 CPU minutes before its
-model and stimulus became a class, because Verilator copies the tasks and functions of a module into
-every call, and takes 1.4 now.
+`.ci/run` on a fresh clone of commit 5f21aec with an empty HOME and eight jobs took 21.3 minutes and
+147.3 CPU minutes, user and system time, on an eight-core machine that also ran one capacity load on
+one core. By target, from `make times`: lint 0.7 CPU minutes (9 tops clean), test 129.2 (264 jobs, 241
+passed, 0 failed, the known failures of `dv/known_failures.txt` reported as such), elab 0.0 (2 tops
+clean), formal 3.7 (10 proofs passed), mutants 13.5 (95 rows killed, 2 waived) and coverage 0.1 (99.0%
+of lines and 98.3% of branches after exclusions, 150 of 150 cover points). The commits after it change
+the README alone. The run before, on commit 214614f, failed only on three coverage waivers whose lines
+the allocator change had removed. At the CPU time of the whole run a two-core machine needs about 75
+minutes, inside CI's limit of 120 minutes, but no run on two cores has been made. The largest jobs are
+the two Verilator builds of the top-level testbench (about 6 CPU minutes each).
 
 Every top-level case holds each answer to the leading-part rule of the ordering section, and prints the
 CPU seconds of that judgement, timed on the simulation thread. In `make test` on commit 14cd1cc, with
@@ -704,8 +695,10 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   IPv4 add, 86 MB), and three threads gave no gain for three times the CPU. Both runs ended with the
   shell that had started them, case A at 59,392 prefixes (cycle 18,647,311, every add OK) and case B at
   8,192, and the ten runs of the memory-case table at 32,768 prefixes, started beside them at the
-  lowest priority, ended with them before any of them finished. No figure of this paragraph replaces
-  one above.
+  lowest priority, ended with them before any of them finished. A run of case A on commit b16f68b,
+  whose RTL is that of this version, had sent 167,936 prefixes by cycle 51,480,608 with every completed
+  add OK when this README was written, and cannot finish before the machine is given back. No figure of
+  this paragraph replaces one above.
 - The ACL rule updater, the host updater, the route update planner, the allocator and the top level
   were split into sub-modules, so that no RTL file is over 600 lines of logic. The equivalence checker
   proved the host split and the top-level split equivalent to the single modules, the latter with every
