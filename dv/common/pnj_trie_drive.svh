@@ -1,5 +1,17 @@
   // included by the trie root and stage testbenches, whose state and tasks it drives; each gives
   // reset_read_slot()
+
+  // low six bits near the top and a run of ones above them, so the carry ripples far or wraps
+  function automatic logic [ResultPtrWidth-1:0] carry_base(input int unsigned width);
+    /* verilator no_inline_task */
+    logic [ResultPtrWidth-1:0] upper;
+    int unsigned run;
+    run   = $urandom_range(width - 6, 1);
+    upper = (ResultPtrWidth'($urandom()) << run) | ((ResultPtrWidth'(1) << run) - 1'b1);
+    upper = upper & ((ResultPtrWidth'(1) << (width - 6)) - 1'b1);
+    return {upper[ResultPtrWidth-7:0], 6'($urandom_range(63, 34))};
+  endfunction
+
   task automatic drive_slots();
     forever begin
       slot_t slot;

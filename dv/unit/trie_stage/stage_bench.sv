@@ -876,17 +876,6 @@ module stage_bench
     drain();
   endtask
 
-  // low six bits near the top and a run of ones above them, so the carry ripples far or wraps
-  function automatic logic [ResultPtrWidth-1:0] carry_base(input int unsigned width);
-    /* verilator no_inline_task */
-    logic [ResultPtrWidth-1:0] upper;
-    int unsigned run;
-    run   = $urandom_range(width - 6, 1);
-    upper = (ResultPtrWidth'($urandom()) << run) | ((ResultPtrWidth'(1) << run) - 1'b1);
-    upper = upper & ((ResultPtrWidth'(1) << (width - 6)) - 1'b1);
-    return {upper[ResultPtrWidth-7:0], 6'($urandom_range(63, 34))};
-  endfunction
-
   // dense wide nodes with carrying bases, every chunk of each
   task automatic carry_bases();
     for (int node = 0; node < 6; node++) begin
