@@ -1159,6 +1159,27 @@ module tb #(
     wait_idle();
   endtask
 
+  // blocks of the given sizes laid out from the bottom of a memory by one command, in order; first is
+  // the index of the first of them, or -1 when they were not all handed out
+  task automatic hand_out_run(input string label, input int mem, input int unsigned sizes[],
+                              output int first);
+    int unsigned at;
+    first = blocks.size();
+    start_command();
+    at = 0;
+    foreach (sizes[k]) begin
+      expect_block({label, " case, block"}, mem, sizes[k], 1'b1, at);
+      at += sizes[k];
+    end
+    build_all();
+    commit(3);
+    wait_idle();
+    if (blocks.size() < first + sizes.size()) begin
+      fail({label, " case: the blocks were not handed out"});
+      first = -1;
+    end
+  endtask
+
   // directed: a lower large neighbour grows in place, an upper one merges only as head, and a
   // release at the bump pointer takes the large head back into the gap
   task automatic case_large_neighbours();
@@ -1166,22 +1187,9 @@ module tb #(
     int unsigned reads;
     int unsigned writes;
     int unsigned sizes[11] = '{64, 8, 64, 8, 64, 8, 64, 8, 64, 8, 2};
-    int unsigned at;
     $display("case: large neighbours of a release");
-    first = blocks.size();
-    start_command();
-    at = 0;
-    foreach (sizes[k]) begin
-      expect_block("neighbour case, block", 3, sizes[k], 1'b1, at);
-      at += sizes[k];
-    end
-    build_all();
-    commit(3);
-    wait_idle();
-    if (blocks.size() < first + 11) begin
-      fail("neighbour case: the blocks were not handed out");
-      return;
-    end
+    hand_out_run("neighbour", 3, sizes, first);
+    if (first < 0) return;
 
     // [0,72) goes on the large list, then [72,136) grows it in place with two writes
     start_command();
@@ -1261,22 +1269,9 @@ module tb #(
     int unsigned lost_before;
     int unsigned lost_events_before;
     int unsigned sizes[9] = '{64, 8, 2, 64, 8, 2, 64, 8, 2};
-    int unsigned at;
     $display("case: bad length of the large list's second block");
-    first = blocks.size();
-    start_command();
-    at = 0;
-    foreach (sizes[k]) begin
-      expect_block("second case, block", 4, sizes[k], 1'b1, at);
-      at += sizes[k];
-    end
-    build_all();
-    commit(3);
-    wait_idle();
-    if (blocks.size() < first + 9) begin
-      fail("second case: the blocks were not handed out");
-      return;
-    end
+    hand_out_run("second", 4, sizes, first);
+    if (first < 0) return;
     fill_with(4, 64);
     fill_with(4, 8);
     for (int k = 0; k < 9; k += 3) begin
@@ -1361,22 +1356,9 @@ module tb #(
   task automatic case_middle_unlink();
     int first;
     int unsigned sizes[9] = '{4, 2, 4, 2, 2, 4, 2, 4, 2};
-    int unsigned at;
     $display("case: unlink from the middle of a list");
-    first = blocks.size();
-    start_command();
-    at = 0;
-    foreach (sizes[k]) begin
-      expect_block("middle case, block", 6, sizes[k], 1'b1, at);
-      at += sizes[k];
-    end
-    build_all();
-    commit(3);
-    wait_idle();
-    if (blocks.size() < first + 9) begin
-      fail("middle case: the blocks were not handed out");
-      return;
-    end
+    hand_out_run("middle", 6, sizes, first);
+    if (first < 0) return;
 
     // the four-word list holds D, C, B, A; B merges with the word pair above it from the middle
     start_command();
