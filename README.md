@@ -117,7 +117,9 @@ one core. By target, from `make times`: lint 0.7 CPU minutes (9 tops clean), tes
 passed, 0 failed, the known failures of `dv/known_failures.txt` reported as such), elab 0.0 (2 tops
 clean), formal 3.7 (10 proofs passed), mutants 13.5 (95 rows killed, 2 waived) and coverage 0.1 (99.0%
 of lines and 98.3% of branches after exclusions, 150 of 150 cover points). The commits after it change
-the README alone. The run before, on commit 214614f, failed only on three coverage waivers whose lines
+the README and share two pieces of the trie root, trie stage and allocator unit benches, after which
+those benches passed seeds 1 and 2 in both simulators and their 26 mutation rows were killed or waived
+again. The run before, on commit 214614f, failed only on three coverage waivers whose lines
 the allocator change had removed. At the CPU time of the whole run a two-core machine needs about 75
 minutes, inside CI's limit of 120 minutes, but no run on two cores has been made. The largest jobs are
 the two Verilator builds of the top-level testbench (about 6 CPU minutes each).
