@@ -723,8 +723,10 @@ route updates a second run. It holds inside this envelope:
 * CTRL.MAINT_SHARE at 0 or at 16 or more, and ``rsp_ready_i`` high.
 
 An IPv6 lookup recirculates when its path continues below its depth-10 trie
-node, that is, when its longest match can be longer than 67 bits and lies in
-a subtree holding a route longer than 67 bits.
+node, that is, in the canonical shape, when a route of length 68 or more has
+the same first 68 bits as the destination address, unless that route is the
+only route of length 62 or more with the same first 62 bits and is at most
+/86.
 
 A recirculating IPv6 walk of the update engine counts in the envelope as a
 recirculated lookup.
