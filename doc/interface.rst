@@ -426,8 +426,10 @@ Val Reason       Case
 
 The beat count check applies only to a known opcode and, for an ECMP write,
 to a count of at most 64. An ECMP write with a count over 64 is dropped to
-TLAST and reports COUNT. Checks on fields of beats that never arrived, because
-TLAST came early, are not made. No state changes for a malformed command.
+TLAST and reports COUNT, or RESERVED when header bits 22:0 are not 0, and its
+later beats are not checked. Checks on fields of beats that never arrived,
+because TLAST came early, are not made. No state changes for a malformed
+command.
 
 Command outcomes
 ~~~~~~~~~~~~~~~~
