@@ -535,7 +535,7 @@ Where the order is free
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The response stream and the completion stream are not ordered against each
-other. A counter or status bit may change some cycles after the event it
+other. A counter or status bit changes at most 16 cycles after the event it
 counts, but every counter is exact once the block has been idle for 200
 cycles. The order in which parity errors of one cycle are captured in
 ``ERR_MEM`` follows the memory id, lowest first.
