@@ -583,11 +583,11 @@ WC marks a counter that any write clears, whatever the data. Counters are 32
 bits and saturate at 0xFFFFFFFF. Every register resets to 0 unless stated.
 
 CTRL.MAINT_SHARE
-    When a maintenance slot is waiting and none has been issued for
-    MAINT_SHARE cycles, the next slot not owed to a recirculation is a
-    maintenance slot, ahead of waiting lookups. 0 turns this off, and
-    maintenance then uses only cycles with no lookup waiting. It may be
-    changed at any time.
+    When a maintenance slot is waiting and the last one was issued
+    MAINT_SHARE or more cycles earlier, the next slot not owed to a
+    recirculation is a maintenance slot, ahead of waiting lookups. 0 turns
+    this off, and maintenance then uses only cycles with no lookup waiting.
+    It may be changed at any time.
 
 HASH_SEED
     Initial value of the ECMP hash. A change applies to requests accepted
