@@ -674,10 +674,11 @@ After reset every table is empty. The block sweeps every RAM word that a
 lookup or command could read before writing it (the VRF table, host table,
 ECMP group table, ACL boundary levels, protocol and DSCP tables, class vectors
 and action table) and frees all allocatable memory. The sweep takes one cycle
-per word of the deepest swept RAM, the VRF table with 8,192 entries, and a few
-cycles more. During the sweep ``req_ready_o`` and ``cmd_tready_o`` stay low
-and ``STATUS.SWEEP_DONE`` is 0. APB is fully usable from the first cycle after
-reset, and registers written during the sweep keep their values.
+per word of the deepest swept RAM, the VRF table with 8,192 entries, so the
+ports are ready and ``STATUS.SWEEP_DONE`` is set 8,192 cycles after the first
+cycle after reset. During the sweep ``req_ready_o`` and ``cmd_tready_o`` stay
+low and ``STATUS.SWEEP_DONE`` is 0. APB is fully usable from the first cycle
+after reset, and registers written during the sweep keep their values.
 
 A reset in mid-traffic therefore gives the same state as a reset at power-up,
 whatever the RAMs held. There is one clock domain and one reset, so no part of
