@@ -24,7 +24,7 @@
 
 #define PNJ_ID_VALUE 0x504E4A01u
 #define PNJ_NUM_STATUS 8u
-#define PNJ_NUM_MEM 77u
+#define PNJ_NUM_MEM 78u
 #define PNJ_NUM_ALLOC 23u
 
 /* register fields */
@@ -62,6 +62,7 @@
 #define PNJ_MEM_ACL_DSCP 69u
 #define PNJ_MEM_ACL_VECTOR(field) (70u + (uint32_t)(field))
 #define PNJ_MEM_ACL_ACTION 76u
+#define PNJ_MEM_ACL_VALID 77u
 
 /* acl fields */
 #define PNJ_ACL_FIELD_SRC_ADDR 0u
