@@ -291,7 +291,7 @@ $(BUILD)/test/alloc-fill/$(SIM_NAME)-%.run: FORCE
 # file and line text, and the cover points of the test plan summed over the same runs
 COVERAGE_LIMIT := 90
 COVERAGE_WAIVERS := dv/coverage_waivers.tsv
-COVER_POINTS := rsp_backpressure cpl_backpressure req_stall lookups_outstanding_152 recirculated_lookup \
+COVER_POINTS := rsp_backpressure cpl_backpressure req_stall lookups_outstanding_full recirculated_lookup \
   recirc_in_update commit_between_lookups delete_removes_node reset_in_traffic \
   $(addprefix status_,OK MALFORMED NOT_FOUND NO_MEMORY TABLE_FULL IN_USE PARITY) \
   $(addprefix malformed_reason_,1 2 3 4 5 6 7 8) \

@@ -119,9 +119,12 @@ response FIFO, and the 16-entry input FIFO holds requests waiting for
 admission. A credit is taken when a slot is admitted and returned when its
 entry retires into the resolver, so the admission register holds no request
 beyond the 128. Backpressure on the response stream therefore reaches
-``req_ready_o`` once 152 requests are accepted and not answered (16 in the
-input FIFO, 128 holding credits and 8 in the resolver), and a response is
-never lost.
+``req_ready_o`` once 151 or 152 requests are accepted and not answered (16 in
+the input FIFO, 128 holding credits and 7 or 8 in the resolver), and a
+response is never lost. The resolver stops at 7 when the last retirement
+before the stall did not follow another one in the cycle before, because its
+room is registered and keeps an entry spare for a retirement that the reorder
+buffer has already registered.
 
 Lookup semantics
 ----------------

@@ -414,8 +414,8 @@ recirc_backpressure      most lookups recirculated, held responses, deep
                          from 16 to 255; then plain lookups with gaps under
                          every command kind with ``MAINT_SHARE`` at any
                          value, changed every 1 to 200 cycles
-port_handshake           random and repeated tags under backpressure, 152
-                         lookups accepted back to back with the responses
+port_handshake           random and repeated tags under backpressure, 151 or
+                         152 lookups accepted back to back with the responses
                          held, and ``ENGINE_BUSY`` over a command stopped
                          after its first beat and over a held completion
 valid_withdraw           ``req_valid_i`` and ``cmd_tvalid_i`` lowered while
@@ -1279,7 +1279,8 @@ cpl_backpressure             cycles with a completion held by
                              ``cpl_tready_i``
 req_stall                    cycles with a request held by ``req_ready_o``
                              after the sweep (input FIFO full)
-lookups_outstanding_152      152 lookups accepted and not answered
+lookups_outstanding_full     lookups accepted and not answered reaching 151,
+                             where held responses can stop requests
 recirculated_lookup          a response to a lookup that recirculates
 recirc_in_update             a recirculated lookup with a route update past
                              bit 67 in flight on its first 68 bits

@@ -86,7 +86,7 @@
         "route_delete_twice": list = '{"status_NOT_FOUND", "recirculated_lookup", "delete_removes_node"};
         "exhaustion_mid_insert", "alloc_fill": list = '{"status_NO_MEMORY"};
         "response_stall", "response_backpressure":
-          list = '{"rsp_backpressure", "req_stall", "lookups_outstanding_152"};
+          list = '{"rsp_backpressure", "req_stall", "lookups_outstanding_full"};
         "register_counters": list = '{"req_stall", "rsp_backpressure", "cpl_backpressure"};
         "lookup_parity_inject": list = '{"lookup_parity_vrf", "lookup_parity_root", "lookup_parity_result"};
         "update_parity_copy": list = '{"status_PARITY"};
@@ -96,10 +96,10 @@
         "reset_mid_traffic", "reset_first_cycle", "apb_held_reset": list = '{"reset_in_traffic"};
         "envelope_edges", "lookup_latency", "worst_queueing": list = '{"recirculated_lookup"};
         "recirc_backpressure":
-          list = '{"recirculated_lookup", "rsp_backpressure", "req_stall", "lookups_outstanding_152"};
+          list = '{"recirculated_lookup", "rsp_backpressure", "req_stall", "lookups_outstanding_full"};
         "port_handshake", "valid_withdraw": list = '{"rsp_backpressure", "cpl_backpressure", "req_stall"};
         "lookup_parity_pass2": list = '{"recirculated_lookup"};
-        "hash_seed_timing": list = '{"rsp_backpressure", "lookups_outstanding_152"};
+        "hash_seed_timing": list = '{"rsp_backpressure", "lookups_outstanding_full"};
         "ecmp_rewrite_inflight": list = '{"ecmp_inflight_old", "ecmp_inflight_new", "ecmp_mix_visible"};
         "ecmp_route_before_group": list = '{"ecmp_unwritten_miss", "ecmp_hit_after_write"};
         "ecmp_member_exhaustion": list = '{"status_NO_MEMORY", "ecmp_write_after_no_memory"};

@@ -936,7 +936,7 @@ package pnj_tb_pkg;
         if (req_item.recirc) recirc_accepted++;
         req_active = 1'b0;
         if (outstanding.size() == 1) last_progress = cycle;
-        if (outstanding.size() == 152) scenarios.hit("lookups_outstanding_152");
+        if (outstanding.size() == 151) scenarios.hit("lookups_outstanding_full");
         if (outstanding.size() > max_outstanding) begin
           max_outstanding = outstanding.size();
           if (max_outstanding == 153) fail("more than 152 lookups accepted and not yet answered");

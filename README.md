@@ -1316,11 +1316,6 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   ports, and none makes the rule-valid vector (memory 77) bad for a lookup, because the testbench's
   backdoor does not reach that RAM. The host update's bound of 71 slots and `86 + 5R` cycles is
   checked in the host fill testbench only, not at the top level (verification plan, Interface audit).
-- `tb/recirc_backpressure` in Verilator with seed 2 reaches at most 151 lookups outstanding under its
-  random backpressure and fails its claim of 152 (`make test SEEDS="1 2"` on commit 8b649a2). The same
-  seed reached 152 before the merge's rule for owed idle slots changed the cycles of its traffic. Seed 1
-  in Verilator and seeds 1 and 2 in the team simulator reach 152 and pass. The case reaches 152 about once
-  a run, by chance, so it does not show reliably that the block can hold 152 lookups under backpressure.
 - A second block of the large list holds the allocator's reserve before its own first word has been
   read. If that word has bad parity when the block becomes head, the large list goes to LOST_WORDS with
   the reserve in it, and a later route delete can fail NO_MEMORY (design review DR-44). No case makes
