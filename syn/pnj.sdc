@@ -3,7 +3,9 @@ set clock_period 1739
 set input_max [expr {0.20 * $clock_period}]
 set input_min 20
 set output_max [expr {0.20 * $clock_period}]
-set output_min 20
+# an output must hold at least as long as every input of a neighbour assumes, so its minimum is the
+# negated minimum input delay
+set output_min [expr {-$input_min}]
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
