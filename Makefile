@@ -78,6 +78,11 @@ folder_tests = $(if $(wildcard dv/$(1)/$(or $(2),tests.txt)),$(addprefix $(1)/,$
 TESTS ?= $(foreach folder,$(TB_FOLDERS),$(call folder_tests,$(folder)))
 SIMULATORS ?= verilator $(SIM_NAME)
 KNOWN_FAILURES := dv/known_failures.txt
+# the expected last line and the reason of each line of KNOWN_FAILURES for one run, given by name,
+# simulator and seed in the environment
+known_lines = awk -F '\t' -v sim_name=$(SIM_NAME) '$$1 !~ /^\#/ && $$1 == ENVIRON["name"] && \
+  ($$2 == "SIM_NAME" ? sim_name : $$2) == ENVIRON["simulator"] && $$3 == ENVIRON["seed"] { print $$4 "\t" $$5 }' \
+  $(KNOWN_FAILURES)
 TEST_LIST ?= tests.txt
 VERILATOR_BUILDS ?= $(BUILD)/test
 VERILATOR_JOBS ?= 4
@@ -129,14 +134,22 @@ test: $(foreach test,$(LONG_FIRST),$(filter %/$(call test_folder,$(test))/verila
   $(filter $(foreach test,$(LONG_FIRST),%/$(test)/$(SIM_NAME).status),$(TEST_STATUS)) .WAIT \
   $(filter $(foreach test,$(LONG_FIRST),%/$(test)/verilator.status),$(TEST_STATUS)) $(BUILD_STATUS) $(TEST_STATUS)
 	@passed=0; failed=0; \
+	failure="^[^ ]+ seed [0-9]+ in [^:]*: exit ([0-9]+), last line '(.*)', see "; \
 	while read -r verdict name rest; do \
-	  known=$$(grep -s -m 1 "^$$name[[:space:]]" $(KNOWN_FAILURES) || true); \
-	  if [ "$$verdict" = BUILT ]; then \
-	    echo "BUILT $$name $$rest"; \
-	  elif [ "$$verdict" = PASS ]; then \
-	    passed=$$((passed + 1)); echo "PASS $$name $$rest$${known:+ (listed as a known failure)}"; \
+	  if [ "$$verdict" = BUILT ]; then echo "BUILT $$name $$rest"; continue; fi; \
+	  simulator=$${rest%% *}; seed=$${rest#* seed }; seed=$${seed%%[!0-9]*}; \
+	  listed=$$(name=$$name simulator=$$simulator seed=$$seed $(known_lines) || true); \
+	  known=; \
+	  if [ "$$verdict" = FAIL ] && [[ $$rest =~ $$failure ]] && [ $${BASH_REMATCH[1]} -lt 128 ]; then \
+	    last=$${BASH_REMATCH[2]}; \
+	    while IFS=$$'\t' read -r expected reason; do \
+	      if [ -n "$$expected" ] && [[ $$last == *"$$expected"* ]]; then known=yes; break; fi; \
+	    done <<< "$$listed"; \
+	  fi; \
+	  if [ "$$verdict" = PASS ]; then \
+	    passed=$$((passed + 1)); echo "PASS $$name $$rest$${listed:+ (listed as a known failure)}"; \
 	  elif [ -n "$$known" ]; then \
-	    echo "KNOWN FAILURE $$name $$rest"; echo "  reason: $${known#$$name}"; \
+	    echo "KNOWN FAILURE $$name $$rest"; echo "  reason: $$reason"; \
 	  else \
 	    failed=$$((failed + 1)); echo "FAIL $$name $$rest"; \
 	  fi; \

@@ -113,15 +113,24 @@ make equiv UNITS="..."   # routed netlists of layout units proven equal to their
 
 The top-level cases run in the reduced configuration, except `tb/full/full_size`, which runs the
 shipped one. `make test` runs `tb/acl_random_scan` with 256 rules and `tb/acl_update_slots` with 64,
-and `make test-long` runs them at the counts of `dv/tb/long.txt` (1,024 and 254 rules). Tests listed
-in `dv/known_failures.txt` are run and reported but do not fail `make test`. Each top-level case prints
-a count of every scenario it claims to reach and fails when one stays at 0. Every random top-level case
-resets the block once in the middle of its traffic, rebuilds its tables and carries on against the
-reference model.
+and `make test-long` runs them at the counts of `dv/tb/long.txt` (1,024 and 254 rules). Each top-level
+case prints a count of every scenario it claims to reach and fails when one stays at 0. Every random
+top-level case resets the block once in the middle of its traffic, rebuilds its tables and carries on
+against the reference model.
 
 `make test` runs each case once in each simulator, seed 1 in Verilator and seed 2 in the team
 simulator, and `make test SEEDS="1 2"` runs both seeds in both. Every job prints its wall and CPU
 seconds, and `.ci/run` ends with `make times`, which sums them per target.
+
+A run that fails in the way `dv/known_failures.txt` expects is reported as a KNOWN FAILURE and does not
+fail `make test` or `make test-long`. Each line of that list describes one run in five fields separated
+by tabs: the test, the simulator (`verilator`, or `SIM_NAME` for the team simulator), the seed, the
+expected text and the reason. Lines that begin with `#` are comments. A run is excused only when its
+test, simulator and seed match a line and the last line that it printed contains the expected text,
+compared as a fixed string. The expected text is normally the whole last line, as the run's FAIL line
+quotes it after `last line`. Every other failure of a listed test counts, including another seed or
+last line, a time-out, an exit on a signal (code 128 or more) and a failed build. A listed run that
+passes is counted as passed and marked as listed.
 
 `.ci/run` on a fresh clone of commit 5f21aec with an empty HOME and eight jobs took 21.3 minutes and
 147.3 CPU minutes, user and system time, on an eight-core machine that also ran one capacity load on
