@@ -85,6 +85,9 @@ module pnj_update
   logic slots_settled;
   logic updater_pending_q;
   logic [2:0] zero_slots_q;
+  logic cmd_begin;
+  logic slots_done;
+  logic counting_q;
 
   // slot requests
   logic [NumRequesters-1:0] req_valid;
@@ -415,6 +418,21 @@ module pnj_update
     end
   end
 
+  // the count starts with the first beat, not with the updater, which may first wait for the
+  // allocator to finish a deferred release. that release belongs to the command waiting on it
+  assign cmd_begin  = cmd_tvalid_i && cmd_tready_o && !engine_busy_o;
+  assign slots_done = route_done || host_done || acl_done || ecmp_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counting_q <= 1'b0;
+    end else if (slots_done) begin
+      counting_q <= 1'b0;
+    end else if (cmd_begin) begin
+      counting_q <= 1'b1;
+    end
+  end
+
   pnj_update_slots #(
       .NumReq (NumRequesters),
       .Carrier(ReqTrie),
@@ -438,8 +456,8 @@ module pnj_update
       .maint_key_o  (maint_key_o),
       .wdata_o      (wdata_o),
       .wdata_pop_i  (wdata_pop_i),
-      .cmd_start_i  (cmd_start || host_accept || acl_accept),
-      .cmd_done_i   (route_done || host_done || acl_done || ecmp_done),
+      .cmd_start_i  (cmd_begin),
+      .cmd_done_i   (slots_done),
       .slots_valid_o(slots_valid),
       .slots_o      (slots_count)
   );
@@ -448,6 +466,8 @@ module pnj_update
   assign slots_o = slots_valid ? slots_count : '0;
 
   `PNJ_ASSUME_NEVER(slot_counts_collide_a, slots_valid && zero_slots_q[2])
+  `PNJ_ASSERT(count_before_updater_a, (route_valid && route_ready) || host_accept || acl_accept
+                                      || ecmp_accept || cmd_start |-> counting_q)
   `PNJ_ASSUME_NEVER(maint_queue_underflow_a,
                     maint_queued_q == '0 && maint_admit_i && !(maint_valid_o && maint_ready_i))
 
