@@ -1334,13 +1334,13 @@ canonical shape is run again in that form, and then finds its blocks in the
 lists or in the reserve. The blocks it frees are at least as large as those
 it took, and they return to the lists.
 
-The reserve covers the privileged requests of one command. A command starts
-only once the allocator is idle, so every deferred free of the commands
-before it has been released and merged when a delete allocates. Words of the
-reserve that a privileged request takes come back to the gap only when
-released blocks reach the bump pointer. Until a free block holds the reserve
-again, other requests are refused and a later delete is served from the
-blocks that the deletes before it freed.
+The reserve covers the privileged requests of one command. The trie updater
+begins a command only once the allocator is idle, so every deferred free of
+the commands before it has been released and merged when a delete allocates.
+Words of the reserve that a privileged request takes come back to the gap
+only when released blocks reach the bump pointer. Until a free block holds the
+reserve again, other requests are refused and a later delete is served from
+the blocks that the deletes before it freed.
 
 A delete that needs a block longer than all of these and than the gap still
 fails NO_MEMORY. In compact S2 with a high-water mark of 32, the reserve is 34

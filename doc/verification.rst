@@ -880,9 +880,9 @@ match whose action is 0  check of a match with action
                          0
 Counters saturate at     not checked, because it needs  open
 0xFFFFFFFF               2^32 events at the ports
-``MAX_UPDATE_SLOTS``     no case sees a release counted open (README, Known
-counts a deferred        in a command                   issues)
-release in its command
+``MAX_UPDATE_SLOTS``     releases run inside commands   open
+counts a deferred        in ``slots_large_list``, whose
+release in its command   check is the bound alone
 Host update within 71    checked at full size in the    open, unit level only
 slots and ``86 + 5R``    host fill testbench, not at
 cycles                   the top level
