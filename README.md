@@ -179,11 +179,11 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 60 over 50,000 cycles and over 200,000 cycles on commit 4b23c77 | `make figures` (latency, rate_burst), `make figures-full` (rate_burst) |
 | Latency of a lookup not recirculated, worst case inside the envelope found by the cycle model's search | at most 64 cycles | 64 (13.4 million patterns on commit c14a98f, see Known issues) | `make queue-model` |
 | Latency of a lookup not recirculated, the requests of that worst case and of the longest burst after a pause, with ECMP member writes as maintenance | at most 64 cycles | 62 and 59 on commit c66bd0a, both simulators, as the cycle model gives them (65 for the second before the merge's rule for owed idle slots) | `make test` (tb/worst_queueing) |
-| Maintenance slots of one route update, most seen in the rate runs | at most 128 | 43 (41 under the burst) on commit 4b23c77 | `make figures-full` (rate_share, rate_burst) |
-| Maintenance slots of the worst route update shape (128 derived with its single words from the single region, with size-list blocks or the large list; up to 189 with every single split from a multi-word block) | at most 128 | 90 on commit 4b23c77 (94 before the singly linked large list and the bank-paired copy order) | `make figures` (slots_worst_shape) |
-| Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites (46 derived for a pop, 50 for a split of the large head) | at most 46 | 36 on commit 4b23c77 (38 before the singly linked large list) | `make figures` (ecmp_groups) |
-| Maintenance slots of the worst route update shape with its splits and releases on the large list, most over eight rounds | at most 128 | 102 (commit 70bbe9d) | `make test` (tb/slots_large_list), also printed by `make figures` |
-| Maintenance slots of one ECMP write of 64 members that pops the large head, beside a release between two large free blocks | at most 46 | 38 (commit 70bbe9d) | `make test` (tb/slots_large_list), also printed by `make figures` |
+| Maintenance slots of one route update, most seen in the rate runs | at most 128 | 43 (54 under the burst) on commit aecb211, both simulators | `make figures-full FULL_RUNS="rate_share rate_burst"` (rate_share, rate_burst) |
+| Maintenance slots of the worst route update shape (128 derived with its single words from the single region, with size-list blocks or the large list; up to 189 with every single split from a multi-word block) | at most 128 | 90 on commit aecb211 (94 before the singly linked large list and the bank-paired copy order) | `make figures` (slots_worst_shape) |
+| Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites (46 derived for a pop, 50 for a split of the large head) | at most 46 | 42 on commit aecb211 | `make figures` (ecmp_groups) |
+| Maintenance slots of the worst route update shape with its splits and releases on the large list, most over eight rounds | at most 128 | 114 on commit aecb211 | `make test` (tb/slots_large_list), also printed by `make figures` |
+| Maintenance slots of one ECMP write of 64 members that pops the large head, beside a release between two large free blocks | at most 46 | 42 on commit aecb211 | `make test` (tb/slots_large_list), also printed by `make figures` |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
@@ -1015,18 +1015,10 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   members is derived at 46 slots when its allocation is a pop, 49 when it splits a size-list block and
   50 when it pops the large head, whose refill reads go out alone. The earlier derivation counted a
   release at 9 slots and a split at 3, where the RTL issues up to 11 and 5. `tb/slots_large_list`
-  builds both shapes on the large list and measured at most 102 and 38 (`make test`, seeds 1 and 2 in
-  both simulators, commit 70bbe9d), and 100 and 37 with the singly linked large list (seed 1). Its
-  worst route updates split the large list in up to three of the memories of the shape at once but
-  popped the head in only one, so the derived worst case was not built.
-- `MAX_UPDATE_SLOTS` and `LAST_UPDATE_SLOTS` show no slot of a release. In `tb/slots_large_list` the
-  release of the block that one 64-member rewrite freed ran after the first beat of the next rewrite was
-  taken and before its completion, merging onto the large list, and still no command counted more than
-  38 slots, where that rewrite's 32 member writes, group read and commit, a slot for its allocation and
-  the two neighbour reads and two tag writes of the release come to at least 39. The interface counts
-  a deferred release in the command during which it runs. If a command starts only once the allocator
-  is idle, no release ever runs in one, and the measured slot figures leave out the release that each
-  derived bound includes.
+  builds both shapes on the large list and measured at most 114 and 42 (`make test`, seeds 1 and 2 in
+  both simulators, commit aecb211). Its worst route updates split the large list in up to three of the
+  memories of the shape at once but popped the head in only one, so the derived worst case was not
+  built.
 - Blocks of the large list behind its second block never count as holding the reserve, so two short
   blocks pushed in front of a long one can refuse every ordinary request in the memory well below the
   85% target (design review DR-58). The rule before the singly linked large list had the same limit.
