@@ -85,7 +85,7 @@ module pnj_update
   logic slots_settled;
   logic updater_pending_q;
   logic [2:0] zero_slots_q;
-  logic cmd_begin;
+  logic slots_start;
   logic slots_done;
   logic counting_q;
 
@@ -420,7 +420,7 @@ module pnj_update
 
   // the count starts with the first beat, not with the updater, which may first wait for the
   // allocator to finish a deferred release. that release belongs to the command waiting on it
-  assign cmd_begin  = cmd_tvalid_i && cmd_tready_o && !engine_busy_o;
+  assign slots_start = cmd_tvalid_i && cmd_tready_o && !engine_busy_o;
   assign slots_done = route_done || host_done || acl_done || ecmp_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -428,7 +428,7 @@ module pnj_update
       counting_q <= 1'b0;
     end else if (slots_done) begin
       counting_q <= 1'b0;
-    end else if (cmd_begin) begin
+    end else if (slots_start) begin
       counting_q <= 1'b1;
     end
   end
@@ -456,7 +456,7 @@ module pnj_update
       .maint_key_o  (maint_key_o),
       .wdata_o      (wdata_o),
       .wdata_pop_i  (wdata_pop_i),
-      .cmd_start_i  (cmd_begin),
+      .cmd_start_i  (slots_start),
       .cmd_done_i   (slots_done),
       .slots_valid_o(slots_valid),
       .slots_o      (slots_count)
