@@ -7,6 +7,7 @@
     longint last_cycle;
     longint presented_cycle;
     int status;
+    int detail;
   } history_t;
 
   virtual class pnj_observer;

@@ -365,6 +365,7 @@ package pnj_tb_pkg;
     longint latency_count;
     longint parity_responses;
     int max_outstanding;
+    longint rsp_idle_cycles;
     bit trace_commands;
     bit keep_latency;
     int latency_log[$];
@@ -715,6 +716,7 @@ package pnj_tb_pkg;
         record_state(s.command, status);
         if (cpl_checked - history_base >= 0 && cpl_checked - history_base < history.size()) begin
           history[cpl_checked-history_base].status = status;
+          history[cpl_checked-history_base].detail = detail;
           foreach (observers[i]) observers[i].completion(history[cpl_checked-history_base], cpl_checked);
         end
         cpl_checked++;
@@ -890,6 +892,7 @@ package pnj_tb_pkg;
         scenarios.hit("req_stall");
       end
       if (vif.rsp_valid === 1'b1 && vif.rsp_ready !== 1'b1) scenarios.hit("rsp_backpressure");
+      if (vif.rsp_valid !== 1'b1) rsp_idle_cycles++;
       if (vif.cpl_tvalid === 1'b1 && vif.cpl_tready !== 1'b1) scenarios.hit("cpl_backpressure");
 
       // responses
@@ -968,6 +971,7 @@ package pnj_tb_pkg;
           h.last_cycle = cycle;
           h.presented_cycle = -1;
           h.status = -1;
+          h.detail = 0;
           history.push_back(h);
           cover_delete(cmd_current, index);
           cmd_active = 1'b0;
