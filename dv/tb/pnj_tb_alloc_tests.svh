@@ -387,6 +387,326 @@
     fill_report("member");
   endtask
 
+  // churn of lone ipv6 /127s and ipv4 /14s below random /8s in one vrf, with commands back to back. Each
+  // command's completion is taken from the history in order, so a delete is only drawn from routes whose
+  // add has completed OK.
+
+  localparam int ChurnVrf = 3;
+  localparam int ChurnMemory = 12;
+
+  typedef struct {
+    route_t key;
+    int result;
+    int root;
+    logic [127:0] address;
+  } churn_route_t;
+
+  typedef struct {
+    churn_route_t route;
+    bit add;
+  } churn_step_t;
+
+  logic [7:0] churn_roots[$];
+  churn_route_t churn_held[$];
+  bit churn_taken[string];
+  churn_step_t churn_pending[$];
+  churn_route_t churn_retry[$];
+  int churn_base;
+  int churn_done;
+  int churn_sent;
+  int churn_no_memory;
+  int churn_first_memory;
+  int churn_first_commands;
+  int churn_adds_ok;
+  int churn_deletes_ok;
+  int churn_delete_failures;
+  bit churn_look_deletes;
+
+  function void churn_pool(churn_route_t r);
+    env.add_pool(12'(r.key.vrf), r.key.family, r.key.prefix);
+    env.add_pool(12'(r.key.vrf), r.key.family, r.address);
+  endfunction
+
+  // the newest entries first, so that a /14 at the start of its /8 leaves the /8's own entry
+  function void churn_unpool(churn_route_t r);
+    bit base_found = 1'b0;
+    bit address_found = 1'b0;
+    for (int i = env.pool.size() - 1; i >= 0 && !(base_found && address_found); i--) begin
+      if (env.pool[i].family != r.key.family) continue;
+      if (!address_found && env.pool[i].addr == r.address) begin
+        address_found = 1'b1;
+        env.pool.delete(i);
+      end else if (!base_found && env.pool[i].addr == r.key.prefix) begin
+        base_found = 1'b1;
+        env.pool.delete(i);
+      end
+    end
+  endfunction
+
+  // an ipv6 /127 at a random address or an ipv4 /14 below one of the /8s, in equal parts, never one held
+  function churn_route_t churn_draw();
+    churn_route_t r;
+    do begin
+      if (env.range(0, 1) == 0) begin
+        r.root = -1;
+        r.key = route(ChurnVrf, 1'b1, 127, random_prefix(1'b1, 127));
+      end else begin
+        r.root = env.range(0, churn_roots.size() - 1);
+        r.key = route(ChurnVrf, 1'b0, 14, {96'b0, churn_roots[r.root], 6'(env.next32()), 18'b0});
+      end
+    end while (churn_taken.exists(route_name(r.key)));
+    r.result = random_result();
+    r.address = r.key.prefix | (env.random128() & ~prefix_mask('1, r.key.len, r.key.family));
+    if (!r.key.family) r.address[127:32] = '0;
+    return r;
+  endfunction
+
+  function void churn_send_add(churn_route_t r);
+    churn_step_t s;
+    s.route = r;
+    s.add = 1'b1;
+    churn_taken[route_name(r.key)] = 1'b1;
+    churn_pending.push_back(s);
+    env.send(route_add(id(), r.key.family, r.key.vrf, r.key.len, r.key.prefix, r.result));
+    churn_sent++;
+  endfunction
+
+  function void churn_send_delete(int k);
+    churn_step_t s;
+    s.route = churn_held[k];
+    s.add = 1'b0;
+    churn_held.delete(k);
+    churn_unpool(s.route);
+    churn_pending.push_back(s);
+    env.send(route_delete(id(), s.route.key.family, s.route.key.vrf, s.route.key.len, s.route.key.prefix));
+    churn_sent++;
+  endfunction
+
+  // completions of the churn, in command order
+  function void churn_collect();
+    while (churn_pending.size() > 0 && churn_done < env.cpl_checked - churn_base) begin
+      history_t h = env.history[churn_base + churn_done - env.history_base];
+      churn_step_t s = churn_pending.pop_front();
+      route_t r = s.route.key;
+      churn_done++;
+      if (s.add && h.status == StOk) begin
+        churn_adds_ok++;
+        churn_held.push_back(s.route);
+        churn_pool(s.route);
+        env.scenarios.hit(r.family ? "churn_add_ipv6" : "churn_add_ipv4");
+      end else if (s.add) begin
+        churn_taken.delete(route_name(r));
+        if (h.status == StNoMemory && churn_no_memory++ == 0) begin
+          churn_first_memory = h.detail;
+          churn_first_commands = churn_done;
+        end
+      end else if (h.status == StOk) begin
+        churn_deletes_ok++;
+        churn_taken.delete(route_name(r));
+        env.scenarios.hit("churn_delete");
+        if (churn_look_deletes) look_around(r.vrf, r.family, r.len, r.prefix);
+      end else begin
+        // the model took the delete, so the route goes back in to match the block
+        churn_delete_failures++;
+        env.note($sformatf("delete of %s completed %s, detail %0d: %s", route_name(r), status_name(h.status),
+                           h.detail, free_space(ChurnMemory)));
+        churn_retry.push_back(s.route);
+      end
+    end
+  endfunction
+
+  task churn_setup(int roots);
+    start();
+    pnj_model_config(819, 1, -1);
+    walker.port.clear_refusals();
+    churn_roots.delete();
+    churn_held.delete();
+    churn_taken.delete();
+    churn_pending.delete();
+    churn_retry.delete();
+    churn_sent = 0;
+    churn_done = 0;
+    churn_no_memory = 0;
+    churn_first_memory = -1;
+    churn_first_commands = 0;
+    churn_adds_ok = 0;
+    churn_deletes_ok = 0;
+    churn_delete_failures = 0;
+    churn_look_deletes = 1'b0;
+    while (churn_roots.size() < roots) begin
+      logic [7:0] root = 8'(env.next32());
+      bit fresh = 1'b1;
+      foreach (churn_roots[i]) if (churn_roots[i] == root) fresh = 1'b0;
+      if (fresh) churn_roots.push_back(root);
+    end
+    foreach (churn_roots[i]) begin
+      pnj_command c = route_add(id(), 1'b0, ChurnVrf, 8, {96'b0, churn_roots[i], 24'b0}, random_result());
+      c.expect_completion(StOk);
+      load(c);
+      pool_route(route(ChurnVrf, 1'b0, 8, {96'b0, churn_roots[i], 24'b0}));
+    end
+    settle();
+    churn_base = env.cpl_checked;
+    env.rate = 0.2;
+    env.auto_lookups = 1 << 30;
+  endtask
+
+  // keeps one command queued behind the one on the port, retries first
+  task churn_next(output bit ready);
+    env.wait_cycles(1);
+    churn_collect();
+    ready = env.cmd_queue.size() == 0 && !env.abort;
+    if (ready && churn_retry.size() > 0) begin
+      churn_send_add(churn_retry.pop_front());
+      ready = 1'b0;
+    end
+  endtask
+
+  task churn_drain();
+    while ((churn_pending.size() > 0 || churn_retry.size() > 0) && !env.abort) begin
+      env.wait_cycles(1);
+      churn_collect();
+      if (churn_retry.size() > 0 && env.cmd_queue.size() == 0) churn_send_add(churn_retry.pop_front());
+    end
+    env.auto_lookups = 0;
+    settle();
+  endtask
+
+  function int occupancy_percent(int words, int index);
+    return int'(1000.0 * real'(words) / real'(alloc_depth(index)));
+  endfunction
+
+  task churn_deletes_judged(string name);
+    env.note($sformatf("%s: %0d commands, %0d adds OK, %0d NO_MEMORY, %0d deletes OK, %0d deletes failed, %0d routes held",
+                       name, churn_sent, churn_adds_ok, churn_no_memory, churn_deletes_ok, churn_delete_failures,
+                       churn_held.size()));
+    if (churn_delete_failures > 0)
+      env.fail($sformatf("%s: %0d route deletes did not complete OK", name, churn_delete_failures));
+  endtask
+
+  task test_alloc_churn();
+    int runs = plusarg_int("runs", 4);
+    for (int run = 0; run < runs && !env.abort; run++) begin
+      string name = $sformatf("run %0d", run);
+      bit churning = 1'b0;
+      bit ready;
+      int index;
+      logic [31:0] value;
+      churn_setup(24);
+
+      // adds alone up to 70% of compact S2, then adds and deletes to the first NO_MEMORY
+      while (churn_no_memory == 0 && !env.abort) begin
+        churn_next(ready);
+        if (!ready || churn_no_memory > 0) continue;
+        if (!churning) begin
+          env.read(RegOccupancy + 12'(4 * ChurnMemory), value);
+          if (10 * int'(value) >= 7 * alloc_depth(ChurnMemory)) begin
+            churning = 1'b1;
+            env.note($sformatf("%s: compact S2 at %0d words after %0d commands, deletes start", name, value, churn_sent));
+          end
+        end
+        if (churning && churn_held.size() > 0 && env.range(0, 99) < 32)
+          churn_send_delete(env.range(0, churn_held.size() - 1));
+        else churn_send_add(churn_draw());
+      end
+      if (env.abort) break;
+
+      // occupancy as the first NO_MEMORY completes, before the commands behind it change it
+      index = walker.alloc_index(churn_first_memory);
+      if (index < 0) begin
+        env.fail($sformatf("%s: NO_MEMORY names memory %0d, which is not allocatable", name, churn_first_memory));
+        break;
+      end
+      env.read(RegOccupancy + 12'(4 * index), value);
+      figure($sformatf("alloc_churn_%0d", run), $sformatf("memory %0d at %0d of %0d words (%0.1f%%) after %0d commands",
+                                                                churn_first_memory, value, alloc_depth(index),
+                                                                0.1 * real'(occupancy_percent(int'(value), index)),
+                                                                churn_first_commands), "85");
+      if (20 * int'(value) < 17 * alloc_depth(index))
+        env.fail($sformatf("%s: first NO_MEMORY at %0.1f%% occupancy of memory %0d", name,
+                           0.1 * real'(occupancy_percent(int'(value), index)), churn_first_memory));
+      churn_drain();
+      churn_deletes_judged(name);
+      walk_check($sformatf("after %s", name));
+    end
+    check_counters();
+  endtask
+
+  // the /8s with the most /14s held, largest first
+  function void churn_largest(output int first, output int second);
+    int counts[$];
+    first = -1;
+    second = -1;
+    foreach (churn_roots[i]) counts.push_back(0);
+    foreach (churn_held[i]) if (churn_held[i].root >= 0) counts[churn_held[i].root]++;
+    foreach (counts[i]) begin
+      if (first < 0 || counts[i] > counts[first]) begin
+        second = first;
+        first = i;
+      end else if (second < 0 || counts[i] > counts[second]) begin
+        second = i;
+      end
+    end
+  endfunction
+
+  task test_delete_full();
+    int deletes = plusarg_int("deletes", 150);
+    int sent = 0;
+    bit ready;
+    bit delete_next = 1'b1;
+    int index;
+    logic [31:0] value;
+    churn_setup(10);
+
+    // adds alone to the sixth NO_MEMORY
+    while (churn_no_memory < 6 && !env.abort) begin
+      churn_next(ready);
+      if (ready && churn_no_memory < 6) churn_send_add(churn_draw());
+    end
+    index = walker.alloc_index(churn_first_memory);
+    if (index >= 0) begin
+      env.read(RegOccupancy + 12'(4 * index), value);
+      figure("delete_full_sixth_no_memory", $sformatf("memory %0d at %0d of %0d words (%0.1f%%) after %0d commands",
+                                                      churn_first_memory, value, alloc_depth(index),
+                                                      0.1 * real'(occupancy_percent(int'(value), index)), churn_done),
+             "none");
+    end
+
+    // a /14 of the largest and of the second largest /8 in turn, each delete followed by an add
+    churn_look_deletes = 1'b1;
+    while (sent < deletes && !env.abort) begin
+      churn_next(ready);
+      if (!ready) continue;
+      if (delete_next) begin
+        int first;
+        int second;
+        int root;
+        int choices[$];
+        churn_largest(first, second);
+        root = sent % 2 == 0 ? first : second;
+        foreach (churn_held[i]) if (churn_held[i].root == root) choices.push_back(i);
+        if (choices.size() == 0) begin
+          env.fail($sformatf("no /14 held below the /8 of rank %0d", sent % 2));
+          break;
+        end
+        churn_send_delete(choices[env.range(0, choices.size() - 1)]);
+        sent++;
+      end else begin
+        churn_send_add(churn_draw());
+      end
+      delete_next = !delete_next;
+    end
+    if (!delete_next && !env.abort) begin
+      while (env.cmd_queue.size() > 0 && !env.abort) env.wait_cycles(1);
+      churn_send_add(churn_draw());
+    end
+    churn_drain();
+    figure("delete_full_deletes_ok", $sformatf("%0d of %0d", churn_deletes_ok, deletes), $sformatf("%0d", deletes));
+    churn_deletes_judged("delete_full");
+    walk_check("after the deletes in the full memory");
+    check_counters();
+  endtask
+
   `include "pnj_tb_large_tests.svh"
 
   task run_alloc_test(string name, output bit known);
@@ -398,6 +718,9 @@
       "fill_delete_result": test_fill_delete_result();
       "fill_delete_member": test_fill_delete_member();
       "slots_large_list": test_slots_large_list();
+      "alloc_churn": test_alloc_churn();
+      "delete_full": test_delete_full();
+      "slots_release_count": test_slots_release_count();
       default: known = 1'b0;
     endcase
   endtask

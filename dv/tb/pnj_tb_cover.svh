@@ -148,6 +148,10 @@
         "slots_large_list":
           list = '{"large_list_split_ecmp", "large_head_pop_ecmp", "large_list_release_ecmp", "large_list_split_route",
                    "large_head_pop_route", "large_list_release_route"};
+        "alloc_churn": list = '{"status_NO_MEMORY", "ordered_in_flight", "churn_add_ipv4", "churn_add_ipv6", "churn_delete"};
+        "delete_full": list = '{"status_NO_MEMORY", "ordered_in_flight", "churn_add_ipv4", "churn_add_ipv6", "churn_delete"};
+        "slots_release_count":
+          list = '{"ecmp_count_64", "ordered_in_flight", "maintenance_slot_seen", "write_behind_completion"};
         "copy_back_to_back":
           list = '{"copy_back_to_back", "copy_edge_lookup", "copy_edge_in_update", "ordered_in_flight",
                    "commit_between_lookups", "copy_insert_first", "copy_insert_last", "copy_remove_first",

@@ -340,3 +340,120 @@
     route_large_list();
     check_counters();
   endtask
+
+  // ipv4 lookups in every cycle with rsp_ready_i high: nothing recirculates, so no idle slot is owed, and
+  // once the first maintenance slot has held a request back the input fifo never empties. Every cycle
+  // without a response is then one maintenance slot.
+
+  localparam int SlotTail = 400;
+
+  task slot_step(pnj_command train[$], output int seen, output int last);
+    longint idle = env.rsp_idle_cycles;
+    logic [31:0] value;
+    foreach (train[i]) begin
+      train[i].expect_completion(StOk);
+      env.send(train[i]);
+    end
+    wait_commands();
+    env.wait_cycles(SlotTail);
+    seen = int'(env.rsp_idle_cycles - idle);
+    if (seen > 0) env.scenarios.hit("maintenance_slot_seen");
+    env.read(RegLastUpdateSlots, value);
+    last = int'(value);
+  endtask
+
+  function longint history_cycle(pnj_command c, bit presented);
+    foreach (env.history[h])
+      if (env.history[h].command == c) return presented ? env.history[h].presented_cycle : env.history[h].first_cycle;
+    return -1;
+  endfunction
+
+  // a rewrite releases its old block after its commit, so the release runs in the command behind it when
+  // that one starts at once, and in none when the engine is idle
+  task test_slots_release_count();
+    int members[$];
+    int others[$];
+    longint idle;
+    int quiet;
+    int first_seen;
+    int first;
+    int rewrite_seen;
+    int rewrite;
+    int freed;
+    int train_seen;
+    int behind;
+    int later_seen;
+    int later;
+    longint distance;
+    pnj_command train[$];
+    pnj_ecmp_observer observer;
+    start();
+    env.write(RegCtrl, 32'h10);
+    observer = ecmp_observer();
+    ecmp_covering_routes();
+    ecmp_group_routes(100);
+    ecmp_group_routes(101);
+    for (int i = 0; i < 16; i++) begin
+      env.add_pool(EcmpVrf, 1'b0, ecmp_address(1'b0, 100));
+      env.add_pool(EcmpVrf, 1'b0, ecmp_address(1'b0, 101));
+    end
+    settle();
+    fresh_members(64, members);
+    fresh_members(64, others);
+
+    // no command, no cycle without a response
+    env.rate = 1.0;
+    env.auto_lookups = 1 << 30;
+    env.wait_cycles(SlotTail);
+    idle = env.rsp_idle_cycles;
+    env.wait_cycles(2000);
+    quiet = int'(env.rsp_idle_cycles - idle);
+    env.note($sformatf("%0d cycles without a response in 2000 with no command", quiet));
+    if (quiet != 0) env.fail($sformatf("%0d cycles without a response while lookups ran in every cycle with no command", quiet));
+
+    // first write alone: its slots are all it shows
+    slot_step('{ecmp_write(id(), 100, members)}, first_seen, first);
+    env.note($sformatf("first write of group 100: LAST_UPDATE_SLOTS %0d, %0d slots seen", first, first_seen));
+    if (first_seen != first)
+      env.fail($sformatf("the first write of group 100 counts %0d slots and shows %0d", first, first_seen));
+
+    // rewrite alone: its old block is released once it has completed, counted in no command
+    slot_step('{ecmp_write(id(), 100, members)}, rewrite_seen, rewrite);
+    freed = rewrite_seen - rewrite;
+    env.note($sformatf("rewrite of group 100: LAST_UPDATE_SLOTS %0d, %0d slots seen, %0d of them counted in no command",
+                       rewrite, rewrite_seen, freed));
+    if (freed <= 0)
+      env.fail($sformatf("the rewrite of group 100 counts %0d slots and shows %0d, with none left for its release",
+                         rewrite, rewrite_seen));
+
+    // rewrite and the first write of group 101 behind it, whose count must take the release
+    train = '{ecmp_write(id(), 100, members), ecmp_write(id(), 101, others)};
+    slot_step(train, train_seen, behind);
+    distance = history_cycle(train[1], 1'b0) - history_cycle(train[0], 1'b1);
+    env.note($sformatf("header of the write of group 101 accepted %0d cycles after the rewrite's completion was presented",
+                       distance));
+    if (distance >= 1 && distance <= 4) env.scenarios.hit("write_behind_completion");
+    env.note($sformatf("rewrite and write of group 101: %0d slots seen, LAST_UPDATE_SLOTS %0d for group 101", train_seen,
+                       behind));
+    figure("slots_seen_rewrite_and_write", $sformatf("%0d", train_seen), $sformatf("%0d", rewrite + behind));
+    figure("last_update_slots_write_behind_rewrite", $sformatf("%0d", behind), $sformatf("%0d", train_seen - rewrite));
+    if (rewrite + behind != train_seen)
+      env.fail($sformatf("LAST_UPDATE_SLOTS %0d of the rewrite and %0d of the write of group 101 behind it count %0d slots, %0d seen",
+                         rewrite, behind, rewrite + behind, train_seen));
+    if (behind <= first)
+      env.fail($sformatf("the write of group 101 behind the rewrite counts %0d slots, no more than the %0d of a first write alone",
+                         behind, first));
+
+    // the rewrite from a freed block again alone, to show its own slots match the count taken for it
+    slot_step('{ecmp_write(id(), 100, members)}, later_seen, later);
+    env.note($sformatf("rewrite of group 100 from a freed block: LAST_UPDATE_SLOTS %0d, %0d slots seen", later, later_seen));
+    if (later != rewrite)
+      env.fail($sformatf("a rewrite of group 100 from a freed block counts %0d slots, the one alone %0d", later, rewrite));
+
+    env.auto_lookups = 0;
+    settle();
+    ecmp_look(100, 50);
+    ecmp_look(101, 50);
+    settle();
+    check_counters();
+  endtask
