@@ -718,6 +718,27 @@ slots_large_list           three 64-member rewrites back to back in a member
                            words on the large list, added and deleted in
                            pairs for eight rounds: ``MAX_UPDATE_SLOTS``
                            against 128 and 46
+alloc_churn                four runs, each after a reset: 24 random IPv4 /8s
+                           in VRF 3, then adds of IPv6 /127s at random
+                           addresses and IPv4 /14s below the /8s in equal
+                           parts, alone until compact S2 holds 70% of its
+                           words and then with a delete of a held /127 or
+                           /14 in 32% of the commands, to the first
+                           NO_MEMORY. The memory it names must hold at least
+                           85% of its depth, and every delete must complete
+                           OK
+delete_full                the adds of ``alloc_churn`` below ten /8s to the
+                           sixth NO_MEMORY, then 150 deletes of a /14 below
+                           the /8 with the most /14s and below the second in
+                           turn, each followed by an add. Every delete must
+                           complete OK, and its prefix is looked up
+slots_release_count        a 64-member ECMP write of group 100, a rewrite of
+                           it alone, then the rewrite again with the first
+                           write of group 101 accepted right behind its
+                           completion. The two ``LAST_UPDATE_SLOTS`` counts
+                           must add up to the slots seen, and the second
+                           must exceed that of the first write alone,
+                           because the rewrite's release runs in it
 ========================== ==================================================
 
 In the five fill cases every route delete and every empty must complete OK.
@@ -736,6 +757,19 @@ NO_MEMORY, some 3 million cycles, so ``fill_delete_result`` runs in ``make
 test-long`` only. The large lists of ``slots_large_list`` are watched through
 the backdoor every cycle, and a case in which a split, a pop of the head or a
 release never touches them fails on its cover points.
+
+The commands of ``alloc_churn`` and ``delete_full`` are sent back to back with
+lookups of the held routes in a fifth of the cycles, and ``CTRL`` at its reset
+value. A delete is drawn only from routes whose add has completed OK, and the
+/8s are never deleted. The OCCUPANCY count of the memory named by the first
+NO_MEMORY is read as that completion arrives. ``slots_release_count`` offers an
+IPv4 lookup in every cycle with ``rsp_ready_i`` high and MAINT_SHARE at 16.
+No lookup recirculates, so no idle slot is owed, and the input FIFO holds a
+request from the first maintenance slot on. Each maintenance slot then leaves
+exactly one cycle without a response, which the case checks over 2,000 cycles
+without a command and on the first write, whose count holds no release. The
+rewrite's count in the train is taken from the rewrite alone, and a later
+rewrite from a freed block must count the same.
 
 Array copies in the trie and result stages, with lookups of every entry of
 the arrays and of the addresses one bit outside each entry's prefix running
@@ -880,8 +914,8 @@ match whose action is 0  check of a match with action
                          0
 Counters saturate at     not checked, because it needs  open
 0xFFFFFFFF               2^32 events at the ports
-``MAX_UPDATE_SLOTS``     no case sees a release counted open (README, Known
-counts a deferred        in a command                   issues)
+``MAX_UPDATE_SLOTS``     no case sees a release counted ``slots_release_count``
+counts a deferred        in a command
 release in its command
 Host update within 71    checked at full size in the    open, unit level only
 slots and ``86 + 5R``    host fill testbench, not at
