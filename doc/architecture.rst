@@ -345,11 +345,10 @@ otherwise                                    wide
 ============================================ ================
 
 A VRF and family with any prefix of length 1 or more has a root word. Every
-update leaves the nodes it rebuilds in canonical shape, with one exception: a
-route delete that fails NO_MEMORY in canonical shape is run again with every
-wide node on its path left wide, rewriting only their bitmaps and arrays. A
-later update that rebuilds such a node converts it. The walker in the
-testbench accepts a wide node in place of a compact one and counts such nodes.
+update leaves the nodes it rebuilds in canonical shape, except a route delete
+run in the in-place form (see `Route delete`_). That form leaves words that
+hold fewer prefixes than their format needs, and the empty leaf, a leaf word
+with both heap indices 0 (the all-zero compact word), which holds nothing.
 
 Result, VRF, group and member words
 -----------------------------------
@@ -992,6 +991,8 @@ commits only if none met bad parity. The commit is one in-place write of the
 word above the new blocks: a node word, a root word, a VRF entry, a group word
 or a rule-valid bit. A change that fits one word (a result replaced, a
 default) is its own commit. Nothing reachable is written except by the commit.
+A route delete that moves its result array back commits a second time, after
+the first commit has retired (see `Reserve and move`_).
 
 Blocks unlinked by the commit go to the deferred-free queue (64 entries),
 tagged with the commit slot's tag. They are released when that slot leaves the
@@ -1028,6 +1029,60 @@ the parent's arrays are copied and the parent's word is the commit.
 Otherwise the copy is confined to ``Nk``'s own arrays and ``Nk``'s word is
 the commit. Deletes are the mirror image, with the highest node whose subtree
 keeps a single prefix collapsing to a tail.
+
+Route delete
+~~~~~~~~~~~~
+
+A route delete runs in canonical shape first. When one of its allocations is
+refused, its blocks go back as for any failed command (see `Commit and
+deferred free`_), and it runs again from the walk in the in-place form, which
+allocates nothing in a wide or compact RAM. Every node keeps its word and its
+format, and only the word of the node that holds the prefix is rewritten. That
+write is the commit:
+
+=========== ==============================================================
+Node        New word
+=========== ==============================================================
+wide        the prefix's bit of ``internal_map`` cleared, with a new array
+            of the other results, or ``result_base`` 0 when none is left
+leaf        the other prefix, if any, in ``pos0`` and ``result0``, with
+            ``pos1`` and ``result1`` 0
+chain       ``pos`` and ``result`` 0
+tail        the empty leaf
+=========== ==============================================================
+
+The nodes above keep their words, and the only block released is the wide
+node's old result array. A prefix held in the root, and the default, never
+take this form, because their canonical deletes allocate only in the result
+RAM, where a delete is always served (see `Reserve and move`_). A wide node
+reaches this form only when its canonical shape is compact, so it then holds
+at most three results and its new array is one word.
+
+Lookups through these words give the answers of the canonical table. The
+empty leaf matches nothing, and ``pos`` 0 never matches, so a leaf or chain
+matches only what it still holds. A wide node may be left with no result and
+no child.
+
+Later updates take such a word by what it holds, so that the nodes they
+rebuild come out canonical:
+
+* An add into the empty leaf, or into a one-prefix leaf, rewrites it in place
+  as a tail, leaf or chain. A tail that results is raised into the nodes above
+  as after any change of a compact child.
+* When new nodes are added below a node that holds no prefix and no other
+  child (the empty leaf or an emptied wide node), the step up from the new
+  spine carries the spine's top word for raising, so that node takes the tail
+  itself when it fits.
+* A delete whose step finds that a node's only remaining child is the empty
+  leaf, in the sibling read that the step makes anyway, and that the node
+  holds no prefix, drops the node, as if the empty leaf were absent.
+
+Any other word that the in-place form leaves (a one-prefix leaf or empty leaf
+beside other children, a chain without a prefix, a wide node in place of a
+compact one) stays until an update whose path passes through it rebuilds it.
+The walker in the testbench accepts, in place of the canonical format, a wide
+node, a leaf with fewer than two prefixes, a chain without a prefix of its own
+and every node above one of these, and counts the nodes it accepts so.
 
 Slot cost of a route update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1150,6 +1205,26 @@ block, at up to 5 slots when it pops the large head. With every single of the
 worst shape served that way the update could cost up to
 90 + 16 x 5 + 3 x 6 + 23 - 22 = 189 slots.
 
+A route delete that moves its result array back (see `Reserve and move`_)
+writes the new array a second time, one slot a word, then the second commit,
+and releases the new block and, when the array lost a word, the old block's
+last word, up to 11 slots each. Its old block is not released. The worst is
+the removal of one of 63 results of a wide node in pass 2: 2 walk slots, 32
+reads, 31 writes, the commit and a lead word, then 31 writes, the commit and
+two releases, 2 + 32 + 31 + 1 + 1 + 31 + 1 + 11 + 11 = 121 slots. A root
+chunk of 64 results keeps 32 words and costs
+1 + 32 + 32 + 1 + 1 + 32 + 1 + 11 = 111.
+
+A delete that runs in place (see `Route delete`_) first spends its canonical
+attempt: up to 2 walk slots, at most 3 plan reads (two result words and a
+sibling), and one served allocation with its undo, up to 6 and 4 slots, before
+the other array is refused. The in-place form then takes up to 2 walk slots,
+2 result reads, 1 result word, its allocation (up to 6), the commit and the
+release of the old result array (11). That is at most 15 + 23 = 38 slots, or
+15 + 7 + 24 = 46 when its one-word array is moved back, which allocates from
+the bump pointer at no more than 1 slot and releases two blocks instead of
+one.
+
 Host updates use at most 71 slots (see `Host table`_). An ECMP write of ``m``
 members uses ``ceil(m/2)`` member words, one group read, the commit, one
 allocation and one release. With 64 members that is 32 + 1 + 1 + 1 + 11 = 46
@@ -1194,8 +1269,8 @@ never followed.
 A request takes its own list, then the bump pointer of its region, then the
 smallest larger list, splitting that block. For a single word the larger
 lists are those of the multi-word region. A privileged request (see
-`Reserve, failure and lost words`_) that would take the bump pointer into the
-reserve tries the larger lists first.
+`Reserve and move`_) that would take the bump pointer into the reserve tries
+the larger lists first.
 
 A split of a size-list block gives the request the low end of the block. In a
 two-bank memory a block of two words or more must start on the even bank, and
@@ -1275,156 +1350,96 @@ that each undo finds its lists as the allocation left them. An undo of a split
 of the large head in place writes the whole length back into the head's first
 and last words, whose links never moved.
 
-Reserve, failure and lost words
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Reserve and move
+~~~~~~~~~~~~~~~~
 
-Each memory holds back a reserve of one command's largest allocation in it.
-Each memory keeps the size of the largest block it has handed out since reset
-in a register, its high-water mark. A delete builds no array larger than the
-one it replaces (see below), so the reserve is taken from the high-water mark,
-or from the size of the request being served when that is larger (``h``). In
-a two-bank memory the reserve also holds the lead word that an odd bump
-pointer costs.
+The wide and compact RAMs and the root pool keep no reserve. A request there
+is served from its own list, the bump pointer or a split whenever a block fits
+it, and is refused only when none does. No delete allocates in these
+memories once its canonical shape is refused, because it then runs in place
+(see `Route delete`_), and no delete ever allocates a root word.
 
-=================== ========================================= =======
-Memory              Reserve                                   Largest
-=================== ========================================= =======
-wide and compact    ``h + 2``: an array, one word of the      66
-                    other pass and a lead word
-result              ``h + 1``: an array and a lead word       33
-member              ``h``                                     32
-root pool           1                                         1
-=================== ========================================= =======
+The result RAM and the member RAM each keep a reserve. Each keeps the size of
+the largest block it has handed out since reset in a register, its
+high-water mark, and the reserve follows the mark, or the size of the request
+being served when that is larger (``h``):
 
-A request is privileged when the command's deferred frees in that memory are
-at least as large as what it takes there, this request included. Any other
-request must leave the reserve free. It takes the bump pointer only while the
-gap between the two bump pointers stays at least the reserve, and it is served
-from a list only while a free block other than the one it takes holds the
-reserve. The gap holds it when it is at least the reserve. A listed block
-holds it when it has a word more than the reserve in a wide or compact RAM,
-because a block that starts on the odd bank loses a word to the lead of the
-array or to the rest of the other pass's single word, and when it is at least
-the reserve in the result and member RAMs. Of the large list the head counts
-by its length, and what a split leaves of it counts by the same rule. The
-block after the head counts by its length once that has been read with good
-parity. The block after the head becomes the head once a split leaves 64
-words of the head or fewer, so a privileged request that needs the reserve
-finds it there. Without this, a load of adds alone drew the gap down to the
-reserve, because growing arrays take the bump pointer first, and then refused
-ordinary requests at a fifth of the memory while the large list held most of
-it behind a short head. The head's length is never read back. It is written
-by the push or the split that makes the block head, or it was read when the
-block was second, before it could count, and a release that grows the head or
-the second block in place writes its register too. A request that would be
-refused while the second block's length is unread waits for that read. The
-count of a list changes as follows: a push adds one, a pop or an unlink takes
-one, and a bad link leaves only the head, as does a bad length of the block
-after the large head. A
-request that raises the high-water mark counts only the gap and the large
-list. While privileged requests have drawn the reserve down and no free block
-holds it, every other request in the memory is refused, so the blocks that
-the deletes free stay for the next delete. A privileged request ignores the reserve, but takes words of
-it only when no list can serve the request.
+========== ============================================== =======
+Memory     Reserve                                        Largest
+========== ============================================== =======
+result     ``h + 1``: an array and a lead word, held by   33
+           the gap alone
+member     ``h``, held by the gap or a listed block       32
+========== ============================================== =======
 
-Every allocation of a route delete that keeps wide nodes wide (see
-`Canonical shape`_) is privileged, because each array it builds replaces a
-larger or equal one in the same memory. A delete that fails NO_MEMORY in its
-canonical shape is run again in that form, and then finds its blocks in the
-lists or in the reserve. The blocks it frees are at least as large as those
-it took, and they return to the lists.
+A request that may take the reserve is privileged. In the result RAM every
+request of a route delete is privileged, and the request says so, because a
+delete builds at most one result array, never longer than the one it
+replaces, and nothing else there. In the member RAM a request is privileged
+when the command's deferred frees in that memory are at least as large as
+what it takes there, this request included. A privileged request ignores the
+reserve, but takes words of it only when no list can serve it.
 
-The reserve covers the privileged requests of one command. A command starts
-only once the allocator is idle, so every deferred free of the commands
-before it has been released and merged when a delete allocates. Words of the
-reserve that a privileged request takes come back to the gap only when
-released blocks reach the bump pointer. Until a free block holds the reserve
-again, other requests are refused and a later delete is served from the
-blocks that the deletes before it freed.
+In the result RAM an ordinary request served from a list, its own or by a
+split, is always served. It takes the bump pointer only while the gap left
+after it still holds the reserve of the mark that it sets. A command starts
+only once the allocator is idle, and the gap holds the reserve at the end of
+every command (below), so a delete's request always finds its block.
 
-A delete that needs a block longer than all of these and than the gap still
-fails NO_MEMORY. In compact S2 with a high-water mark of 32, the reserve is 34
-words, and at the first NO_MEMORY of an add it is the gap, with every listed
-block shorter than 29 words. A delete that shrinks a 32-word array to 31 words
-takes them from the gap (32 words with the lead word), leaving 2, and frees
-the old array between two live arrays. A second delete shrinks a 30-word
-array to 29 words. Only the freed 32-word block can serve it, so it is split,
-leaving 3 words, and the delete frees a block of 30 words elsewhere. A third
-delete that shrinks another 32-word array then finds blocks of 30, 3 and 2
-words and shorter ones, and fails, although more than 35 words are free. No
-rule that places the arrays of these deletes differently can avoid it,
-because neither of the first two deletes has another source. Only moving a
-live array closes the case: the second delete would copy its new 29-word
-array into its own freed 30-word block once its commit has retired, commit
-the parent again and release the copy, which merges back into the 32-word
-block. A delete can also fail without any split. With the gap at the reserve
-of 34 and no listed block longer than 22 words, a delete that shrinks a
-24-word array to 23 takes 24 words of the gap, and a second delete that
-shrinks a 32-word array to 31 then finds the gap at 10 and no block longer
-than 24. That copy costs ``n + 2`` slots, a commit and a release of up
-to 11 slots, after a wait for two retirements. For a delete that takes the
-reserve for a 63-word array below a parent of 64 children it adds 77 slots to
-the 100 of the delete, over the 128 of a route update, and it needs a second
-build pass from the new array into the old. It is not built. A delete
-therefore fails NO_MEMORY in these cases: earlier deletes have taken words of
-the reserve since a free block last held it, and the delete needs an array
-longer than every free block and the gap. A fixed reserve had the same limit, reached after as many such
-deletes as fit in it.
+When a delete's request is served from the bump pointer and leaves the gap
+shorter than the reserve, the response says so (``drawn``), and the delete
+moves its array back into its own old block:
 
-The reserve follows the high-water mark because a fixed reserve is a large
-share of a small memory. Before this rule the RTL held a fixed 64 words in
-every wide and compact RAM, one less than the 65 of the text, which is 3.1% of
-a 2,048-word compact RAM of the reduced configuration. With it, the first
-NO_MEMORY under the insert and delete churn of ``tb/alloc_fill`` came in
-compact S2 as below. Each time the request was the growth of one of the
-memory's largest arrays, no free block below the gap could take it at an even
-start, and the gap held little more than the reserve, or less where privileged
-requests had used it.
+#. The delete builds and commits as usual, but its old result block is not
+   released.
+#. Once the commit slot has retired, the updater writes the new array into the
+   old block from its result buffer, which still holds what the first build
+   wrote, and writes the node or root word again with the old block's base,
+   the second commit. The old block starts on the even bank and is at least
+   as long as the new array. No copy read is made, so the copy register is
+   not used and the move meets no parity error of its own.
+#. The new block, with its lead word when it has one, and the old block's last
+   word when the array is one word shorter, are the deferred frees of the
+   second commit. The new block ends at the bump pointer, so its release
+   returns it to the gap whatever its neighbours, and the gap holds the
+   reserve again.
 
-==== ========= ======= ===== === ============= ====== ==========
-Seed Occupancy Request Free  Gap Largest free  Blocks High-water
-                       words     block below   below  mark
-                                 the gap       gap
-==== ========= ======= ===== === ============= ====== ==========
-1    84.9%     23      310   66  22            59     31
-2    85.7%     24      292   66  23 (22 even)  57     31
-3    89.9%     27      207   15  27 (26 even)  54     33
-4    84.7%     26      313   64  25 (24 even)  56     32
-5    84.4%     26      319   65  25 (24 even)  58     34
-6    86.3%     19      280   43  19 (18 even)  53     31
-==== ========= ======= ===== === ============= ====== ==========
+The delete completes after its second commit. Both blocks are in use between
+the two commits and count in OCCUPANCY, and ``STATUS.ENGINE_BUSY`` stays set.
+The second commit writes the same results, so lookups see no change. A parity
+error before the first commit fails the delete as any command, with its new
+block returned to the gap, and there is no move. The second commit's fence
+read is ignored as the first's is. A reset during the move empties every
+table and list, so nothing of the move remains. The move allocates nothing,
+so it takes no release hold, and the delete's refills of the result RAM that
+were held for riding go out alone once the first commit has been issued.
 
-Sizes are in words. A block that starts on the odd bank holds one word less
-of a multi-word request, given as "even". The rule above would have held 33
-to 36 words of reserve.
+In the member RAM an ordinary request must leave the reserve free. It takes
+the bump pointer only while the gap stays at least the reserve, and it is
+served from a list only while a free block other than the one it takes holds
+the reserve. The gap holds it when it is at least the reserve, and a listed
+block when it is at least the reserve. Of the large list the head counts by
+its length, and what a split leaves of it counts by the same rule. The block
+after the head counts by its length once that has been read with good
+parity, and it becomes the head once a split leaves 64 words of the head or
+fewer, so a privileged request that needs the reserve finds it there. The
+head's length is never read back. It is written by the push or the split that
+makes the block head, or it was read when the block was second, before it
+could count, and a release that grows the head or the second block in place
+writes its register too. A request that would be refused while the second
+block's length is unread waits for that read. A request that raises the
+high-water mark counts only the gap and the large list. Words of the reserve
+that a privileged request takes come back to the gap only when released
+blocks reach the bump pointer. Until a free block holds the reserve again,
+every ordinary request in the member RAM is refused, so the blocks that the
+privileged writes free stay for the next one.
 
-With the rule above, the same seeds gave the first NO_MEMORY in compact S2 as
-below (reserve ``h + 2``). Seed 4 misses the 85% target. Its gap had been
-drawn one word below the reserve by a delete, and the only free block that
-held the reserve, 60 words long, would have kept 32 words after the split,
-fewer than the 35 that a listed block needs. In seeds 3 and 6 deletes had
-drawn the gap below the reserve and no free block held it, so every ordinary
-request was refused. In seeds 1, 2 and 5 the request was longer than every
-free block below the gap, and the gap held less than the request and the
-reserve together.
+The count of a list changes as follows: a push adds one, a pop or an unlink
+takes one, and a bad link leaves only the head, as does a bad length of the
+block after the large head.
 
-==== ========= ======= ===== === ============= ====== ========== =======
-Seed Occupancy Request Free  Gap Largest free  Blocks High-water Reserve
-                       words     block below   below  mark
-                                 the gap       gap
-==== ========= ======= ===== === ============= ====== ========== =======
-1    87.3%     21      260   34  16            59     31         33
-2    87.1%     25      265   35  22            54     31         33
-3    87.8%     24      249   9   27 (26 even)  53     33         35
-4    84.8%     28      311   33  60            58     32         34
-5    86.9%     20      268   41  19 (18 even)  58     34         36
-6    86.4%     4       279   9   30            55     31         33
-==== ========= ======= ===== === ============= ====== ========== =======
-
-With the singly linked large list, the same seeds gave 87.2%, 84.8%, 88.6%,
-86.3%, 84.4% and 87.5%. Seeds 2 and 5 miss the target on the growth of an
-array to 25 and 26 words, with the gap at 35 and 39 words and no free block
-below it longer than 25 words.
+Lost words
+~~~~~~~~~~
 
 A list link that reads back with bad parity ends its list. The blocks after
 it are added to ``LOST_WORDS``, the list is marked broken until reset, and no
@@ -1432,7 +1447,7 @@ release merges with a free neighbour of a broken list's size. The request is
 served from the next source. On the large list the allocator keeps the total
 of its words. A bad link, or a bad length of the block after the head (one
 that is not a large mark with a length over 64 that fits the memory), drops
-every block behind the head, and the head with its reserve stays. Once the
+every block behind the head, and the head stays. Once the
 large list is broken, no release merges with a neighbour of more than 64
 words.
 
@@ -1458,20 +1473,20 @@ below are for seed 1, and seeds 2 and 3 stay within the same depths.
 ================ ========== ========== ======= ========= ===========
 Memory           Case A     Case B     Reserve Depth     Occupancy
 ================ ========== ========== ======= ========= ===========
-root pool        2          8,192      1       9,728     84.2%
-wide S1          288        24,437     66      29,184    83.7%
-wide S2          18,432     364        66      22,016    83.7%
-wide S3          7,915      4          66      9,728     81.4%
-wide S4          113        0          66      512       22.1%
-wide S5 to S10   1 or 0     0          66      512       under 1%
-compact S1       3,249      279,872    66      331,776   84.4%
-compact S2       3,249      93,345     66      110,592   84.4%
-compact S3       279,923    54,178     66      331,776   84.4%
-compact S4       49,882     44,344     66      61,440    81.2%
-compact S5       11,213     11,038     66      16,384    68.4%
-compact S6       7,725      7,820      66      12,288    63.6%
-compact S7       7,075      7,139      66      12,288    58.1%
-compact S8 to 10 3,249      3,258      66      4,096     79.5%
+root pool        2          8,192      0       9,728     84.2%
+wide S1          288        24,437     0       29,184    83.7%
+wide S2          18,432     364        0       22,016    83.7%
+wide S3          7,915      4          0       9,728     81.4%
+wide S4          113        0          0       512       22.1%
+wide S5 to S10   1 or 0     0          0       512       under 1%
+compact S1       3,249      279,872    0       331,776   84.4%
+compact S2       3,249      93,345     0       110,592   84.4%
+compact S3       279,923    54,178     0       331,776   84.4%
+compact S4       49,882     44,344     0       61,440    81.2%
+compact S5       11,213     11,038     0       16,384    68.4%
+compact S6       7,725      7,820      0       12,288    63.6%
+compact S7       7,075      7,139      0       12,288    58.1%
+compact S8 to 10 3,249      3,258      0       4,096     79.5%
 result           15,166     19         33      20,480    74.1%
 member           8,192      8,192      32      10,240    80.0%
 ================ ========== ========== ======= ========= ===========

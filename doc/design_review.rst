@@ -23,6 +23,7 @@ the copy register, DR-54 to DR-61 of the change that makes the large list
 singly linked with its second block's length read before it counts, which
 closes DR-44, and DR-62 to DR-64 of the change that owes an idle slot at the
 merge only when the idle slots on their way cannot empty the merge FIFO.
+DR-65 and DR-66 are faults shown by the allocator's churn and delete cases.
 Each fault was fixed in the plan as stated, except where the table says
 otherwise.
 
@@ -568,7 +569,7 @@ otherwise.
      - The architecture gives both cases. The proposed relocation after the
        delete's completion needs a second build pass and state in the trie
        updater and is not built. The interface keeps the requirement, and the
-       README lists the cases.
+       README lists the cases. DR-66 closes it.
      - none
    * - DR-58
      - Large blocks behind the second never hold the reserve, so two short
@@ -576,7 +577,8 @@ otherwise.
        64% occupancy. The rule before this change had the same limit.
      - medium
      - Not fixed. Counting blocks whose length has not been read brings back
-       the exception of DR-44. The README lists it.
+       the exception of DR-44. The README lists it. DR-65 closes it outside
+       the member RAM.
      - ``tb/alloc_fill`` (occupancy at the first NO_MEMORY)
    * - DR-59
      - A worst-shape update that fails at its last copy read spends more than
@@ -641,3 +643,44 @@ otherwise.
        the state of the empty pipeline, and the architecture says so.
      - ``unit/sched`` (resets in mid-traffic with the assertions on), the
        top-level reset cases
+   * - DR-65
+     - Ordinary allocations were refused with a fifth to three fifths of a
+       memory free. An ordinary request was served only while the gap or
+       another free block held the reserve (high-water mark + 2), the mark
+       never falls, and churn breaks free space into blocks shorter than that.
+       In the reduced configuration, VRF 3, with 24 random IPv4 /8s, then adds
+       of IPv6 /127s and of IPv4 /14s below the /8s until compact S2 is 70%
+       used, then 68% adds and 32% deletes, the first NO_MEMORY came in
+       compact S2 at 75.3% to 83.7% in 15 of 16 seeds (at 1,632 words, a
+       25-word request with 416 words free, gap 25, reserve 36, every listed
+       block 25 words or shorter), and in wide S1 at 39.5% in the 16th (a
+       48-word request with 310 words free, gap 82, reserve 49).
+     - high
+     - The wide and compact RAMs and the root pool keep no reserve, and a
+       request there is refused only when no block fits. The result RAM keeps
+       its reserve (``h + 1``) in the gap alone, so an ordinary request served
+       from a list is always served. The member RAM keeps its rule.
+     - ``tb/alloc_churn`` (the case above over 16 seeds, first NO_MEMORY at
+       85% or more of the memory that fails), ``tb/alloc_fill``,
+       ``unit/alloc``, ``formal/alloc``
+   * - DR-66
+     - A route delete completed NO_MEMORY, which the interface rules out. With
+       10 /8s in VRF 3, adds until six completed NO_MEMORY, then 150 rounds of
+       a delete of a random /14 below one of the two fullest /8 nodes and an
+       add, the delete of 54.116.0.0/14 failed NO_MEMORY (detail 13), its
+       privileged 40-word request in compact S2 meeting 611 free words, gap
+       34, longest listed block 39. No placement rule without moving a live
+       array avoids it.
+     - high
+     - A delete whose canonical shape is refused runs again in the in-place
+       form, which rewrites only the word of the node that holds the prefix
+       and allocates nothing in a wide or compact RAM. A delete's request in
+       the result RAM takes the gap, reserve included, and when it leaves the
+       gap short of the reserve the new array is moved back into the
+       delete's own old block after the commit has retired, so the gap holds
+       the reserve at the end of every command. The worst delete with a move
+       costs 121 slots.
+     - ``tb/delete_full``, ``tb/fill_delete_compact``,
+       ``tb/fill_delete_result``, ``tb/slots_release_count`` (slots of the
+       worst delete with a move), ``unit/update_trie`` (in-place words and
+       updates through them)

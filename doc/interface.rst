@@ -439,7 +439,10 @@ Route add
 
 Route delete
     Removes the route and completes OK, or completes NOT_FOUND. Length 0
-    removes the default. A delete never fails NO_MEMORY.
+    removes the default. A delete never fails NO_MEMORY. A delete for whose
+    rebuilt nodes the node memories have no room rewrites only the word that
+    held the prefix. The words it leaves stay in use, and count in OCCUPANCY,
+    until a later update whose path passes through them rebuilds them.
 
 Host add
     Adds the host route or replaces its result, OK. A new key with the host
@@ -878,4 +881,8 @@ next-hop indices                 16,384
 
 Route capacity depends on how prefixes share trie nodes. The first NO_MEMORY
 under random insert and delete churn comes at no less than 85% occupancy of
-the memory that fails.
+the memory that fails. A route add fails NO_MEMORY in the root pool or a wide
+or compact RAM only when no free block there can hold the array it needs. In
+the result RAM, adds leave up to 33 words free for deletes, and in the member
+RAM, ECMP writes that add members leave up to 32 words free for those that do
+not.
