@@ -1033,56 +1033,62 @@ keeps a single prefix collapsing to a tail.
 Route delete
 ~~~~~~~~~~~~
 
-A route delete runs in canonical shape first. When one of its allocations is
+A route delete runs in canonical shape first. A parity error met by its reads
+completes it PARITY as for any command. When one of its allocations is
 refused, its blocks go back as for any failed command (see `Commit and
-deferred free`_), and it runs again from the walk in the in-place form, which
-allocates nothing in a wide or compact RAM. Every node keeps its word and its
-format, and only the word of the node that holds the prefix is rewritten. That
-write is the commit:
+deferred free`_), and it runs once more, from the walk, in the in-place form,
+which allocates nothing in a wide or compact RAM and never changes an array's
+length:
 
-=========== ==============================================================
-Node        New word
-=========== ==============================================================
-wide        the prefix's bit of ``internal_map`` cleared, with a new array
-            of the other results, or ``result_base`` 0 when none is left
-leaf        the other prefix, if any, in ``pos0`` and ``result0``, with
-            ``pos1`` and ``result1`` 0
-chain       ``pos`` and ``result`` 0
-tail        the empty leaf
-=========== ==============================================================
+* A wide node that holds the prefix keeps its word and format. The prefix's
+  bit of ``internal_map`` is cleared, with a new array of the other results,
+  or ``result_base`` 0 when none is left. Nothing else changes.
+* A compact node that holds the prefix is planned as in canonical shape, and
+  the steps go up through compact parents (chains) as they would, raising a
+  tail or removing a node left with nothing. They stop below a wide node or
+  the root. The node where they stop is rewritten in place and is the
+  commit: as its canonical word when it keeps a prefix, or as the empty leaf
+  when it holds nothing. The words below it are released.
 
-The nodes above keep their words, and the only block released is the wide
-node's old result array. A prefix held in the root, and the default, never
-take this form, because their canonical deletes allocate only in the result
-RAM, where a delete is always served (see `Reserve and move`_). A wide node
-reaches this form only when its canonical shape is compact, so it then holds
-at most three results and its new array is one word.
+A prefix held in the root, and the default, never take this form, because
+their canonical deletes allocate only in the result RAM, where a delete is
+always served (see `Reserve and move`_). A wide node reaches it only when its
+canonical shape is compact, so it then holds at most three results and its
+new array is one word. A request refused in the in-place form cannot occur
+while the gap holds the result RAM's reserve. Should it occur, the delete
+completes NO_MEMORY, and an assertion of the trie updater flags it.
 
-Lookups through these words give the answers of the canonical table. The
+Lookups through the words left give the answers of the canonical table. The
 empty leaf matches nothing, and ``pos`` 0 never matches, so a leaf or chain
 matches only what it still holds. A wide node may be left with no result and
-no child.
+no child. A lookup that reaches the empty leaf below depth 10 still
+recirculates.
 
-Later updates take such a word by what it holds, so that the nodes they
-rebuild come out canonical:
+The plan inspects only the words of the walk and the one sibling that a step
+reads when its node is left with no prefix and a single compact child off
+the path, to see whether that child is a tail that rises. Every other child
+counts as a real node. Later updates take the words of the walk by what they
+hold:
 
 * An add into the empty leaf, or into a one-prefix leaf, rewrites it in place
-  as a tail, leaf or chain. A tail that results is raised into the nodes above
-  as after any change of a compact child.
-* When new nodes are added below a node that holds no prefix and no other
-  child (the empty leaf or an emptied wide node), the step up from the new
-  spine carries the spine's top word for raising, so that node takes the tail
-  itself when it fits.
-* A delete whose step finds that a node's only remaining child is the empty
-  leaf, in the sibling read that the step makes anyway, and that the node
-  holds no prefix, drops the node, as if the empty leaf were absent.
+  as a tail, leaf or chain, and a resulting tail rises as after any change of
+  a compact child.
+* When new nodes are added below a node that holds no prefix and no child
+  (the empty leaf or an emptied wide node), the step up from the new spine
+  carries the spine's top word, so that node takes the tail itself when it
+  fits.
+* When the sibling read finds the empty leaf (the all-zero compact word) and
+  the node holds no prefix, the node is removed as if the empty leaf were
+  absent. An emptied wide node, or a chain above the empty leaf, counts as a
+  node.
 
-Any other word that the in-place form leaves (a one-prefix leaf or empty leaf
-beside other children, a chain without a prefix, a wide node in place of a
-compact one) stays until an update whose path passes through it rebuilds it.
-The walker in the testbench accepts, in place of the canonical format, a wide
-node, a leaf with fewer than two prefixes, a chain without a prefix of its own
-and every node above one of these, and counts the nodes it accepts so.
+Any other word that the in-place form leaves stays, and a later copy of its
+parent's array copies it. The nodes that an update rebuilds are therefore
+canonical except where they hold such a word. A root keeps its word while its
+child map is not empty, in-place words included. The walker in the testbench
+accepts, in place of the canonical format, a wide node, a leaf with fewer
+than two prefixes, a chain without a prefix of its own and every node above
+one of these, and counts the nodes it accepts so.
 
 Slot cost of a route update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1206,24 +1212,27 @@ worst shape served that way the update could cost up to
 90 + 16 x 5 + 3 x 6 + 23 - 22 = 189 slots.
 
 A route delete that moves its result array back (see `Reserve and move`_)
-writes the new array a second time, one slot a word, then the second commit,
-and releases the new block and, when the array lost a word, the old block's
-last word, up to 11 slots each. Its old block is not released. The worst is
-the removal of one of 63 results of a wide node in pass 2: 2 walk slots, 32
-reads, 31 writes, the commit and a lead word, then 31 writes, the commit and
-two releases, 2 + 32 + 31 + 1 + 1 + 31 + 1 + 11 + 11 = 121 slots. A root
-chunk of 64 results keeps 32 words and costs
-1 + 32 + 32 + 1 + 1 + 32 + 1 + 11 = 111.
+writes the new array a second time, one slot a word, then the second commit.
+Its old block is not released. Its deferred frees are the new block and,
+when the array lost a word, the old block's last word, released in that
+order at up to 11 slots each. The worst is the removal of one of 63 results
+of a wide node in pass 2: 2 walk slots, 32 reads, 31 writes, the commit and a
+lead word, then 31 writes, the commit and two releases,
+2 + 32 + 31 + 1 + 1 + 31 + 1 + 11 + 11 = 121 slots. A root chunk of 64
+results keeps 32 words and costs 1 + 32 + 32 + 1 + 1 + 32 + 1 + 11 = 111. As
+in the rest of this section, a command's figure includes its own deferred
+releases, although ``MAX_UPDATE_SLOTS`` counts them in the command during
+which they run.
 
-A delete that runs in place (see `Route delete`_) first spends its canonical
-attempt: up to 2 walk slots, at most 3 plan reads (two result words and a
-sibling), and one served allocation with its undo, up to 6 and 4 slots, before
-the other array is refused. The in-place form then takes up to 2 walk slots,
-2 result reads, 1 result word, its allocation (up to 6), the commit and the
-release of the old result array (11). That is at most 15 + 23 = 38 slots, or
-15 + 7 + 24 = 46 when its one-word array is moved back, which allocates from
-the bump pointer at no more than 1 slot and releases two blocks instead of
-one.
+A delete that runs in place first spends its canonical attempt: up to 2 walk
+slots, at most 3 plan reads (two result words and a sibling), and one served
+allocation with its undo, up to 6 and 4 slots, before the other array is
+refused, 15 in all. In place, a wide node then takes up to 2 walk slots, 2
+result reads, 1 result word, its allocation (up to 6), the commit and the
+release of the old result array (11), 23 slots, or 7 plus the move's 24 when
+its one-word array is moved back. A compact node takes 2 walk slots, at most
+one sibling read, the commit and the release of the single words below it,
+as a chain that collapses to a tail (24). The worst is 15 + 7 + 24 = 46.
 
 Host updates use at most 71 slots (see `Host table`_). An ECMP write of ``m``
 members uses ``ceil(m/2)`` member words, one group read, the commit, one
@@ -1329,8 +1338,9 @@ the word above it is never read. It returns to the gap, merged with any free
 lower neighbour, whatever its size, except a neighbour that the parity rules
 below leave alone and a large neighbour that is not a head that could leave
 by its registers. Such a neighbour stays listed, and the released block alone
-returns to the gap. A release in the single region pushes the word on the
-single list.
+returns to the gap. A release in the single region returns the word to the
+gap when it is at the top pointer, and pushes it on the single list
+otherwise.
 
 Two rules keep a block from being handed out twice:
 
@@ -1381,28 +1391,35 @@ what it takes there, this request included. A privileged request ignores the
 reserve, but takes words of it only when no list can serve it.
 
 In the result RAM an ordinary request served from a list, its own or by a
-split, is always served. It takes the bump pointer only while the gap left
-after it still holds the reserve of the mark that it sets. A command starts
-only once the allocator is idle, and the gap holds the reserve at the end of
-every command (below), so a delete's request always finds its block.
+split, is always served unless it raises the high-water mark. It takes the
+bump pointer only while the gap left after it still holds the reserve of the
+mark that it sets, and a request that raises the mark is served from a list
+only while the gap holds the new reserve. A command starts only once the
+allocator is idle, its deferred frees released, and the gap holds the reserve
+at the end of every command (below), so a delete's request always finds its
+block.
 
-When a delete's request is served from the bump pointer and leaves the gap
-shorter than the reserve, the response says so (``drawn``), and the delete
-moves its array back into its own old block:
+When a delete's request is served from a bump pointer, the multi-word one or
+the top pointer for a single word, and leaves the gap shorter than the
+reserve, the response says so (``drawn``), and the delete moves its array
+back into its own old block:
 
 #. The delete builds and commits as usual, but its old result block is not
    released.
 #. Once the commit slot has retired, the updater writes the new array into the
    old block from its result buffer, which still holds what the first build
    wrote, and writes the node or root word again with the old block's base,
-   the second commit. The old block starts on the even bank and is at least
-   as long as the new array. No copy read is made, so the copy register is
-   not used and the move meets no parity error of its own.
+   the second commit. The old block is at least as long as the new array, and
+   it starts on the even bank when it has two words or more. No copy read is
+   made, so the copy register is not used and the move meets no parity error
+   of its own.
 #. The new block, with its lead word when it has one, and the old block's last
    word when the array is one word shorter, are the deferred frees of the
-   second commit. The new block ends at the bump pointer, so its release
-   returns it to the gap whatever its neighbours, and the gap holds the
-   reserve again.
+   second commit. Nothing is allocated in the result RAM in between, so the
+   new block still ends at the multi-word bump pointer, or is the word at the
+   top pointer, and its release returns it to the gap, its lead word merged
+   with it, whatever its other neighbours. The gap then holds the reserve
+   again.
 
 The delete completes after its second commit. Both blocks are in use between
 the two commits and count in OCCUPANCY, and ``STATUS.ENGINE_BUSY`` stays set.

@@ -23,7 +23,8 @@ the copy register, DR-54 to DR-61 of the change that makes the large list
 singly linked with its second block's length read before it counts, which
 closes DR-44, and DR-62 to DR-64 of the change that owes an idle slot at the
 merge only when the idle slots on their way cannot empty the merge FIFO.
-DR-65 and DR-66 are faults shown by the allocator's churn and delete cases.
+DR-65 and DR-66 are faults shown by the allocator's churn and delete cases,
+and DR-67 to DR-73 come from a review, on the same terms, of their fix.
 Each fault was fixed in the plan as stated, except where the table says
 otherwise.
 
@@ -684,3 +685,79 @@ otherwise.
        ``tb/fill_delete_result``, ``tb/slots_release_count`` (slots of the
        worst delete with a move), ``unit/update_trie`` (in-place words and
        updates through them)
+   * - DR-67
+     - A delete's one-word result array taken from the top pointer was said to
+       return to the gap on its release after the move, but a release in the
+       single region was said to push the word on the single list. With the
+       gap at the reserve of 33, deletes that shrink two-result nodes each
+       leave it a word short, ordinary adds take the listed words, and a
+       delete of one of 64 results of a root chunk is refused.
+     - high
+     - The release returns a single word at the top pointer to the gap, as
+       the RTL did, and Release and Reserve and move now say so. Nothing is
+       allocated in the result RAM between a delete's allocation and the
+       release of its moved block.
+     - ``unit/alloc`` (moved single word), ``tb/fill_delete_result``
+   * - DR-68
+     - An ordinary result RAM request served from a list could raise the
+       high-water mark with no check of the gap. With the mark at 20 and the
+       gap at 21, two growths of one array to 21 words from split blocks and
+       one of another from list 21 leave a delete of a 21-word array with
+       neither a list block nor a gap of 22.
+     - high
+     - A request that raises the mark is served, from a list or the bump
+       pointer, only while the gap holds the new reserve.
+     - ``unit/alloc`` (raise from a list in the result RAM)
+   * - DR-69
+     - A delete run in place left the path of a removed long IPv6 route below
+       its depth-10 node, so lookups into the covering /64 still
+       recirculated, although the interface tied recirculation to routes
+       longer than /67.
+     - medium
+     - The in-place form now follows the canonical steps up through chains
+       and rewrites the highest compact node below a wide node or the root,
+       releasing the words below it. A run hanging from a depth-10 node still
+       leaves one word in pass 2, and the interface counts such a word in
+       the definition of a recirculating lookup.
+     - ``unit/update_trie`` (in-place deletes), ``tb/delete_full``
+   * - DR-70
+     - The words that the in-place form leaves are reclaimed only by an add
+       into them or by a delete whose sibling read finds the empty leaf.
+       Deleting the 64 tails of a node in a full compact S2 leaves 64 empty
+       leaves, which every later copy of the array keeps.
+     - medium
+     - Partly fixed. The in-place form releases every word below the node it
+       rewrites, and the interface states which words stay. A queue of the
+       nodes written in place, cleaned up by canonical updates once their
+       memory has room, is not built. The README lists it.
+     - ``tb/delete_full`` (OCCUPANCY against the words reachable)
+   * - DR-71
+     - The architecture said that updates through in-place words come out
+       canonical, but an add beside the empty leaf under a chain makes the
+       chain wide with two children, one of them empty.
+     - low
+     - The architecture states which words the plan inspects (the walk and
+       the one sibling read), that every other child counts as a node, and
+       that rebuilt nodes holding such words are not canonical.
+     - ``unit/update_trie`` (walker rules)
+   * - DR-72
+     - A refusal in the in-place form was not specified, so it could rerun
+       for ever or complete NO_MEMORY.
+     - low
+     - The in-place form runs once. A refusal in it, impossible while the gap
+       holds the result RAM's reserve, completes NO_MEMORY, and an assertion
+       of the trie updater flags it.
+     - ``in_place_served_a`` in every run
+   * - DR-73
+     - Rules left open: a parity error in the canonical attempt, which steps
+       make the sibling read, whether the root stays while only in-place
+       words are below it, where the move's releases are counted, their
+       order, and what "no free block can hold the array" means.
+     - low
+     - The architecture gives each: a parity error completes PARITY with no
+       rerun, the sibling read and the empty leaf are defined, the root
+       stays while its child map is not empty, a command's figure includes
+       its own releases, the new block is released before the old block's
+       last word, and a block counts when it is listed or the gap and starts
+       at an even address.
+     - ``unit/update_trie``, ``tb/slots_release_count``

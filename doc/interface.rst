@@ -440,9 +440,10 @@ Route add
 Route delete
     Removes the route and completes OK, or completes NOT_FOUND. Length 0
     removes the default. A delete never fails NO_MEMORY. A delete for whose
-    rebuilt nodes the node memories have no room rewrites only the word that
-    held the prefix. The words it leaves stay in use, and count in OCCUPANCY,
-    until a later update whose path passes through them rebuilds them.
+    rebuilt nodes the node memories have no room rewrites one node word in
+    place and may leave a word that holds no route. Such a word stays in use,
+    and counts in OCCUPANCY, until an add reuses it or a later delete removes
+    its parent's last real child. Later copies of its parent's array keep it.
 
 Host add
     Adds the host route or replaces its result, OK. A new key with the host
@@ -727,7 +728,9 @@ route updates a second run. It holds inside this envelope:
 
 An IPv6 lookup recirculates when its path continues below its depth-10 trie
 node, that is, when its longest match can be longer than 67 bits and lies in
-a subtree holding a route longer than 67 bits.
+a subtree holding a route longer than 67 bits, or when a route delete that
+ran in place (see Command outcomes) left a word on that path below the
+depth-10 node.
 
 A recirculating IPv6 walk of the update engine counts in the envelope as a
 recirculated lookup.
@@ -882,7 +885,10 @@ next-hop indices                 16,384
 Route capacity depends on how prefixes share trie nodes. The first NO_MEMORY
 under random insert and delete churn comes at no less than 85% occupancy of
 the memory that fails. A route add fails NO_MEMORY in the root pool or a wide
-or compact RAM only when no free block there can hold the array it needs. In
+or compact RAM only when neither the gap nor a listed free block there can
+take the array it needs, a block of two words or more starting at an even
+address. Free words lost to a broken free list (LOST_WORDS) are not listed.
+In
 the result RAM, adds leave up to 33 words free for deletes, and in the member
 RAM, ECMP writes that add members leave up to 32 words free for those that do
 not.
