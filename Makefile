@@ -568,19 +568,21 @@ PNR_BLOCKS_pnj_update_trie := pnj_update_walk pnj_update_plan pnj_update_blocks 
 PNR_SPREAD_PINS := pnj_update_walk pnj_update_plan pnj_update_blocks pnj_update_build
 PNR_SIDE_SHARE_pnj_update_walk := 0.15
 # The allocator takes its six sub-modules as blocks, and its size classes as one block for each set
-# of parameters (depth, banked, reserve, reserve extra), which every class with that set shares.
-ALLOC_CLASS_SETS := 9728_0_1_0 29184_1_64_2 22016_1_64_2 9728_1_64_2 512_1_64_2 331776_1_64_2 \
-  110592_1_64_2 61440_1_64_2 16384_1_64_2 12288_1_64_2 4096_1_64_2 20480_1_32_1 10240_0_32_0
+# of parameters (depth, banked, reserve, reserve extra, gap only), which every class with that set
+# shares.
+ALLOC_CLASS_SETS := 9728_0_0_0_0 29184_1_0_0_0 22016_1_0_0_0 9728_1_0_0_0 512_1_0_0_0 \
+  331776_1_0_0_0 110592_1_0_0_0 61440_1_0_0_0 16384_1_0_0_0 12288_1_0_0_0 4096_1_0_0_0 \
+  20480_1_32_1_1 10240_0_32_0_0
 ALLOC_CLASS_BLOCKS := $(addprefix pnj_alloc_class__,$(ALLOC_CLASS_SETS))
 ALLOC_SUBMODULES := pnj_alloc_serve pnj_alloc_relist pnj_alloc_defer pnj_alloc_release pnj_alloc_issue \
   pnj_alloc_lost
 $(foreach set,$(ALLOC_CLASS_SETS),$(eval PNR_PARAMS_pnj_alloc_class__$(set) := $(join \
-  -GDepth= -GBanked= -GReserve= -GReserveExtra=,$(subst _, ,$(set)))))
+  -GDepth= -GBanked= -GReserve= -GReserveExtra= -GGapOnly=,$(subst _, ,$(set)))))
 PNR_BLOCKS_pnj_alloc := $(ALLOC_CLASS_BLOCKS) $(ALLOC_SUBMODULES)
 PNR_UNITS += $(ALLOC_CLASS_BLOCKS) pnj_alloc
 # Flow variables of one unit. The classes of wide S3 left 50 router violations at the default density,
 # where a cone of OA332 cells crowded the middle of the block.
-PNR_FLOW_pnj_alloc_class__9728_1_64_2 := PLACE_DENSITY=0.40
+PNR_FLOW_pnj_alloc_class__9728_1_0_0_0 := PLACE_DENSITY=0.40
 BLOCK_UNITS := $(sort $(foreach unit,$(PNR_UNITS),$(PNR_BLOCKS_$(unit))))
 unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
 pnr_module = $(strip $(or $(PNR_MODULE_$(1)),$(if $(filter pnj_trie_stage_s%,$(1)),pnj_trie_stage,$(if $(filter \
@@ -716,16 +718,16 @@ EQUIV_MEMORY ?= 8
 PNR_DIR ?= $(BUILD)/pnr
 
 # the allocator in parts: its own logic with every sub-module boxed, then each sub-module alone, the
-# size classes once for each set of parameters (depth, banked, reserve) that the allocator gives them
+# size classes once for each set of parameters that the allocator gives them
 ALLOC_PARTS := pnj_alloc_serve pnj_alloc_relist pnj_alloc_defer pnj_alloc_release pnj_alloc_issue \
   pnj_alloc_lost
-ALLOC_CLASSES := 9728_0_1 29184_1_64 22016_1_64 9728_1_64 512_1_64 331776_1_64 110592_1_64 61440_1_64 \
-  16384_1_64 12288_1_64 4096_1_64 20480_1_32 10240_0_32
+ALLOC_CLASSES := $(ALLOC_CLASS_SETS)
 ALLOC_SPLIT := pnj_alloc__own $(ALLOC_PARTS) $(addprefix pnj_alloc_class__,$(ALLOC_CLASSES))
 EQUIV_BOXES_pnj_alloc__own := pnj_alloc_class $(ALLOC_PARTS)
 class_value = $(word $(2),$(subst _, ,$(1)))
 class_params = -GDepth=$(call class_value,$(1),1) -GBanked=$(call class_value,$(1),2) \
-  -GReserve=$(call class_value,$(1),3)
+  -GReserve=$(call class_value,$(1),3) -GReserveExtra=$(call class_value,$(1),4) \
+  -GGapOnly=$(call class_value,$(1),5)
 $(foreach class,$(ALLOC_CLASSES),$(eval EQUIV_PARAMS_pnj_alloc_class__$(class) := $(call class_params,$(class))))
 
 # the ACL matcher's own logic, with its blocks boxed as its layout takes them

@@ -59,20 +59,20 @@ module pnj_alloc
     return (alloc >= AllocWideBase) && (alloc <= AllocResult);
   endfunction
 
-  // one command's worst allocation in a memory: a 64-entry child array, a 64-result array
-  // (32 words) or 64 members (32 words), a root word
+  // reserves: the result RAM keeps a 64-result array (32 words) and a lead word for deletes,
+  // the member RAM 64 members for a write that replaces a group by one no larger, and the node
+  // RAMs and the root pool none, since a delete that finds no room there runs in place
   function automatic int unsigned mem_reserve(input int unsigned alloc);
-    if (alloc == AllocRoot) return 1;
-    if (alloc < AllocResult) return MaxBlock;
-    return MaxBlock / 2;
+    return (alloc >= AllocResult) ? MaxBlock / 2 : 0;
   endfunction
 
-  // reserve words beyond that allocation: a lead word in a two-bank memory, and one word of the
-  // other pass in a node RAM
   function automatic int unsigned mem_reserve_extra(input int unsigned alloc);
-    if (!mem_banked(alloc)) return 0;
-    if (alloc < AllocResult) return 2;
-    return 1;
+    return (alloc == AllocResult) ? 1 : 0;
+  endfunction
+
+  // in the result RAM the gap alone holds the reserve
+  function automatic bit mem_gap_only(input int unsigned alloc);
+    return alloc == AllocResult;
   endfunction
 
   function automatic int unsigned mem_source(input int unsigned alloc);
@@ -94,6 +94,7 @@ module pnj_alloc
   ptr_t       [   NumAlloc-1:0]                   plan_lead_addr;
   list_t      [   NumAlloc-1:0]                   plan_list;
   logic       [   NumAlloc-1:0]                   plan_bump;
+  logic       [   NumAlloc-1:0]                   plan_drawn;
   logic       [   NumAlloc-1:0]                   plan_larger;
   ptr_t       [   NumAlloc-1:0]                   plan_whole;
   logic       [   NumAlloc-1:0]                   plan_fresh;
@@ -239,6 +240,10 @@ module pnj_alloc
     assign class_ret_valid[a] = ret_valid[a] && !release_here[a];
   end
 
+  // the serve unit alone reads whether a request comes from a route delete
+  logic unused_request;
+  assign unused_request = waiting_req.route_delete;
+
   assign free_ready_o = awake && free_ready;
   assign free_push = free_valid_i && free_ready_o;
   assign plan_stale = (alloc_valid_i && alloc_ready_o) || free_push || cmd_start_i;
@@ -272,6 +277,7 @@ module pnj_alloc
       .plan_lead_addr_i (plan_lead_addr),
       .plan_list_i      (plan_list),
       .plan_bump_i      (plan_bump),
+      .plan_drawn_i     (plan_drawn),
       .plan_larger_i    (plan_larger),
       .plan_whole_i     (plan_whole),
       .refill_busy_i    (refill_busy),
@@ -522,7 +528,8 @@ module pnj_alloc
         .Depth       (alloc_depth(a, Reduced)),
         .Banked      (mem_banked(a)),
         .Reserve     (mem_reserve(a)),
-        .ReserveExtra(mem_reserve_extra(a))
+        .ReserveExtra(mem_reserve_extra(a)),
+        .GapOnly     (mem_gap_only(a))
     ) u_class (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
@@ -537,6 +544,7 @@ module pnj_alloc
         .plan_high_o(plan_high[a]),
         .plan_lead_addr_o(plan_lead_addr[a]),
         .plan_bump_o(plan_bump[a]),
+        .plan_drawn_o(plan_drawn[a]),
         .plan_larger_o(plan_larger[a]),
         .plan_whole_o(plan_whole[a]),
         .plan_list_o(plan_list[a]),

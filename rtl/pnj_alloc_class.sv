@@ -7,6 +7,7 @@ module pnj_alloc_class
     parameter bit Banked = 1'b1,
     parameter int unsigned Reserve = 64,
     parameter int unsigned ReserveExtra = 2,
+    parameter bit GapOnly = 1'b0,
     localparam int unsigned NumLists = MaxBlock + 1,
     localparam int unsigned ListWidth = $clog2(NumLists),
     localparam int unsigned FreeTagWidth = SizeWidth + PtrWidth
@@ -26,6 +27,7 @@ module pnj_alloc_class
     output logic plan_high_o,
     output ptr_t plan_lead_addr_o,
     output logic plan_bump_o,
+    output logic plan_drawn_o,
     output logic plan_larger_o,
     output logic [ListWidth-1:0] plan_list_o,
     output ptr_t plan_whole_o,
@@ -132,6 +134,7 @@ module pnj_alloc_class
   logic                   plan_high;
   ptr_t                   plan_lead_addr;
   logic                   plan_bump;
+  logic                   plan_drawn;
   logic                   plan_larger;
   logic   [ListWidth-1:0] plan_list;
   ptr_t                   plan_whole;
@@ -239,6 +242,7 @@ module pnj_alloc_class
   logic                   choose_wait;
   logic                   choice_own_q;
   logic                   choice_bump_q;
+  logic                   choice_drawn_q;
   logic                   choice_larger_q;
   logic                   choice_wait_q;
   list_t                  choice_list_q;
@@ -290,7 +294,10 @@ module pnj_alloc_class
   assign split_shorter = (larger[LargeList-1:0] & ~holding_q) != '0;
   assign list_holds = !raise_q && any_holding;
   assign list_split_holds = !raise_q && (split_shorter ? any_holding : two_holding);
-  assign holds_ok = priv_q || gap_holds || large_holds || large_second_holds || list_holds;
+  // where the gap alone holds the reserve, a block taken from a list needs no other holder, but a
+  // request that raises the mark needs the new reserve in the gap
+  assign holds_ok = GapOnly ? (priv_q || !raise_q || gap_holds) :
+      (priv_q || gap_holds || large_holds || large_second_holds || list_holds);
 
   always_comb begin
     larger_mask = '0;
@@ -300,9 +307,9 @@ module pnj_alloc_class
   end
   assign larger = nonempty & larger_mask;
   assign large_split = !(|larger[LargeList-1:0]);
-  assign split_ok = large_split ?
+  assign split_ok = GapOnly ? (priv_q || !raise_q || gap_holds) : (large_split ?
       (priv_q || gap_holds || large_keeps || large_second_holds || list_holds) :
-      (priv_q || gap_holds || large_holds || large_second_holds || list_split_holds);
+      (priv_q || gap_holds || large_holds || large_second_holds || list_split_holds));
 
   always_comb begin
     larger_found = 1'b0;
@@ -337,7 +344,9 @@ module pnj_alloc_class
     end
     // a request refused while the large list's second block is unread waits for it, because
     // that block may hold the reserve
-    if (gate_ok && large_pending && !(take_own || take_bump || take_larger)) choose_wait = 1'b1;
+    if (!GapOnly && gate_ok && large_pending && !(take_own || take_bump || take_larger)) begin
+      choose_wait = 1'b1;
+    end
   end
 
   // the choice of source is registered; the address and the split follow a cycle later
@@ -345,6 +354,7 @@ module pnj_alloc_class
     if (!rst_ni) begin
       choice_own_q <= 1'b0;
       choice_bump_q <= 1'b0;
+      choice_drawn_q <= 1'b0;
       choice_larger_q <= 1'b0;
       choice_wait_q <= 1'b0;
       choice_list_q <= '0;
@@ -353,6 +363,7 @@ module pnj_alloc_class
     end else begin
       choice_own_q <= take_own;
       choice_bump_q <= take_bump;
+      choice_drawn_q <= GapOnly && take_bump && !bump_open;
       choice_larger_q <= take_larger;
       choice_wait_q <= choose_wait;
       choice_list_q <= larger_list;
@@ -400,6 +411,7 @@ module pnj_alloc_class
   assign plan_high = high;
   assign plan_lead_addr = choice_bump_q ? widen(bottom_q) : widen(count_t'(head_q[choice_list_q]));
   assign plan_bump = choice_bump_q;
+  assign plan_drawn = choice_drawn_q;
   assign plan_larger = choice_larger_q;
   assign plan_list = choice_larger_q ? choice_list_q : choice_own_list;
   assign plan_whole = (choice_list_q == list_t'(LargeList)) ? widen(
@@ -778,6 +790,7 @@ module pnj_alloc_class
       plan_high_o <= 1'b0;
       plan_lead_addr_o <= '0;
       plan_bump_o <= 1'b0;
+      plan_drawn_o <= 1'b0;
       plan_larger_o <= 1'b0;
       plan_list_o <= '0;
       plan_whole_o <= '0;
@@ -803,6 +816,7 @@ module pnj_alloc_class
       plan_high_o <= plan_high;
       plan_lead_addr_o <= plan_lead_addr;
       plan_bump_o <= plan_bump;
+      plan_drawn_o <= plan_drawn;
       plan_larger_o <= plan_larger;
       plan_list_o <= plan_list;
       plan_whole_o <= plan_whole;
@@ -833,6 +847,14 @@ module pnj_alloc_class
   `PNJ_ASSERT(grow_large_a,
               grow_valid_i |-> nonempty[LargeList] && (grow_words > count_t'(MaxBlock)))
   `PNJ_ASSERT(large_rest_a, replace_valid_i |-> replace_words > count_t'(MaxBlock))
+  `PNJ_ASSERT(drawn_privileged_a, choice_drawn_q |-> choice_bump_q && priv_q)
+  if (Reserve == 0) begin : gen_no_reserve
+    `PNJ_ASSERT(no_reserve_a, reserve_q == '0)
+  end
+  if (GapOnly) begin : gen_gap_only
+    `PNJ_ASSERT(gap_keeps_reserve_a,
+                alloc_apply_i && apply_bump_i && !priv_q |-> (gap_q >= bump_taken + reserve_q))
+  end
   `PNJ_ASSERT(reserve_bound_a,
               (largest_q <= size_t'(MaxBlock)) && (reserve_q <= count_t'(Reserve + ReserveExtra)))
 

@@ -38,6 +38,7 @@ module pnj_alloc_serve
     input  ptr_t       [NumAlloc-1:0]                plan_lead_addr_i,
     input  logic       [NumAlloc-1:0][ListWidth-1:0] plan_list_i,
     input  logic       [NumAlloc-1:0]                plan_bump_i,
+    input  logic       [NumAlloc-1:0]                plan_drawn_i,
     input  logic       [NumAlloc-1:0]                plan_larger_i,
     input  ptr_t       [NumAlloc-1:0]                plan_whole_i,
     input  logic       [NumAlloc-1:0]                refill_busy_i,
@@ -81,40 +82,41 @@ module pnj_alloc_serve
 
   typedef logic [ListWidth-1:0] list_t;
 
-  logic                                             awake_q;
-  logic                                             req_valid_q;
-  alloc_req_t                                       req_q;
-  logic                                             plan_valid_q;
-  logic                                             plan_ok_q;
-  ptr_t                                             plan_addr_q;
-  logic                                             plan_bump_q;
-  logic                                             plan_larger_q;
-  logic                                             plan_lead_q;
-  logic                                             plan_high_q;
-  ptr_t                                             plan_whole_q;
-  ptr_t                                             plan_lead_addr_q;
-  list_t                                            plan_list_q;
-  ptr_t                                             plan_last_q;
-  logic          [          1:0]                    rest;
-  ptr_t                                             rest_size;
-  logic          [SizeWidth-1:0]                    rest_words;
-  ptr_t                                             rest_start;
-  list_t                                            rest_list;
-  alloc_record_t                                    record;
-  logic                                             capture;
-  logic                                             planning;
-  logic                                             can_plan;
-  logic                                             privileged;
-  logic                                             apply_valid_q;
-  ptr_t                                             head_q;
-  ptr_t                                             count_q;
-  alloc_burst_t                                     plan_burst;
-  logic          [          2:0]                    plan_burst_count;
-  logic                                             rsp_valid_q;
-  alloc_rsp_t                                       rsp_q;
-  logic          [ NumAlloc-1:0]                    hold_q;
-  logic          [ NumAlloc-1:0][CmdWordsWidth-1:0] freed_q;
-  logic          [ NumAlloc-1:0][CmdWordsWidth-1:0] taken_q;
+  logic                              awake_q;
+  logic                              req_valid_q;
+  alloc_req_t                        req_q;
+  logic                              plan_valid_q;
+  logic                              plan_ok_q;
+  ptr_t                              plan_addr_q;
+  logic                              plan_bump_q;
+  logic                              plan_drawn_q;
+  logic                              plan_larger_q;
+  logic                              plan_lead_q;
+  logic                              plan_high_q;
+  ptr_t                              plan_whole_q;
+  ptr_t                              plan_lead_addr_q;
+  list_t                             plan_list_q;
+  ptr_t                              plan_last_q;
+  logic          [              1:0] rest;
+  ptr_t                              rest_size;
+  logic          [    SizeWidth-1:0] rest_words;
+  ptr_t                              rest_start;
+  list_t                             rest_list;
+  alloc_record_t                     record;
+  logic                              capture;
+  logic                              planning;
+  logic                              can_plan;
+  logic                              privileged;
+  logic                              apply_valid_q;
+  ptr_t                              head_q;
+  ptr_t                              count_q;
+  alloc_burst_t                      plan_burst;
+  logic          [              2:0] plan_burst_count;
+  logic                              rsp_valid_q;
+  alloc_rsp_t                        rsp_q;
+  logic          [     NumAlloc-1:0] hold_q;
+  logic          [CmdWordsWidth-1:0] freed_q;
+  logic          [CmdWordsWidth-1:0] taken_q;
 
   // the request ports open the cycle after reset ends
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -127,9 +129,18 @@ module pnj_alloc_serve
 
   assign awake_o = awake_q;
 
+  // a route delete may take the result RAM's reserve, and an ecmp write the member RAM's when
+  // its frees there cover what it takes; the other memories keep none
+  always_comb begin
+    privileged = 1'b0;
+    if (req_q.mem == alloc_id_t'(AllocResult)) privileged = req_q.route_delete;
+    if (req_q.mem == alloc_id_t'(AllocMember)) begin
+      privileged = freed_q >= taken_q + CmdWordsWidth'(req_q.size);
+    end
+  end
+
   // the plan of a waiting request is registered every cycle, and is taken when its memory did
   // not change while it was formed, is quiet now and every earlier allocator slot has gone out
-  assign privileged = freed_q[req_q.mem] >= taken_q[req_q.mem] + CmdWordsWidth'(req_q.size);
   assign planning = req_valid_q && !plan_valid_q && !apply_valid_q;
   assign can_plan = planning && plan_fresh_i[req_q.mem] && !plan_wait_i[req_q.mem] &&
                     !refill_busy_i[req_q.mem] && !release_here_i[req_q.mem] && issue_empty_i &&
@@ -247,6 +258,7 @@ module pnj_alloc_serve
       plan_ok_q <= 1'b0;
       plan_addr_q <= '0;
       plan_bump_q <= 1'b0;
+      plan_drawn_q <= 1'b0;
       plan_larger_q <= 1'b0;
       plan_lead_q <= 1'b0;
       plan_high_q <= 1'b0;
@@ -268,6 +280,7 @@ module pnj_alloc_serve
         plan_ok_q <= plan_ok_i[req_q.mem] && !relist_full_i;
         plan_addr_q <= plan_addr_i[req_q.mem];
         plan_bump_q <= plan_bump_i[req_q.mem];
+        plan_drawn_q <= plan_drawn_i[req_q.mem];
         plan_larger_q <= plan_larger_i[req_q.mem];
         plan_lead_q <= plan_lead_i[req_q.mem];
         plan_high_q <= plan_high_i[req_q.mem];
@@ -287,6 +300,7 @@ module pnj_alloc_serve
         req_valid_q <= 1'b0;
         rsp_valid_q <= 1'b1;
         rsp_q.ok <= plan_ok_q;
+        rsp_q.drawn <= plan_ok_q && plan_drawn_q;
         rsp_q.addr <= plan_ok_q ? plan_addr_q : '0;
       end
     end
@@ -295,7 +309,7 @@ module pnj_alloc_serve
   assign alloc_rsp_valid_o = rsp_valid_q;
   assign alloc_rsp_o = rsp_q;
 
-  // per-memory words freed and taken by the command, and the held memories
+  // words freed and taken by the command in the member RAM, and the held memories
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q  <= '0;
@@ -306,12 +320,12 @@ module pnj_alloc_serve
         freed_q <= '0;
         taken_q <= '0;
       end
-      if (free_push_i) begin
-        freed_q[free_mem_i] <= freed_q[free_mem_i] + CmdWordsWidth'(free_size_i);
+      if (free_push_i && (free_mem_i == alloc_id_t'(AllocMember))) begin
+        freed_q <= freed_q + CmdWordsWidth'(free_size_i);
       end
       if (apply_valid_q && plan_ok_q) begin
-        taken_q[req_q.mem] <= taken_q[req_q.mem] + CmdWordsWidth'(req_q.size);
-        hold_q[req_q.mem]  <= 1'b1;
+        if (req_q.mem == alloc_id_t'(AllocMember)) taken_q <= taken_q + CmdWordsWidth'(req_q.size);
+        hold_q[req_q.mem] <= 1'b1;
       end
       // a commit during an undo is of a command that could allocate nothing, so the holds
       // still belong to the aborted command until its blocks are back
@@ -338,6 +352,9 @@ module pnj_alloc_serve
 
   assign record_o = record;
 
+  `PNJ_ASSERT(
+      drawn_by_delete_a,
+      rsp_valid_q && rsp_q.drawn |-> req_q.route_delete && (req_q.mem == alloc_id_t'(AllocResult)))
   `PNJ_ASSERT(no_allocation_in_relist_a, relist_active_i |-> !plan_valid_q && !apply_valid_q)
 
   `PNJ_ASSERT(large_high_a,

@@ -486,10 +486,12 @@ package pnj_pkg;
   typedef struct packed {
     alloc_id_t mem;
     size_t size;
+    logic route_delete;
   } alloc_req_t;
 
   typedef struct packed {
     logic ok;
+    logic drawn;
     ptr_t addr;
   } alloc_rsp_t;
 

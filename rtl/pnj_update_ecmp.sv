@@ -117,6 +117,10 @@ module pnj_update_ecmp
   assign unused_ret = ^{ret.data[RetDataWidth-1:GroupWordWidth], ret.addr, ret.walk, ret.pass2,
                         ret.fmt, ret_i};
 
+  // the member RAM's reserve is never drawn in the way that the result RAM's is
+  logic unused_drawn;
+  assign unused_drawn = alloc_rsp_i.drawn;
+
   // slot output register
   assign out_free = !out_valid_q || req_ready_i;
   assign out_fire = out_valid_q && req_ready_i;
@@ -186,7 +190,11 @@ module pnj_update_ecmp
           size: size_t'(words_of(old_q.count))
       };
   assign alloc_valid_o = (state_q == StAlloc);
-  assign alloc_o = '{mem: alloc_id_t'(AllocMember), size: size_t'(words_of(count_q))};
+  assign alloc_o = '{
+          mem: alloc_id_t'(AllocMember),
+          size: size_t'(words_of(count_q)),
+          route_delete: 1'b0
+      };
 
   // sequencing
   always_ff @(posedge clk_i or negedge rst_ni) begin

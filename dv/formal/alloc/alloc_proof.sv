@@ -386,6 +386,7 @@ module alloc_proof
 
   assign alloc_req.mem = alloc_id_t'(Mem);
   assign alloc_req.size = ask_size_q;
+  assign alloc_req.route_delete = 1'b0;
   assign free_req.mem = alloc_id_t'(Mem);
   assign free_req.addr = ptr_t'(free_addr_q);
   assign free_req.size = free_size_q;

@@ -111,8 +111,8 @@ module tb #(
   endfunction
 
   function automatic int unsigned reserve_of(input int unsigned mem);
-    if (mem == 0) return 1;
-    if (mem <= 20) return 64;
+    if (mem <= 20) return 0;
+    if (mem == 21) return 33;
     return 32;
   endfunction
 
@@ -182,6 +182,9 @@ module tb #(
   int unsigned                 failures;
   int unsigned                 releases_checked;
   bit                          in_command;
+  int unsigned                 result_freed;
+  int unsigned                 result_taken;
+  bit                          last_drawn;
   bit                          checking;
 
   string                       first_error;
@@ -501,6 +504,8 @@ module tb #(
     @(negedge clk);
     cmd_start  = 1'b0;
     in_command = 1'b1;
+    result_freed = 0;
+    result_taken = 0;
   endtask
 
   task automatic allocate(input int unsigned m, input int unsigned size, output bit ok,
@@ -509,6 +514,8 @@ module tb #(
     alloc_valid = 1'b1;
     alloc_req.mem = alloc_id_t'(m);
     alloc_req.size = size_t'(size);
+    // a command whose frees in the result RAM cover what it takes there stands for a route delete
+    alloc_req.route_delete = (m == 21) && (result_freed >= result_taken + size);
     do @(posedge clk); while (!alloc_ready);
     @(negedge clk);
     alloc_valid = 1'b0;
@@ -516,6 +523,8 @@ module tb #(
     while (!alloc_rsp_valid) @(posedge clk);
     ok   = alloc_rsp.ok;
     addr = int'(alloc_rsp.addr);
+    last_drawn = alloc_rsp.drawn;
+    if (ok && (m == 21)) result_taken += size;
     allocations++;
     if (ok) begin
       check_grant(m, size, addr);
@@ -540,6 +549,7 @@ module tb #(
     free_req.mem = alloc_id_t'(blocks[index].mem);
     free_req.addr = ptr_t'(blocks[index].addr);
     free_req.size = size_t'(blocks[index].size);
+    if (blocks[index].mem == 21) result_freed += blocks[index].size;
     do @(posedge clk); while (!free_ready);
     @(negedge clk);
     free_valid = 1'b0;
@@ -988,8 +998,8 @@ module tb #(
            ));
   endtask
 
-  // directed: the reserve follows the largest block handed out, holds a lead word, and a
-  // request that raises it from a list must find that reserve already in the gap
+  // directed: the result RAM's reserve follows the largest block handed out and holds a lead
+  // word, and a node RAM keeps none
   task automatic case_reserve_mark();
     int list[$];
     int first;
@@ -1015,7 +1025,8 @@ module tb #(
       wait_idle();
     end
 
-    // compact S8: one 20-word block, then 4-word blocks; the reserve is 22
+    // compact S8 keeps no reserve: the fill takes the gap, and a listed block serves a request
+    // that raises the mark with nothing else free
     first = blocks.size();
     start_command();
     expect_block("mark case, first block", 18, 20, 1'b1, 0);
@@ -1025,24 +1036,14 @@ module tb #(
     wait_idle();
     fill_with(18, 4);
     gap = gap_of(18);
-    if (gap < 22 || gap >= 26) fail($sformatf("mark case: compact S8 gap %0d after the fill", gap));
-
-    // the two merge into a listed 24-word block; 24 words would raise the mark with a short gap
-    if (blocks.size() < first + 2) begin
-      fail("mark case: the first blocks were not handed out");
-      return;
-    end
-    // every other 4-word block of the fill is freed too, so that the free words would cover
-    // the raise and only the reserve refuses it
-    live_blocks_of(18, list);
+    if (gap >= 4) fail($sformatf("mark case: compact S8 gap %0d after the fill", gap));
     start_command();
     free_block(first);
     free_block(first + 1);
-    for (int k = 3; k < 24 && k < list.size(); k += 2) free_block(list[k]);
     commit(3);
     wait_idle();
     start_command();
-    expect_block("mark case, raise from a list", 18, 24, 1'b0, -1);
+    expect_block("mark case, raise from a list", 18, 24, 1'b1, 0);
     abort();
     wait_idle();
     start_command();
@@ -1380,26 +1381,27 @@ module tb #(
     check_occupancy("middle case");
   endtask
 
-  // directed: an ordinary request that would raise the high-water mark from a list is refused
-  // while the gap holds only the old reserve, and a delete of the largest array then finds it.
-  // Had the raise been granted, the gap would hold 22 words against the 23 that a delete of the
-  // raised array needs
+  // directed: in the result RAM an ordinary request that would raise the high-water mark from a
+  // list is refused while the gap holds only the old reserve, one within the mark is served from a
+  // list with the gap at the reserve, and a delete of the largest array draws on the gap
   task automatic case_raise_then_delete();
     int first;
     int fill_first;
+    int array;
     int unsigned gap;
     $display("case: delete after a refused raise");
+    empty_memory(21);
     first = blocks.size();
     start_command();
-    expect_block("raise case, block a", 20, 20, 1'b1, 0);
-    expect_block("raise case, block b", 20, 4, 1'b1, 20);
+    expect_block("raise case, block a", 21, 20, 1'b1, 0);
+    expect_block("raise case, block b", 21, 4, 1'b1, 20);
     build_all();
     commit(3);
     wait_idle();
     fill_first = blocks.size();
-    fill_with(20, 2);
-    gap = gap_of(20);
-    if (gap != 22) fail($sformatf("raise case: compact S10 gap %0d after the fill, expected 22", gap));
+    fill_with(21, 2);
+    gap = gap_of(21);
+    if (gap != 22) fail($sformatf("raise case: result RAM gap %0d after the fill, expected 22", gap));
 
     // four 2-word blocks apart from each other are freed too, so that the free words would cover
     // the raise and only the reserve refuses it
@@ -1409,69 +1411,61 @@ module tb #(
     for (int k = 0; k < 4; k++) free_block(fill_first + 1 + 2 * k);
     commit(3);
     wait_idle();
-    if (u_dut.gen_class[20].u_class.count_q[23] != 1)
+    if (u_dut.gen_class[21].u_class.count_q[23] != 1)
       fail("raise case: the 24-word block is not listed");
     start_command();
-    expect_block("raise case, raise from a list", 20, 24, 1'b0, -1);
+    expect_block("raise case, raise from a list", 21, 24, 1'b0, -1);
     abort();
     wait_idle();
 
-    // the array keeps 20 words, taken from the listed block, and a delete shrinks it
+    // the array keeps 20 words, split from the listed block with the gap at the reserve
     start_command();
-    expect_block("raise case, array at the mark", 20, 20, 1'b1, -1);
+    array = blocks.size();
+    expect_block("raise case, array at the mark", 21, 20, 1'b1, 0);
     build_all();
     commit(3);
     wait_idle();
     start_command();
-    free_block(blocks.size() - 1);
-    expect_block("raise case, delete of the largest array", 20, 19, 1'b1, -1);
+    free_block(array);
+    expect_block("raise case, delete of the largest array", 21, 19, 1'b1, -1);
+    if (!last_drawn) fail("raise case: the delete out of the gap was not answered as drawn");
     build_all();
     commit(3);
     wait_idle();
     check_occupancy("raise case");
   endtask
 
-  // directed: a listed block of two words over the high-water mark does not hold the reserve in a
-  // node RAM, because a delete's array at an odd start and its single word need three. With a
-  // mark of 12 and the gap drawn to 3 by a delete, a 14-word block is all that is left, so an
-  // ordinary request for a listed 2-word block is refused
+  // directed: a node RAM keeps no reserve, so a delete's array finds no room once the fill has
+  // taken the gap (the updater then deletes in place), and an ordinary request splits a listed
+  // block with nothing else free
   task automatic case_short_holder();
     int first;
-    $display("case: listed block too short to hold the reserve");
+    $display("case: full node RAM");
     first = blocks.size();
     start_command();
-    expect_block("holder case, array a", 16, 12, 1'b1, 0);
-    expect_block("holder case, block g", 16, 2, 1'b1, 12);
-    expect_block("holder case, block p", 16, 6, 1'b1, 14);
-    expect_block("holder case, block q", 16, 8, 1'b1, 20);
-    expect_block("holder case, block r", 16, 2, 1'b1, 28);
-    expect_block("holder case, block s", 16, 2, 1'b1, 30);
-    expect_block("holder case, block t", 16, 2, 1'b1, 32);
+    expect_block("node case, array a", 16, 12, 1'b1, 0);
+    expect_block("node case, block g", 16, 2, 1'b1, 12);
     build_all();
     commit(3);
     wait_idle();
     fill_with(16, 2);
-    if (gap_of(16) != 14)
-      fail($sformatf("holder case: compact S6 gap %0d after the fill, expected 14", gap_of(16)));
+    if (gap_of(16) >= 2)
+      fail($sformatf("node case: compact S6 gap %0d after the fill", gap_of(16)));
     start_command();
     free_block(first);
-    expect_block("holder case, delete out of the gap", 16, 11, 1'b1, -1);
+    expect_block("node case, delete with no room", 16, 11, 1'b0, -1);
+    abort();
+    wait_idle();
+    start_command();
+    free_block(first);
+    commit(3);
+    wait_idle();
+    start_command();
+    expect_block("node case, ordinary request", 16, 2, 1'b1, -1);
     build_all();
     commit(3);
     wait_idle();
-    start_command();
-    free_block(first + 2);
-    free_block(first + 3);
-    free_block(first + 5);
-    commit(3);
-    wait_idle();
-    if (u_dut.gen_class[16].u_class.count_q[13] != 1 || u_dut.gen_class[16].u_class.count_q[1] != 1)
-      fail("holder case: the 14-word and 2-word blocks are not listed");
-    start_command();
-    expect_block("holder case, ordinary request", 16, 2, 1'b0, -1);
-    abort();
-    wait_idle();
-    check_occupancy("holder case");
+    check_occupancy("node case");
   endtask
 
   // every live block of a memory freed from the top down, so that each release returns to the gap
@@ -1524,55 +1518,51 @@ module tb #(
     check_occupancy("rebuild case");
   endtask
 
-  // directed: after a delete has drawn the reserve from the gap, an ordinary request may not take
-  // the block that the delete freed, so the next delete of an array of the same size finds it.
-  // Granting the ordinary request would leave the second delete 29 words against a gap of 3
+  // directed: after a delete has drawn the result RAM's reserve from the gap, an ordinary request
+  // within the mark is still served from a list, and the next delete splits the block that the
+  // first one freed
   task automatic case_deletes_back_to_back();
     int first;
     int fill_first;
     int unsigned gap;
     int unsigned bottom;
     $display("case: deletes back to back");
+    empty_memory(21);
     first = blocks.size();
     start_command();
-    expect_block("delete case, array x", 17, 30, 1'b1, 0);
-    expect_block("delete case, array w", 17, 30, 1'b1, 30);
+    expect_block("delete case, array x", 21, 30, 1'b1, 0);
+    expect_block("delete case, array w", 21, 30, 1'b1, 30);
     build_all();
     commit(3);
     wait_idle();
     fill_first = blocks.size();
-    fill_with(17, 2);
-    gap = gap_of(17);
-    if (gap != 32) fail($sformatf("delete case: compact S7 gap %0d after the fill, expected 32", gap));
-
-    // sixteen 2-word blocks apart from each other are freed, so that the free words would cover
-    // the ordinary request below and only the reserve refuses it
+    fill_with(21, 2);
+    gap = gap_of(21);
+    if (gap != 32) fail($sformatf("delete case: result RAM gap %0d after the fill, expected 32", gap));
     start_command();
     for (int k = 0; k < 16; k++) free_block(fill_first + 2 * k);
     commit(3);
     wait_idle();
 
-    // the first delete shrinks x from 30 to 29 words out of the gap
-    bottom = u_dut.bottom[17];
+    // the first delete shrinks x from 30 to 29 words out of the gap and draws on the reserve
+    bottom = u_dut.bottom[21];
     start_command();
     free_block(first);
-    expect_block("delete case, first delete", 17, 29, 1'b1, int'(bottom));
+    expect_block("delete case, first delete", 21, 29, 1'b1, int'(bottom));
+    if (!last_drawn) fail("delete case: the first delete was not answered as drawn");
     build_all();
     commit(3);
     wait_idle();
-    if (u_dut.gen_class[17].u_class.count_q[29] != 1)
-      fail("delete case: the freed 30-word block is not listed");
 
-    // an add that grows another array to 30 words is refused
+    // x's old block is listed; an ordinary request within the mark takes it
     start_command();
-    expect_block("delete case, ordinary request", 17, 30, 1'b0, -1);
+    expect_block("delete case, ordinary request", 21, 30, 1'b1, 0);
     abort();
     wait_idle();
-
-    // the second delete shrinks w and takes the block that x left
     start_command();
     free_block(first + 1);
-    expect_block("delete case, second delete", 17, 29, 1'b1, 0);
+    expect_block("delete case, second delete", 21, 29, 1'b1, 0);
+    if (last_drawn) fail("delete case: a delete served from a list was answered as drawn");
     build_all();
     commit(3);
     wait_idle();
@@ -1827,8 +1817,8 @@ module tb #(
       case_large_refill_parity();
       case_single_pops();
       case_middle_unlink();
-      case_raise_then_delete();
       case_equal_rebuild();
+      case_raise_then_delete();
       case_short_holder();
       case_deletes_back_to_back();
       reset_in_traffic();
