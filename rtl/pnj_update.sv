@@ -245,6 +245,7 @@ module pnj_update
       .req_wdata_o      (req_wdata[ReqTrie]),
       .issued_mtag_i    (issued_mtag),
       .ret_i            (ret_i),
+      .mretire_i        (mretire_i),
       .alloc_valid_o    (trie_alloc_valid),
       .alloc_ready_i    (alloc_ready),
       .alloc_o          (trie_alloc_req),

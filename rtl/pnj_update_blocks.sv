@@ -8,6 +8,9 @@ module pnj_update_blocks
     input  logic                      rst_ni,
     input  logic                      start_i,
     input  logic                      abort_i,
+    input  logic                      route_delete_i,
+    input  logic                      move_i,
+    output logic                      drawn_o,
     input  level_t     [NumDepth-1:0] level_i,
     input  arr_op_t                   root_block_i,
     output logic                      done_o,
@@ -24,11 +27,14 @@ module pnj_update_blocks
     output free_req_t                 free_o
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     BlocksIdle,
     BlocksFree,
     BlocksAlloc,
     BlocksWait,
+    BlocksLate,
+    BlocksMoveNew,
+    BlocksMoveLast,
     BlocksDone,
     BlocksFail
   } blocks_state_e;
@@ -38,21 +44,32 @@ module pnj_update_blocks
   logic          [1:0] arr_q;
   logic                root_q;
   mem_id_t             fail_mem_q;
-  ptr_t                base_q      [NumEntry];
+  ptr_t                base_q       [NumEntry];
+
+  // the result array that a new one replaces: its free waits for the allocation, which may have
+  // drawn on the reserve and then needs the old block for the move
+  logic                late_q;
+  entry_t              late_entry_q;
+  free_req_t           late_free_q;
+  size_t               late_size_q;
+  logic                drawn_q;
+  logic                other_q;
 
   // current entry
   arr_op_t             op;
   entry_t              entry;
   logic                needs_free;
   logic                needs_alloc;
+  logic                replaced;
   logic                last_entry;
   mem_id_t             entry_mem;
 
   always_comb begin
     op = root_q ? root_block_i : level_i[depth_index(depth_q)].ops[arr_q];
     entry = root_q ? entry_t'(RootEntry) : entry_t'(32'(depth_q) * NumArr + 32'(arr_q));
-    needs_free = op.old_real && (op.kind != OpKeep) && (op.kind != OpNone);
     needs_alloc = (op.kind == OpCopy) || (op.kind == OpFresh);
+    replaced = !root_q && (32'(arr_q) == ArrResult) && op.old_real && needs_alloc;
+    needs_free = op.old_real && (op.kind != OpKeep) && (op.kind != OpNone) && !replaced;
     last_entry = root_q;
     entry_mem = root_q ? MemRoot : arr_mem(depth_q, 32'(arr_q));
 
@@ -61,12 +78,26 @@ module pnj_update_blocks
     free_o.size = size_t'(root_q ? rank_t'(1) : arr_words(32'(arr_q), op.old_n));
     alloc_o.mem = free_o.mem;
     alloc_o.size = size_t'(root_q ? rank_t'(1) : arr_words(32'(arr_q), op.new_n));
+    alloc_o.route_delete = route_delete_i;
+    case (state_q)
+      BlocksLate: free_o = late_free_q;
+      BlocksMoveNew:
+      free_o = '{mem: late_free_q.mem, addr: base_q[late_entry_q], size: late_size_q};
+      BlocksMoveLast: begin
+        free_o = late_free_q;
+        free_o.addr = late_free_q.addr + ptr_t'(late_size_q);
+        free_o.size = late_free_q.size - late_size_q;
+      end
+      default: ;
+    endcase
   end
 
   logic unused_op;
   assign unused_op = ^{op.edit, op.rank, op.src};
 
-  assign free_valid_o = (state_q == BlocksFree) && needs_free;
+  assign free_valid_o = ((state_q == BlocksFree) && needs_free) ||
+      ((state_q == BlocksLate) && late_q && !drawn_q) || (state_q == BlocksMoveNew) ||
+      ((state_q == BlocksMoveLast) && (late_free_q.size != late_size_q));
   assign alloc_valid_o = (state_q == BlocksAlloc) && needs_alloc;
 
   logic advance;
@@ -78,6 +109,7 @@ module pnj_update_blocks
       BlocksFree: advance = !needs_free || free_ready_i;
       BlocksAlloc: advance = !needs_alloc || (alloc_ready_i && alloc_rsp_valid_i && alloc_rsp_i.ok);
       BlocksWait: advance = alloc_rsp_valid_i && alloc_rsp_i.ok;
+      BlocksLate, BlocksMoveNew, BlocksMoveLast: advance = !free_valid_o || free_ready_i;
       default: advance = 1'b0;
     endcase
   end
@@ -89,6 +121,12 @@ module pnj_update_blocks
       arr_q <= '0;
       root_q <= 1'b0;
       fail_mem_q <= '0;
+      late_q <= 1'b0;
+      late_entry_q <= '0;
+      late_free_q <= '0;
+      late_size_q <= '0;
+      drawn_q <= 1'b0;
+      other_q <= 1'b0;
     end else if (abort_i) begin
       state_q <= BlocksIdle;
     end else begin
@@ -98,7 +136,12 @@ module pnj_update_blocks
             depth_q <= '0;
             arr_q   <= '0;
             root_q  <= 1'b0;
+            late_q  <= 1'b0;
+            drawn_q <= 1'b0;
+            other_q <= 1'b0;
             state_q <= BlocksFree;
+          end else if (move_i) begin
+            state_q <= BlocksMoveNew;
           end
         end
         BlocksFree, BlocksAlloc, BlocksWait: begin
@@ -110,11 +153,23 @@ module pnj_update_blocks
             state_q <= BlocksWait;
           end else if (advance) begin
             if (state_q == BlocksWait) state_q <= BlocksAlloc;
+            if (state_q == BlocksFree && replaced) begin
+              late_q <= 1'b1;
+              late_entry_q <= entry;
+              late_free_q <= '{
+                  mem: free_o.mem,
+                  addr: op.old_base,
+                  size: size_t'(arr_words(ArrResult, op.old_n))
+              };
+              late_size_q <= alloc_o.size;
+            end
+            if ((state_q != BlocksFree) && replaced) drawn_q <= alloc_rsp_i.drawn;
+            if ((state_q != BlocksFree) && needs_alloc && !replaced) other_q <= 1'b1;
             if (last_entry) begin
               depth_q <= '0;
               arr_q   <= '0;
               root_q  <= 1'b0;
-              state_q <= (state_q == BlocksFree) ? BlocksAlloc : BlocksDone;
+              state_q <= (state_q == BlocksFree) ? BlocksAlloc : BlocksLate;
             end else if (32'(arr_q) == NumArr - 1) begin
               arr_q <= '0;
               if (32'(depth_q) == NumDepth - 1) root_q <= 1'b1;
@@ -123,6 +178,17 @@ module pnj_update_blocks
               arr_q <= arr_q + 1'b1;
             end
           end
+        end
+        BlocksLate: begin
+          if (advance) state_q <= BlocksDone;
+        end
+        // the move frees the new block and the old block's spare last word, and the build that
+        // follows takes the old block's base
+        BlocksMoveNew: begin
+          if (advance) state_q <= BlocksMoveLast;
+        end
+        BlocksMoveLast: begin
+          if (advance) state_q <= BlocksDone;
         end
         BlocksDone, BlocksFail: state_q <= BlocksIdle;
         default: state_q <= BlocksIdle;
@@ -134,11 +200,15 @@ module pnj_update_blocks
     if (response && alloc_rsp_i.ok) begin
       base_q[entry] <= alloc_rsp_i.addr;
     end
+    if ((state_q == BlocksMoveLast) && advance) begin
+      base_q[late_entry_q] <= late_free_q.addr;
+    end
   end
 
   assign done_o = (state_q == BlocksDone);
   assign fail_o = (state_q == BlocksFail);
   assign fail_mem_o = fail_mem_q;
+  assign drawn_o = drawn_q;
 
   for (genvar e = 0; e < NumEntry; e++) begin : gen_bases
     assign base_o[e] = base_q[e];
@@ -148,6 +218,12 @@ module pnj_update_blocks
   `PNJ_ASSERT(alloc_stable_a, alloc_valid_o && !alloc_ready_i |=> alloc_valid_o && $stable(alloc_o))
   `PNJ_ASSERT(response_expected_a,
               alloc_rsp_valid_i |-> (state_q == BlocksWait) || (alloc_valid_o && alloc_ready_i))
+  `PNJ_ASSERT(one_replaced_a, (state_q == BlocksFree) && replaced |-> !late_q)
+  `PNJ_ASSERT(drawn_by_replaced_a,
+              response && alloc_rsp_i.ok && alloc_rsp_i.drawn |-> replaced && route_delete_i)
+  `PNJ_ASSERT(move_fits_a, late_q && drawn_q |-> late_size_q <= late_free_q.size)
+  `PNJ_ASSERT(move_alone_a, (state_q == BlocksLate) && drawn_q |-> !other_q)
+  `PNJ_ASSERT(move_after_drawn_a, move_i |-> drawn_q && late_q && (state_q == BlocksIdle))
   `PNJ_ASSERT(block_size_a,
               alloc_valid_o |-> (alloc_o.size != '0) && (32'(alloc_o.size) <= MaxBlock))
 

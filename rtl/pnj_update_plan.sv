@@ -9,7 +9,7 @@ module pnj_update_plan
     input  logic                                start_i,
     input  logic                                abort_i,
     input  route_cmd_t                          cmd_i,
-    input  logic                                keep_wide_i,
+    input  logic                                in_place_i,
     output logic                                done_o,
     output plan_status_e                        status_o,
     input  vrf_entry_t                          vrf_i,
@@ -44,7 +44,7 @@ module pnj_update_plan
 
   // command
   logic                        add_q;
-  logic                        keep_wide_q;
+  logic                        in_place_q;
   family_e                     family_q;
   vrf_t                        vrf_id_q;
   len_t                        len_q;
@@ -109,6 +109,9 @@ module pnj_update_plan
   logic                k_present;
   compact_tail_t       k_tail;
   compact_word_t       k_replaced;
+  logic                k_in_place;
+  logic                k_stop;
+  logic                step_stop;
 
   pnj_update_locate u_locate (
       .len_i          (len_q),
@@ -135,9 +138,18 @@ module pnj_update_plan
       .k_replaced_o   (k_replaced)
   );
 
+  // In place, the steps never enter a wide node or the root, whose arrays would change length:
+  // the node below one of them is rewritten instead. A tail under one becomes the empty leaf.
+  assign k_stop = (k_q <= depth_t'(1)) || (node_fmt_i[depth_index(k_q-1'b1)] == FmtWide);
+  assign k_in_place = !add_q && in_place_q && k_present && k_is_tail && k_stop;
+  assign step_stop = in_place_q && ((step_q.depth <= depth_t'(1)) || (node_fmt_i[depth_index(
+      step_q.depth-1'b1
+  )] == FmtWide));
+
   // new nodes below the path
   logic          spine_fits;
   compact_word_t spine_word;
+  logic          spine_raise;
   logic          pair_t_in;
   logic          pair_x_in;
   logic          pair_same;
@@ -167,6 +179,13 @@ module pnj_update_plan
       .sibling_o       (pair_sibling)
   );
 
+  // the spine's top word is read only in its tail length
+  /* verilator lint_off UNUSEDSIGNAL */
+  compact_tail_t spine_tail;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign spine_tail  = compact_tail_t'(spine_word);
+  assign spine_raise = 32'(spine_tail.tail_len) <= RaiseLenMax;
+
   // view, counts, shape, reads and result buffer of the step
   logic                             step_rd_valid;
   mem_id_t                          step_rd_mem;
@@ -194,7 +213,8 @@ module pnj_update_plan
       .step_i              (step_q),
       .xbit_i              (xbit_q),
       .insert_i            (edit_insert_q),
-      .keep_wide_i         (keep_wide_q),
+      .in_place_i          (in_place_q),
+      .stop_i              (step_stop),
       .replace_i           (replace_q),
       .result_i            (result_q),
       .root_valid_i        (node_valid_i[0]),
@@ -270,8 +290,8 @@ module pnj_update_plan
     case (state_q)
       PlanClassify: begin
         node_depth_o = k_q;
-        node_word_o  = node_word_t'(k_replaced);
-        node_write_o = add_q && k_present && !k_is_root && !k_is_wide;
+        node_word_o  = add_q ? node_word_t'(k_replaced) : '0;
+        node_write_o = (add_q || k_in_place) && k_present && !k_is_root && !k_is_wide;
       end
       PlanSpine: begin
         node_depth_o = walk_q;
@@ -318,7 +338,7 @@ module pnj_update_plan
       state_q <= PlanIdle;
       status_q <= PlanOk;
       add_q <= 1'b0;
-      keep_wide_q <= 1'b0;
+      in_place_q <= 1'b0;
       family_q <= FamIpv4;
       vrf_id_q <= '0;
       len_q <= '0;
@@ -351,7 +371,7 @@ module pnj_update_plan
         PlanIdle: begin
           if (start_i) begin
             add_q <= (cmd_i.opcode == OpRouteAdd);
-            keep_wide_q <= keep_wide_i;
+            in_place_q <= in_place_i;
             family_q <= cmd_i.family;
             vrf_id_q <= cmd_i.vrf;
             len_q <= cmd_i.length;
@@ -393,6 +413,11 @@ module pnj_update_plan
               after_pair_q <= 1'b0;
               state_q <= PlanSpine;
             end
+          end else if (k_in_place) begin
+            level_q[k_q].kind <= KindLeaf;
+            commit_q.kind <= CommitLevel;
+            commit_q.depth <= k_q;
+            state_q <= PlanDone;
           end else if (add_q && k_present) begin
             if (k_is_root || k_is_wide) begin
               step_q <= result_step(k_q);
@@ -458,7 +483,8 @@ module pnj_update_plan
             if (after_pair_q) begin
               state_q <= PlanPairTop;
             end else begin
-              step_q  <= step_up(spine_parent_q, FmtNone, FmtCompact, 1'b0, '0);
+              // a spine parent that holds nothing else takes the tail itself
+              step_q  <= step_up(spine_parent_q, FmtNone, FmtCompact, spine_raise, spine_word);
               state_q <= PlanLoad;
             end
           end
@@ -627,5 +653,12 @@ module pnj_update_plan
   end
 
   `PNJ_ASSERT(spine_in_range_a, (state_q == PlanSpine) |-> (32'(walk_q) < NumDepth))
+  `PNJ_ASSERT(in_place_delete_only_a, (state_q == PlanClassify) && in_place_q |-> !add_q)
+  `PNJ_ASSERT(
+      in_place_wide_kept_a,
+      (state_q == PlanFinal) && in_place_q && (view_fmt == FmtWide) |-> (final_kind == KindWide) || is_root)
+  `PNJ_ASSERT(
+      in_place_below_wide_a,
+      (state_q == PlanFinal) && in_place_q && step_q.child |-> (view_fmt == FmtCompact) && !is_root)
 
 endmodule

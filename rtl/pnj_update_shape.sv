@@ -10,7 +10,8 @@ module pnj_update_shape
     input  step_t                      step_i,
     input  view_t                      view_i,
     input  counts_t                    counts_i,
-    input  logic                       keep_wide_i,
+    input  logic                       in_place_i,
+    input  logic                       stop_i,
     input  logic                       replace_i,
     input  kind_e                      decided_kind_i,
     input  compact_word_t              sibling_i,
@@ -60,8 +61,9 @@ module pnj_update_shape
     end else begin
       decide_kind_o = KindWide;
     end
-    if (keep_wide_i && !is_root_o && (view_i.fmt == FmtWide) && (decide_kind_o != KindNone)) begin
-      decide_kind_o = KindWide;
+    // an in-place delete keeps the node's word and format, empty or not
+    if (in_place_i && (is_root_o || (view_i.fmt == FmtWide))) begin
+      decide_kind_o = is_root_o ? KindRoot : KindWide;
     end
     result_real = (view_i.fmt == FmtWide) && (counts_i.count_r != '0);
     need_results_o = replace_i || (result_real && (!step_i.child ||
@@ -85,16 +87,26 @@ module pnj_update_shape
     logic          [4*ChunkSize-1:0] root_internal;
     ptr_t                            child_ptr;
     compact_tail_t                   final_tail;
+    logic                            sibling_empty;
+    logic                            empty_leaf;
     q = counts_i.first_child;
     rising = (step_i.child && (q == step_i.pos[ChunkWidth-1:0])) ?
         compact_tail_t'(step_i.raise_word) : compact_tail_t'(sibling_i);
     raisable = (step_i.child && (q == step_i.pos[ChunkWidth-1:0])) ? step_i.raise :
         (counts_i.compact[q] && (rising.kind == CompactTail) &&
          (32'(rising.tail_len) <= RaiseLenMax));
+    // the sibling read finds the empty leaf that an in-place delete left: the node holds nothing
+    sibling_empty = candidate_o && !(step_i.child && (q == step_i.pos[ChunkWidth-1:0])) &&
+        counts_i.compact[q] && (sibling_i == '0);
     final_kind_o = decided_kind_i;
-    if (candidate_o && (decided_kind_i == KindChain) && raisable) begin
+    if (candidate_o && (decided_kind_i == KindChain) && sibling_empty) begin
+      final_kind_o = KindNone;
+    end else if (candidate_o && (decided_kind_i == KindChain) && raisable) begin
       final_kind_o = KindTail;
     end
+    // in place, a node that may not leave its parent's array becomes the empty leaf
+    empty_leaf = stop_i && (final_kind_o == KindNone);
+    if (empty_leaf) final_kind_o = KindLeaf;
 
     // child arrays
     for (int unsigned a = 0; a < 2; a++) begin
@@ -172,7 +184,7 @@ module pnj_update_shape
         end
       end
       KindLeaf: begin
-        final_word_o = node_word_t'(make_leaf(
+        final_word_o = empty_leaf ? '0 : node_word_t'(make_leaf(
           heap_t'(counts_i.first_bit) + 1'b1,
           result0_i,
           heap_t'(counts_i.second_bit) + 1'b1,
@@ -191,7 +203,8 @@ module pnj_update_shape
       default: ;
     endcase
     final_tail = compact_tail_t'(final_word_o[CompactWordWidth-1:0]);
-    final_raise_o = (final_kind_o == KindTail) && (32'(final_tail.tail_len) <= RaiseLenMax);
+    final_raise_o = !stop_i && (final_kind_o == KindTail) &&
+        (32'(final_tail.tail_len) <= RaiseLenMax);
     absorb_failed_o = step_i.child && (step_i.old_fmt == FmtCompact) && (step_i.new_fmt == FmtCompact) &&
         (final_kind_o != KindTail);
 

@@ -24,6 +24,7 @@ module pnj_update_trie
     output logic       [WdataWidth-1:0] req_wdata_o,
     input  mtag_t                       issued_mtag_i,
     input  mret_t      [    NumRet-1:0] ret_i,
+    input  retire_t                     mretire_i,
     output logic                        alloc_valid_o,
     input  logic                        alloc_ready_i,
     output alloc_req_t                  alloc_o,
@@ -49,13 +50,15 @@ module pnj_update_trie
     TrieBlocks,
     TrieBuild,
     TrieCommit,
+    TrieRetire,
+    TrieMove,
     TrieAbort,
     TrieDone
   } trie_state_e;
 
   trie_state_e                  state_q;
   route_cmd_t                   cmd_q;
-  logic                         keep_wide_q;
+  logic                         in_place_q;
   logic                         retry_q;
   status_e                      status_q;
   logic        [           7:0] detail_q;
@@ -64,6 +67,8 @@ module pnj_update_trie
   logic                         commit_issued_q;
   logic                         commit_seen_q;
   mtag_t                        commit_mtag_q;
+  logic                         retired_q;
+  logic                         moved_q;
 
   // slot output register
   logic                         out_valid_q;
@@ -165,7 +170,7 @@ module pnj_update_trie
       .start_i       (plan_start),
       .abort_i       (plan_abort),
       .cmd_i         (cmd_q),
-      .keep_wide_i   (keep_wide_q),
+      .in_place_i    (in_place_q),
       .done_o        (plan_done),
       .status_o      (plan_status),
       .vrf_i         (path_vrf),
@@ -198,18 +203,24 @@ module pnj_update_trie
 
   // blocks
   logic                   blocks_start;
+  logic                   blocks_move;
+  logic                   blocks_drawn;
   logic                   blocks_done;
   logic                   blocks_fail;
   mem_id_t                blocks_fail_mem;
   ptr_t    [NumEntry-1:0] bases;
 
   assign blocks_start = (state_q == TriePlan) && plan_done && !perr && (plan_status == PlanOk);
+  assign blocks_move  = (state_q == TrieRetire) && retired_q;
 
   pnj_update_blocks u_blocks (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .start_i          (blocks_start),
       .abort_i          (1'b0),
+      .route_delete_i   (cmd_q.opcode == OpRouteDelete),
+      .move_i           (blocks_move),
+      .drawn_o          (blocks_drawn),
       .level_i          (levels),
       .root_block_i     (root_block),
       .done_o           (blocks_done),
@@ -254,7 +265,7 @@ module pnj_update_trie
       .node_fmt_i   (path_fmt),
       .node_addr_i  (path_addr),
       .node_word_i  (path_word),
-      .barrier_i    (slots_idle && !perr),
+      .barrier_i    (slots_idle && (!perr || moved_q)),
       .slot_valid_o (build_valid),
       .slot_ready_i (build_ready),
       .slot_op_o    (build_op),
@@ -316,7 +327,7 @@ module pnj_update_trie
     if (!rst_ni) begin
       state_q <= TrieIdle;
       cmd_q <= '0;
-      keep_wide_q <= 1'b0;
+      in_place_q <= 1'b0;
       retry_q <= 1'b0;
       status_q <= StatusOk;
       detail_q <= '0;
@@ -325,8 +336,15 @@ module pnj_update_trie
       commit_issued_q <= 1'b0;
       commit_seen_q <= 1'b0;
       commit_mtag_q <= '0;
+      retired_q <= 1'b0;
+      moved_q <= 1'b0;
     end else begin
       commit_q <= out_fire && out_commit_q;
+      // the first commit's retirement lets the move write the old result block
+      if (out_fire && out_commit_q) retired_q <= 1'b0;
+      else if (commit_seen_q && mretire_i.valid && (mretire_i.mtag == commit_mtag_q)) begin
+        retired_q <= 1'b1;
+      end
       if (out_fire && out_commit_q) commit_seen_q <= 1'b1;
       else if (state_q == TrieStart) commit_seen_q <= 1'b0;
       if (out_fire && out_commit_q) commit_mtag_q <= issued_mtag_i;
@@ -334,12 +352,13 @@ module pnj_update_trie
         TrieIdle: begin
           if (route_valid_i) begin
             cmd_q <= route_i;
-            keep_wide_q <= 1'b0;
+            in_place_q <= 1'b0;
             state_q <= TrieStart;
           end
         end
         TrieStart: begin
           commit_issued_q <= 1'b0;
+          moved_q <= 1'b0;
           retry_q <= 1'b0;
           status_q <= StatusOk;
           detail_q <= '0;
@@ -369,7 +388,7 @@ module pnj_update_trie
         TrieBlocks: begin
           if (blocks_fail) begin
             // a delete that cannot get its canonical shape keeps wide nodes wide instead
-            retry_q <= (cmd_q.opcode == OpRouteDelete) && !keep_wide_q;
+            retry_q <= (cmd_q.opcode == OpRouteDelete) && !in_place_q;
             finish(StatusNoMemory, 8'(blocks_fail_mem));
           end else if (blocks_done) begin
             state_q <= TrieBuild;
@@ -385,12 +404,22 @@ module pnj_update_trie
         end
         // a parity error in the fence read comes after the commit and is not the command's
         TrieCommit: begin
-          if (slots_idle && commit_seen_q) state_q <= TrieDone;
+          if (slots_idle && commit_seen_q) begin
+            state_q <= (blocks_drawn && !moved_q) ? TrieRetire : TrieDone;
+          end
+        end
+        TrieRetire: begin
+          if (retired_q) state_q <= TrieMove;
+        end
+        TrieMove: begin
+          moved_q <= 1'b1;
+          commit_seen_q <= 1'b0;
+          if (blocks_done) state_q <= TrieBuild;
         end
         TrieAbort: begin
           if (slots_idle && !walk_busy) begin
             if (retry_q) begin
-              keep_wide_q <= 1'b1;
+              in_place_q <= 1'b1;
               state_q <= TrieStart;
             end else begin
               state_q <= TrieDone;
@@ -420,8 +449,14 @@ module pnj_update_trie
   `PNJ_ASSERT(
       req_read_write_banks_a,
       req_valid_o && req_op_o.rd_en && req_op_o.wr_en && (req_op_o.rd_mem == req_op_o.wr_mem) |-> (req_op_o.rd_addr[0] != req_op_o.wr_addr[0]))
-  `PNJ_ASSERT(commit_after_barrier_a, req_valid_o && out_commit_q |-> reads_idle && !perr)
+  `PNJ_ASSERT(commit_after_barrier_a,
+              req_valid_o && out_commit_q |-> reads_idle && (!perr || moved_q))
   `PNJ_ASSERT(one_source_a, $onehot0({walk_valid, plan_rd_valid, build_valid}))
   `PNJ_ASSERT(done_once_a, route_done_o |=> !route_done_o)
+  `PNJ_ASSERT(in_place_served_a, !(in_place_q && blocks_fail))
+  `PNJ_ASSERT(in_place_result_only_a,
+              in_place_q && alloc_valid_o |-> (alloc_o.mem == alloc_id_t'(AllocResult)))
+  `PNJ_ASSERT(move_by_delete_a, (state_q == TrieRetire) |-> (cmd_q.opcode == OpRouteDelete))
+  `PNJ_ASSERT(move_no_abort_a, moved_q |-> (state_q != TrieAbort))
 
 endmodule

@@ -28,6 +28,7 @@ module tb;
   logic [WdataWidth-1:0] req_wdata;
   mtag_t                 issued_mtag;
   mret_t [   NumRet-1:0] ret;
+  retire_t               mretire;
   logic                  alloc_valid;
   logic                  alloc_ready;
   alloc_req_t            alloc_req;
@@ -59,6 +60,7 @@ module tb;
       .req_key_o        (req_key),
       .req_wdata_o      (req_wdata),
       .issued_mtag_i    (issued_mtag),
+      .mretire_i        (mretire),
       .ret_i            (ret),
       .alloc_valid_o    (alloc_valid),
       .alloc_ready_i    (alloc_ready),
@@ -480,12 +482,13 @@ module tb;
     end
     if (op.wr_en) begin
       write_seen = 1;
-      if (!owned_by_command(op.wr_mem, op.wr_addr)) begin
+      if (!owned_by_command(op.wr_mem, op.wr_addr) && !(moving && (op.wr_mem == MemResult))) begin
         if (unowned_write) fail("two writes outside the command's blocks");
         if (reads_before != 0) fail("commit issued before every read returned");
         unowned_write = 1;
         unowned_write_mtag = mtag;
         commit_admit = slot_admit;
+        retire_queue.push_back('{due: cycle + rng.pick(20, 60), mtag: mtag});
       end
       case (op.wr_src)
         WsrcFifo: mem_write(op.wr_mem, op.wr_addr, wdata, 0);
@@ -505,6 +508,12 @@ module tb;
   end
 
   always @(negedge clk) begin
+    mretire = '0;
+    if (rst_n && (retire_queue.size() != 0) && (retire_queue[0].due <= cycle)) begin
+      mretire.valid = 1'b1;
+      mretire.mtag = retire_queue[0].mtag;
+      void'(retire_queue.pop_front());
+    end
     for (int unsigned p = 0; p < NumRet; p++) begin
       ret[p] = '0;
       if ((ret_queue[p].size() != 0) && (ret_queue[p][0].due <= cycle)) begin
@@ -531,11 +540,24 @@ module tb;
   bit          cmd_open;
   bit          cmd_allocated;
   int          refuse_at;
+  bit          refuse_node;
+  int unsigned in_place_percent;
   int unsigned alloc_count;
   bit          rsp_pending;
   longint unsigned rsp_due;
   alloc_rsp_t  rsp_next;
   int unsigned alloc_percent;
+
+  // a delete's result array answered as drawn from the reserve is moved back after the commit
+  // retires: the command stays open for the move's frees and its second commit
+  bit          cmd_drawn;
+  bit          moving;
+  int unsigned moves_seen;
+  typedef struct {
+    longint unsigned due;
+    mtag_t           mtag;
+  } pending_retire_t;
+  pending_retire_t retire_queue[$];
 
   function automatic mem_id_t alloc_mem(int unsigned alloc);
     if (alloc == AllocRoot) return MemRoot;
@@ -554,6 +576,9 @@ module tb;
     cmd_open = 0;
     rsp_pending = 0;
     refuse_at = -1;
+    cmd_drawn = 0;
+    moving = 0;
+    retire_queue.delete();
   endfunction
 
   function automatic void release_block(int unsigned alloc, block_t block);
@@ -602,6 +627,11 @@ module tb;
     if ((size == 0) || (size > MaxBlock)) fail($sformatf("allocation of %0d words", size));
     cmd_allocated = 1;
     alloc_count++;
+    // a random delete refused in a node memory runs again in place
+    if (refuse_node && (a != AllocResult)) begin
+      refuse_node = 0;
+      return rsp;
+    end
     if ((refuse_at >= 0) && (alloc_count == 32'(refuse_at))) begin
       refuse_at = -1;
       return rsp;
@@ -619,6 +649,10 @@ module tb;
     cmd_blocks.push_back(block);
     rsp.ok = 1'b1;
     rsp.addr = ptr_t'(addr);
+    if (req.route_delete && (a == AllocResult) && rng.chance(40)) begin
+      rsp.drawn = 1'b1;
+      cmd_drawn = 1;
+    end
     return rsp;
   endfunction
 
@@ -628,7 +662,17 @@ module tb;
     block.addr = req.addr;
     block.size = req.size;
     if (!cmd_open) fail("free outside a command");
-    if (cmd_allocated) fail("free after an allocation of the same command");
+    if (cmd_allocated && (block.mem != MemResult)) fail("free after an allocation of the same command");
+    if (moving && allocated.exists(block.mem) && !allocated[block.mem].exists(block.addr)) begin
+      // the old block's spare last word: the old block keeps the moved array
+      foreach (allocated[block.mem][base]) begin
+        if ((base < block.addr) && (base + allocated[block.mem][base] == block.addr + block.size)) begin
+          allocated[block.mem][base] = block.addr - base;
+          for (int unsigned i = 0; i < block.size; i++) used[AllocResult][block.addr+i] = 0;
+          return;
+        end
+      end
+    end
     if (!allocated.exists(block.mem) || !allocated[block.mem].exists(block.addr)) begin
       fail($sformatf("free of a block not allocated: memory %0d address %0d", block.mem, block.addr));
     end else if (allocated[block.mem][block.addr] != block.size) begin
@@ -653,6 +697,8 @@ module tb;
         if (cmd_open) fail("command start while a command is open");
         cmd_open = 1;
         cmd_allocated = 0;
+        cmd_drawn = 0;
+        moving = 0;
         cmd_blocks.delete();
         cmd_frees.delete();
         alloc_count = 0;
@@ -683,9 +729,15 @@ module tb;
         unowned_write = 0;
         foreach (cmd_frees[i]) release_block(alloc_of(cmd_frees[i].mem), cmd_frees[i]);
         cmd_frees.delete();
-        cmd_blocks.delete();
-        cmd_open = 0;
         commits_seen++;
+        if (cmd_drawn && !moving) begin
+          moving = 1;
+        end else begin
+          if (moving) moves_seen++;
+          cmd_blocks.delete();
+          cmd_open = 0;
+          moving = 0;
+        end
       end
     end
   end
@@ -833,26 +885,10 @@ module tb;
     logic [127:0] path;
   } place_t;
 
-  place_t kept_wide[$];
   int unsigned shape_counts[string];
 
-  // a chain above a node kept wide cannot take that node's single prefix as its tail
-  function automatic bit kept_wide_below(node_t node);
-    foreach (kept_wide[i]) begin
-      if ((kept_wide[i].vrf == node.vrf) && (kept_wide[i].family == node.family) &&
-          (kept_wide[i].depth > node.depth) &&
-          (top_bits(kept_wide[i].path, offset_of(node.depth)) == node.path)) return 1;
-    end
-    return 0;
-  endfunction
-
-  function automatic bit kept_wide_allowed(node_t node);
-    foreach (kept_wide[i]) begin
-      if ((kept_wide[i].vrf == node.vrf) && (kept_wide[i].family == node.family) &&
-          (kept_wide[i].depth == node.depth) && (kept_wide[i].path == node.path)) return 1;
-    end
-    return 0;
-  endfunction
+  // vrfs and families where a delete ran in place: their nodes may keep the format they had
+  bit in_place_seen[bit [12:0]];
 
   function automatic void add_block(ref int unsigned seen[mem_id_t][int unsigned], input mem_id_t mem,
                                     input int unsigned addr, input int unsigned size,
@@ -869,6 +905,15 @@ module tb;
     block.size = size;
     blocks.push_back(block);
   endfunction
+
+  typedef struct {
+    node_t node;
+    string actual;
+    string expected;
+  } mismatch_t;
+
+  node_t     thin[$];
+  mismatch_t mismatch[$];
 
   function automatic void check_tables(string context_name);
     node_t        nodes[$];
@@ -1066,15 +1111,19 @@ module tb;
     for (int unsigned vrf = 0; vrf < 4; vrf++) begin
       for (int unsigned family = 0; family < 2; family++) begin
         vrf_entry_t entry = vrf_mem[{vrf_t'(vrf), family_e'(family)}];
-        if (entry.root_valid != has_root.exists({vrf_t'(vrf), family_e'(family)})) begin
+        if ((entry.root_valid != has_root.exists({vrf_t'(vrf), family_e'(family)})) &&
+            !(entry.root_valid && in_place_seen.exists({vrf_t'(vrf), family_e'(family)}))) begin
           fail($sformatf("%s: vrf %0d family %0d root %0d", context_name, vrf, family,
                          entry.root_valid));
         end
       end
     end
+    thin.delete();
+    mismatch.delete();
     foreach (nodes[n]) begin
       node_t node = nodes[n];
       int unsigned off = offset_of(node.depth);
+      int unsigned own = 0;
       int unsigned total = 0;
       int unsigned inner = 0;
       bit [63:0] positions = '0;
@@ -1100,14 +1149,37 @@ module tb;
         actual = "wide";
       end else begin
         compact_tail_t tail = compact_m[stage_of(node.depth)-1][node.addr];
+        compact_leaf_t leaf = compact_leaf_t'(tail);
+        compact_chain_t chain = compact_chain_t'(tail);
         actual = (tail.kind == CompactTail) ? "tail" : (tail.kind == CompactLeaf) ? "leaf" : "chain";
+        own = (tail.kind == CompactLeaf) ? 32'(leaf.pos0 != 0) + 32'(leaf.pos1 != 0) :
+            (tail.kind == CompactChain) ? 32'(chain.pos != 0) : 1;
       end
       if (shape_counts.exists(actual)) shape_counts[actual]++;
       else shape_counts[actual] = 1;
-      if ((actual != expected) && !((actual == "wide") && kept_wide_allowed(node)) &&
-          !((actual == "chain") && (expected == "tail") && kept_wide_below(node))) begin
+      // words that an in-place delete leaves, and the nodes above them
+      if (in_place_seen.exists({node.vrf, node.family}) && (actual != expected) &&
+          ((actual == "wide") || ((actual == "leaf") && (own < 2)) ||
+           ((actual == "chain") && (own == 0)))) begin
+        thin.push_back(node);
+        if (shape_counts.exists("in place")) shape_counts["in place"]++;
+        else shape_counts["in place"] = 1;
+      end else if (actual != expected) begin
+        mismatch.push_back('{node: node, actual: actual, expected: expected});
+      end
+    end
+    foreach (mismatch[m]) begin
+      node_t node = mismatch[m].node;
+      bit above_thin = 0;
+      foreach (thin[t]) begin
+        if ((thin[t].vrf == node.vrf) && (thin[t].family == node.family) &&
+            (thin[t].depth > node.depth) &&
+            (top_bits(thin[t].path, offset_of(node.depth)) == node.path)) above_thin = 1;
+      end
+      if (!above_thin) begin
         fail($sformatf("%s: node at depth %0d of vrf %0d family %0d path %h is %s, canonical %s",
-                       context_name, node.depth, node.vrf, node.family, node.path, actual, expected));
+                       context_name, node.depth, node.vrf, node.family, node.path,
+                       mismatch[m].actual, mismatch[m].expected));
       end
     end
 
@@ -1319,7 +1391,7 @@ module tb;
     ItemCheck,
     ItemRefuse,
     ItemParity,
-    ItemKeepWide,
+    ItemInPlace,
     ItemReset
   } item_kind_e;
 
@@ -1532,7 +1604,7 @@ module tb;
     clear_memories();
     reset_allocator();
     routes.delete();
-    kept_wide.delete();
+    in_place_seen.delete();
     slot_log.delete();
   endfunction
 
@@ -1568,9 +1640,9 @@ module tb;
         end
         set_poison(0);
       end
-      ItemKeepWide: begin
+      ItemInPlace: begin
         refuse_at = -1;
-        if (starts_seen - starts != 2) fail("the delete did not retry with the node kept wide");
+        if (starts_seen - starts != 2) fail("the delete did not run again in place");
       end
       default: ;
     endcase
@@ -1586,12 +1658,9 @@ module tb;
         routes.delete(found);
       end
     end
-    // a delete retried after a refused allocation may keep the wide nodes of its path
+    // a delete retried after a refused allocation runs in place
     if ((cmd.opcode == OpRouteDelete) && (starts_seen - starts > 1)) begin
-      for (int unsigned d = 1; d <= depth_of_len(item.len); d++) begin
-        kept_wide.push_back('{vrf: item.vrf, family: item.family, depth: d,
-                              path: top_bits(item.bits, offset_of(d))});
-      end
+      in_place_seen[{item.vrf, item.family}] = 1;
       retried_deletes++;
     end
     if (item.full_check) begin
@@ -1609,6 +1678,7 @@ module tb;
       bit was_reset;
       int unsigned starts = starts_seen;
       int unsigned reset_after = 0;
+      bit random_item = item.kind == ItemRandom;
       if (!resolve(item)) begin
         check_tables("check");
         check_lookups(200);
@@ -1616,7 +1686,11 @@ module tb;
       end
       case (item.kind)
         ItemRefuse: refuse_at = int'(item.param);
-        ItemKeepWide: refuse_at = 1;
+        ItemInPlace: refuse_at = 1;
+        default: ;
+      endcase
+      refuse_node = random_item && (item.opcode == OpRouteDelete) && rng.chance(in_place_percent);
+      case (item.kind)
         ItemParity: begin
           if (!poison_for(item)) fail("parity test set-up did not give a wide node");
         end
@@ -1631,6 +1705,7 @@ module tb;
       endcase
       cmd = make_cmd(item.opcode, item.vrf, item.family, item.len, item.bits, item.result);
       run_cmd(cmd, reset_after, status, detail, was_reset);
+      refuse_node = 0;
       if (!was_reset) finish(item, cmd, status, detail, starts);
     end
   endtask
@@ -1751,7 +1826,7 @@ module tb;
   endfunction
 
   // allocation refused halfway through, a parity error in a word a copy reads, and a delete
-  // that keeps a node wide because its canonical shape cannot be had
+  // that runs in place because its canonical shape cannot be had
   function automatic void directed_errors();
     logic [127:0] v4 = 128'h0B00_0000 << 96;
     logic [127:0] leaf_base = 128'h0BA0_0000 << 96;
@@ -1779,7 +1854,7 @@ module tb;
     add(1, FamIpv4, 20, pair_base | (128'h3 << 108), 15'h21);
     add(1, FamIpv4, 20, pair_base | (128'h7 << 108), 15'h22);
     item = route_item(OpRouteDelete, 1, FamIpv4, 20, pair_base | (128'h3 << 108), '0, 1);
-    item.kind = ItemKeepWide;
+    item.kind = ItemInPlace;
     items.push_back(item);
     delete_all();
   endfunction
@@ -1809,6 +1884,8 @@ module tb;
     ret = '0;
     mtag_count = '0;
     alloc_percent = 80;
+    in_place_percent = 25;
+    refuse_node = 0;
     req_ready = 1'b0;
     alloc_ready = 1'b0;
     free_ready = 1'b0;
@@ -1845,8 +1922,9 @@ module tb;
     random_ops(200, 60, 1);
     drive();
 
-    $display("commands %0d, slots at most %0d (%s), copies checked %0d, deletes kept wide %0d",
+    $display("commands %0d, slots at most %0d (%s), copies checked %0d, deletes run in place %0d",
              commands_run, max_slots, max_slots_cmd, copies_checked, retried_deletes);
+    $display("result arrays moved back: %0d", moves_seen);
     $display("resets in the middle of a command: %0d", resets_done);
     $display("cycles per command: at most %0d, %0d on average", max_cycles,
              total_cycles / longint'(commands_run));
