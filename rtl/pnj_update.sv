@@ -61,6 +61,7 @@ module pnj_update
   status_e acl_status;
   logic [7:0] acl_detail;
   logic ecmp_cmd_valid;
+  logic cleanup_busy;
   logic ecmp_cmd_ready;
   ecmp_cmd_t ecmp_cmd;
   logic ecmp_done;
@@ -207,19 +208,19 @@ module pnj_update
       .route_status_i    (route_status_q),
       .route_detail_i    (route_detail_q),
       .host_valid_o      (host_cmd_valid),
-      .host_ready_i      (host_cmd_ready),
+      .host_ready_i      (host_cmd_ready && !cleanup_busy),
       .host_o            (host_cmd),
       .host_done_i       (host_done_q && slots_settled),
       .host_status_i     (host_status_q),
       .host_detail_i     (host_detail_q),
       .acl_valid_o       (acl_cmd_valid),
-      .acl_ready_i       (acl_cmd_ready),
+      .acl_ready_i       (acl_cmd_ready && !cleanup_busy),
       .acl_o             (acl_cmd),
       .acl_done_i        (acl_done_q && slots_settled),
       .acl_status_i      (acl_status_q),
       .acl_detail_i      (acl_detail_q),
       .ecmp_valid_o      (ecmp_cmd_valid),
-      .ecmp_ready_i      (ecmp_cmd_ready),
+      .ecmp_ready_i      (ecmp_cmd_ready && !cleanup_busy),
       .ecmp_o            (ecmp_cmd),
       .ecmp_done_i       (ecmp_done_q && slots_settled),
       .ecmp_status_i     (ecmp_status_q),
@@ -259,7 +260,9 @@ module pnj_update
       .commit_mtag_o    (trie_commit_mtag),
       .cmd_abort_o      (trie_cmd_abort),
       .ride_o           (ride),
-      .alloc_busy_i     (alloc_busy)
+      .alloc_busy_i     (alloc_busy),
+      .cleanup_allow_i  (!engine_busy_o),
+      .cleanup_busy_o   (cleanup_busy)
   );
 
   pnj_update_host #(
@@ -268,7 +271,7 @@ module pnj_update
   ) u_update_host (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .host_valid_i (host_cmd_valid),
+      .host_valid_i (host_cmd_valid && !cleanup_busy),
       .host_ready_o (host_cmd_ready),
       .host_i       (host_cmd),
       .host_done_o  (host_done),
@@ -288,7 +291,7 @@ module pnj_update
   ) u_update_acl (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .acl_valid_i    (acl_cmd_valid),
+      .acl_valid_i    (acl_cmd_valid && !cleanup_busy),
       .acl_ready_o    (acl_cmd_ready),
       .acl_i          (acl_cmd),
       .acl_done_o     (acl_done),
@@ -309,7 +312,7 @@ module pnj_update
   ) u_update_ecmp (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .ecmp_valid_i     (ecmp_cmd_valid),
+      .ecmp_valid_i     (ecmp_cmd_valid && !cleanup_busy),
       .ecmp_ready_o     (ecmp_cmd_ready),
       .ecmp_i           (ecmp_cmd),
       .ecmp_done_o      (ecmp_done),
@@ -396,9 +399,11 @@ module pnj_update
       .lost_words_o     (lost_words_o)
   );
 
-  assign host_accept = host_cmd_valid && host_cmd_ready;
-  assign acl_accept  = acl_cmd_valid && acl_cmd_ready;
-  assign ecmp_accept = ecmp_cmd_valid && ecmp_cmd_ready;
+  // A cleanup of the trie updater starts only while no command is in the engine, and commands
+  // for the other updaters wait for it, because it shares the allocator and the slot count.
+  assign host_accept = host_cmd_valid && host_cmd_ready && !cleanup_busy;
+  assign acl_accept  = acl_cmd_valid && acl_cmd_ready && !cleanup_busy;
+  assign ecmp_accept = ecmp_cmd_valid && ecmp_cmd_ready && !cleanup_busy;
 
   // a command that reaches no updater uses no slot. its zero count is reported three cycles
   // after its completion, behind the count of the route command before it

@@ -23,7 +23,8 @@ module pnj_update_locate
     output logic                         k_is_leaf_o,
     output logic                         k_present_o,
     output compact_tail_t                k_tail_o,
-    output compact_word_t                k_replaced_o
+    output compact_word_t                k_replaced_o,
+    output logic                         k_empty_o
 );
 
   // heap of the command's prefix in its own node
@@ -106,6 +107,12 @@ module pnj_update_locate
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign k_is_leaf_o = (k_leaf.kind == CompactLeaf);
+
+  // a word that an in-place delete left holding nothing: the empty leaf, or a wide node with
+  // neither child nor result
+  assign k_empty_o = !k_is_root_o && (k_is_wide_o ?
+      (k_wide.child_map == '0) && (k_wide.internal_map == '0) :
+      (k_word[CompactWordWidth-1:0] == '0));
   assign k_tail_o = k_tail;
 
 endmodule

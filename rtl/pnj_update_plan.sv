@@ -10,6 +10,7 @@ module pnj_update_plan
     input  logic                                abort_i,
     input  route_cmd_t                          cmd_i,
     input  logic                                in_place_i,
+    input  logic                                cleanup_i,
     output logic                                done_o,
     output plan_status_e                        status_o,
     input  vrf_entry_t                          vrf_i,
@@ -45,6 +46,7 @@ module pnj_update_plan
   // command
   logic                        add_q;
   logic                        in_place_q;
+  logic                        cleanup_q;
   family_e                     family_q;
   vrf_t                        vrf_id_q;
   len_t                        len_q;
@@ -110,6 +112,7 @@ module pnj_update_plan
   compact_tail_t       k_tail;
   compact_word_t       k_replaced;
   logic                k_in_place;
+  logic                k_empty;
   logic                k_stop;
   logic                step_stop;
 
@@ -135,7 +138,8 @@ module pnj_update_plan
       .k_is_leaf_o    (k_is_leaf),
       .k_present_o    (k_present),
       .k_tail_o       (k_tail),
-      .k_replaced_o   (k_replaced)
+      .k_replaced_o   (k_replaced),
+      .k_empty_o      (k_empty)
   );
 
   // In place, the steps never enter a wide node or the root, whose arrays would change length:
@@ -339,6 +343,7 @@ module pnj_update_plan
       status_q <= PlanOk;
       add_q <= 1'b0;
       in_place_q <= 1'b0;
+      cleanup_q <= 1'b0;
       family_q <= FamIpv4;
       vrf_id_q <= '0;
       len_q <= '0;
@@ -372,6 +377,7 @@ module pnj_update_plan
           if (start_i) begin
             add_q <= (cmd_i.opcode == OpRouteAdd);
             in_place_q <= in_place_i;
+            cleanup_q <= cleanup_i;
             family_q <= cmd_i.family;
             vrf_id_q <= cmd_i.vrf;
             len_q <= cmd_i.length;
@@ -399,7 +405,11 @@ module pnj_update_plan
 
         PlanClassify: begin
           edit_insert_q <= add_q;
-          if (!add_q && (!k_valid_q || !k_present)) begin
+          if (cleanup_q && k_valid_q && !k_present && k_empty) begin
+            // a cleanup removes the empty word that an in-place delete left on the prefix's path
+            step_q  <= step_up(k_q - 1'b1, k_is_wide ? FmtWide : FmtCompact, FmtNone, 1'b0, '0);
+            state_q <= PlanLoad;
+          end else if (!add_q && (!k_valid_q || !k_present)) begin
             status_q <= PlanNotFound;
             state_q  <= PlanDone;
           end else if (!k_valid_q) begin
@@ -654,6 +664,7 @@ module pnj_update_plan
 
   `PNJ_ASSERT(spine_in_range_a, (state_q == PlanSpine) |-> (32'(walk_q) < NumDepth))
   `PNJ_ASSERT(in_place_delete_only_a, (state_q == PlanClassify) && in_place_q |-> !add_q)
+  `PNJ_ASSERT(cleanup_canonical_a, (state_q == PlanClassify) && cleanup_q |-> !add_q && !in_place_q)
   `PNJ_ASSERT(
       in_place_wide_kept_a,
       (state_q == PlanFinal) && in_place_q && (view_fmt == FmtWide) |-> (final_kind == KindWide) || is_root)

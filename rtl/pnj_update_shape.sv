@@ -12,6 +12,7 @@ module pnj_update_shape
     input  counts_t                    counts_i,
     input  logic                       in_place_i,
     input  logic                       stop_i,
+    input  logic                       claimed_i,
     input  logic                       replace_i,
     input  kind_e                      decided_kind_i,
     input  compact_word_t              sibling_i,
@@ -66,6 +67,12 @@ module pnj_update_shape
       decide_kind_o = is_root_o ? KindRoot : KindWide;
     end
     result_real = (view_i.fmt == FmtWide) && (counts_i.count_r != '0);
+    // The result buffer holds the array built below, so a wide node left by an in-place delete
+    // that would take its results inline stays wide.
+    if (claimed_i && result_real && step_i.child && (counts_i.new_count_r != '0) &&
+        (decide_kind_o != KindWide) && (decide_kind_o != KindRoot)) begin
+      decide_kind_o = KindWide;
+    end
     need_results_o = replace_i || (result_real && (!step_i.child ||
         ((decide_kind_o != KindWide) && (decide_kind_o != KindRoot) && (counts_i.new_count_r != '0))));
     need_sibling_o = !replace_i && candidate_o && (decide_kind_o == KindChain) &&

@@ -120,6 +120,7 @@ module pnj_update_step
       .counts_i       (counts_q),
       .in_place_i     (in_place_i),
       .stop_i         (stop_i),
+      .claimed_i      (results_claimed_q),
       .replace_i      (replace_i),
       .decided_kind_i (decided_kind_q),
       .sibling_i      (sibling_q),

@@ -38,7 +38,9 @@ module pnj_update_trie
     output mtag_t                       commit_mtag_o,
     output logic                        cmd_abort_o,
     output logic                        ride_o,
-    input  logic                        alloc_busy_i
+    input  logic                        alloc_busy_i,
+    input  logic                        cleanup_allow_i,
+    output logic                        cleanup_busy_o
 );
 
   typedef enum logic [3:0] {
@@ -56,28 +58,39 @@ module pnj_update_trie
     TrieDone
   } trie_state_e;
 
-  trie_state_e                  state_q;
-  route_cmd_t                   cmd_q;
-  logic                         in_place_q;
-  logic                         retry_q;
-  status_e                      status_q;
-  logic        [           7:0] detail_q;
-  logic                         walk_accepted_q;
-  logic                         commit_q;
-  logic                         commit_issued_q;
-  logic                         commit_seen_q;
-  mtag_t                        commit_mtag_q;
-  logic                         retired_q;
-  logic                         moved_q;
+  trie_state_e       state_q;
+  route_cmd_t        cmd_q;
+  logic              in_place_q;
+  logic              retry_q;
+  status_e           status_q;
+  logic        [7:0] detail_q;
+  logic              walk_accepted_q;
+  logic              commit_q;
+  logic              commit_issued_q;
+  logic              commit_seen_q;
+  mtag_t             commit_mtag_q;
+  logic              retired_q;
+  logic              moved_q;
+
+  // keys of deletes run in place, deleted again in canonical shape when the engine is idle, so
+  // that the empty words they left go once there is room
+  localparam int unsigned CleanupDepth = 4;
+  route_cmd_t                  cleanup_key_q   [CleanupDepth];
+  logic       [           2:0] cleanup_count_q;
+  logic                        cleanup_q;
+  logic                        cleanup_hold_q;
+  logic                        cleanup_start;
+  logic                        cleanup_push;
+  route_cmd_t                  cleanup_key;
 
   // slot output register
-  logic                         out_valid_q;
-  maint_op_t                    out_op_q;
-  key_t                         out_key_q;
-  logic        [WdataWidth-1:0] out_wdata_q;
-  logic                         out_commit_q;
-  logic                         out_free;
-  logic                         out_fire;
+  logic                        out_valid_q;
+  maint_op_t                   out_op_q;
+  key_t                        out_key_q;
+  logic       [WdataWidth-1:0] out_wdata_q;
+  logic                        out_commit_q;
+  logic                        out_free;
+  logic                        out_fire;
 
   assign out_free = !out_valid_q || req_ready_i;
   assign out_fire = out_valid_q && req_ready_i;
@@ -171,6 +184,7 @@ module pnj_update_trie
       .abort_i       (plan_abort),
       .cmd_i         (cmd_q),
       .in_place_i    (in_place_q),
+      .cleanup_i     (cleanup_q),
       .done_o        (plan_done),
       .status_o      (plan_status),
       .vrf_i         (path_vrf),
@@ -316,6 +330,40 @@ module pnj_update_trie
   assign req_key_o = out_key_q;
   assign req_wdata_o = out_wdata_q;
 
+  // cleanups: one starts when no command waits, and one that was refused waits for a command to
+  // complete, which may have freed room
+  assign cleanup_start = (state_q == TrieIdle) && !route_valid_i && cleanup_allow_i &&
+      (cleanup_count_q != '0) && !cleanup_hold_q;
+  assign cleanup_busy_o = cleanup_q && (state_q != TrieIdle);
+  assign cleanup_push = (state_q == TrieDone) && (cleanup_q ? (status_q == StatusNoMemory) :
+      (in_place_q && (status_q == StatusOk)));
+  assign cleanup_key = cleanup_q ? cmd_q : '{
+          opcode: OpRouteDelete,
+          cmd_id: '0,
+          family: cmd_q.family,
+          vrf: cmd_q.vrf,
+          length: cmd_q.length,
+          result: '0,
+          prefix: cmd_q.prefix
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cleanup_count_q <= '0;
+      cleanup_hold_q  <= 1'b0;
+    end else begin
+      if (cleanup_start) begin
+        for (int unsigned i = 0; i + 1 < CleanupDepth; i++) cleanup_key_q[i] <= cleanup_key_q[i+1];
+        cleanup_count_q <= cleanup_count_q - 1'b1;
+      end else if (cleanup_push && (32'(cleanup_count_q) < CleanupDepth)) begin
+        cleanup_key_q[cleanup_count_q[1:0]] <= cleanup_key;
+        cleanup_count_q <= cleanup_count_q + 1'b1;
+      end
+      if (route_done_o) cleanup_hold_q <= 1'b0;
+      else if (cleanup_push && cleanup_q) cleanup_hold_q <= 1'b1;
+    end
+  end
+
   // command sequence
   task automatic finish(input status_e status, input logic [7:0] detail);
     status_q <= status;
@@ -338,6 +386,7 @@ module pnj_update_trie
       commit_mtag_q <= '0;
       retired_q <= 1'b0;
       moved_q <= 1'b0;
+      cleanup_q <= 1'b0;
     end else begin
       commit_q <= out_fire && out_commit_q;
       // the first commit's retirement lets the move write the old result block
@@ -353,6 +402,12 @@ module pnj_update_trie
           if (route_valid_i) begin
             cmd_q <= route_i;
             in_place_q <= 1'b0;
+            cleanup_q <= 1'b0;
+            state_q <= TrieStart;
+          end else if (cleanup_start) begin
+            cmd_q <= cleanup_key_q[0];
+            in_place_q <= 1'b0;
+            cleanup_q <= 1'b1;
             state_q <= TrieStart;
           end
         end
@@ -388,7 +443,7 @@ module pnj_update_trie
         TrieBlocks: begin
           if (blocks_fail) begin
             // a delete that cannot get its canonical shape keeps wide nodes wide instead
-            retry_q <= (cmd_q.opcode == OpRouteDelete) && !in_place_q;
+            retry_q <= (cmd_q.opcode == OpRouteDelete) && !in_place_q && !cleanup_q;
             finish(StatusNoMemory, 8'(blocks_fail_mem));
           end else if (blocks_done) begin
             state_q <= TrieBuild;
@@ -437,7 +492,7 @@ module pnj_update_trie
   assign cmd_abort_o = (state_q == TrieAbort) && slots_idle && !walk_busy;
   assign cmd_commit_o = commit_q;
   assign commit_mtag_o = commit_mtag_q;
-  assign route_done_o = (state_q == TrieDone);
+  assign route_done_o = (state_q == TrieDone) && !cleanup_q;
   assign route_status_o = status_q;
   assign route_detail_o = detail_q;
 
@@ -454,6 +509,8 @@ module pnj_update_trie
   `PNJ_ASSERT(one_source_a, $onehot0({walk_valid, plan_rd_valid, build_valid}))
   `PNJ_ASSERT(done_once_a, route_done_o |=> !route_done_o)
   `PNJ_ASSERT(in_place_served_a, !(in_place_q && blocks_fail))
+  `PNJ_ASSERT(cleanup_is_delete_a, cleanup_q |-> (cmd_q.opcode == OpRouteDelete) && !in_place_q)
+  `PNJ_ASSERT(cleanup_count_a, 32'(cleanup_count_q) <= CleanupDepth)
   `PNJ_ASSERT(in_place_result_only_a,
               in_place_q && alloc_valid_o |-> (alloc_o.mem == alloc_id_t'(AllocResult)))
   `PNJ_ASSERT(move_by_delete_a, (state_q == TrieRetire) |-> (cmd_q.opcode == OpRouteDelete))

@@ -75,7 +75,9 @@ module tb;
       .commit_mtag_o    (commit_mtag),
       .cmd_abort_o      (cmd_abort),
       .ride_o           (),
-      .alloc_busy_i     (alloc_busy)
+      .alloc_busy_i     (alloc_busy),
+      .cleanup_allow_i  (!route_valid),
+      .cleanup_busy_o   ()
   );
 
   `include "pnj_unit_clock.svh"
@@ -504,6 +506,16 @@ module tb;
     if (rst_n && req_valid && req_ready) begin
       process_slot(req_op, req_key, req_wdata, issued_mtag);
       mtag_count <= mtag_count + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.cleanup_start) begin
+      cleanups_seen++;
+      if (verbose) begin
+        $display("%0d: cleanup of /%0d %h", cycle, dut.cleanup_key_q[0].length,
+                 dut.cleanup_key_q[0].prefix);
+      end
     end
   end
 
@@ -1413,6 +1425,7 @@ module tb;
   int unsigned commands_run;
   int unsigned resets_done;
   int unsigned retried_deletes;
+  int unsigned cleanups_seen;
 
   function automatic route_cmd_t make_cmd(opcode_e opcode, vrf_t vrf, family_e family,
                                           int unsigned len, logic [127:0] bits, result_t result);
@@ -1595,6 +1608,11 @@ module tb;
     total_cycles += cycle - start_cycle;
     if (cycle - start_cycle > max_cycles) max_cycles = cycle - start_cycle;
     repeat (2) @(posedge clk);
+    // the cleanups that the command leaves run before the tables are checked
+    while (!route_ready || ((dut.cleanup_count_q != '0) && !dut.cleanup_hold_q)) begin
+      @(posedge clk);
+    end
+    repeat (2) @(posedge clk);
   endtask
 
   function automatic void reset_models();
@@ -1642,7 +1660,7 @@ module tb;
       end
       ItemInPlace: begin
         refuse_at = -1;
-        if (starts_seen - starts != 2) fail("the delete did not run again in place");
+        if (starts_seen - starts < 2) fail("the delete did not run again in place");
       end
       default: ;
     endcase
@@ -1924,7 +1942,7 @@ module tb;
 
     $display("commands %0d, slots at most %0d (%s), copies checked %0d, deletes run in place %0d",
              commands_run, max_slots, max_slots_cmd, copies_checked, retried_deletes);
-    $display("result arrays moved back: %0d", moves_seen);
+    $display("result arrays moved back: %0d, cleanups %0d", moves_seen, cleanups_seen);
     $display("resets in the middle of a command: %0d", resets_done);
     $display("cycles per command: at most %0d, %0d on average", max_cycles,
              total_cycles / longint'(commands_run));
