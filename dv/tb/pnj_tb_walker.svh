@@ -31,12 +31,14 @@ class pnj_walker;
     int children;
     int total;
     int length_sum;
+    bit thinned;
   } walk_node_t;
 
   int walk_words[NumMem];
   int walk_prefixes[2];
   int walk_nodes;
   int walk_wide_for_compact;
+  int walk_in_place;
   int walk_errors;
   bit walk_claimed[longint];
   walk_item_t walk_queue[$];
@@ -154,6 +156,7 @@ class pnj_walker;
     n.children = 0;
     n.total = 0;
     n.length_sum = 0;
+    n.thinned = 0;
     walk_tree.push_back(n);
     if (parent >= 0) walk_tree[parent].children++;
     walk_nodes++;
@@ -278,7 +281,6 @@ class pnj_walker;
     case (word[48:47])
       2'd0: begin
         node = new_node(item.parent, item.depth, FmtLeaf);
-        if (word[46:41] == 0 || word[25:20] == 0) walk_fail({what, ": leaf with fewer than two prefixes"});
         if (word[46:41] != 0) begin
           heap_prefix(int'(word[46:41]), len, value);
           found_prefix(item.vrf, item.family, offset + len, place(item.path, item.family, offset, len, value),
@@ -318,11 +320,14 @@ class pnj_walker;
     endcase
   endfunction
 
-  // canonical shape, bottom up over the nodes in walk order
+  // canonical shape, bottom up over the nodes in walk order. An in-place delete leaves a wide node, a
+  // leaf with fewer than two prefixes or a chain without a prefix, and the nodes above such a word
+  // keep the format they had, so these are accepted and counted
   function void check_shapes();
     for (int i = walk_tree.size() - 1; i >= 0; i--) begin
       walk_node_t n = walk_tree[i];
       int expected;
+      bit thin;
       if (n.parent >= 0) begin
         walk_tree[n.parent].total += n.total;
         walk_tree[n.parent].length_sum += n.length_sum;
@@ -333,11 +338,20 @@ class pnj_walker;
       else if (n.children == 0 && n.own == 2) expected = FmtLeaf;
       else if (n.children == 1 && n.own <= 1) expected = FmtChain;
       else expected = FmtWide;
-      if (expected < 0) walk_fail($sformatf("depth %0d node holds no prefix", n.depth));
-      else if (n.format == FmtWide && expected != FmtWide) walk_wide_for_compact++;
-      else if (n.format != expected)
+      thin = n.thinned || (n.format == FmtLeaf && n.own < 2) || (n.format == FmtChain && n.own == 0);
+      if (n.format == expected) begin
+      end else if (n.format == FmtWide) begin
+        walk_wide_for_compact++;
+        thin = 1;
+      end else if (thin) begin
+        walk_in_place++;
+      end else if (expected < 0) begin
+        walk_fail($sformatf("depth %0d node holds no prefix", n.depth));
+      end else begin
         walk_fail($sformatf("depth %0d node of format %0d, canonical format %0d (%0d prefixes, %0d own, %0d children)",
                             n.depth, n.format, expected, n.total, n.own, n.children));
+      end
+      if (thin && n.parent >= 0) walk_tree[n.parent].thinned = 1;
     end
   endfunction
 
@@ -348,6 +362,7 @@ class pnj_walker;
     walk_errors = 0;
     walk_nodes = 0;
     walk_wide_for_compact = 0;
+    walk_in_place = 0;
     walk_prefixes = '{0, 0};
     foreach (walk_words[i]) walk_words[i] = 0;
     walk_claimed.delete();
