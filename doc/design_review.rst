@@ -726,11 +726,13 @@ otherwise.
        Deleting the 64 tails of a node in a full compact S2 leaves 64 empty
        leaves, which every later copy of the array keeps.
      - medium
-     - Partly fixed. The in-place form releases every word below the node it
-       rewrites, and the interface states which words stay. A queue of the
-       nodes written in place, cleaned up by canonical updates once their
-       memory has room, is not built. The README lists it.
-     - ``tb/delete_full`` (OCCUPANCY against the words reachable)
+     - The in-place form releases every word below the node it rewrites, and
+       the trie updater queues the keys of the last four in-place deletes and
+       deletes them again in canonical shape between commands, removing the
+       empty word on the path once there is room. Keys that find the queue
+       full are dropped, and their words stay until an update reaches them.
+     - ``tb/fill_delete_wide``, ``tb/fill_delete_compact`` (OCCUPANCY 0 once
+       every route is deleted), ``unit/update_trie`` (cleanups)
    * - DR-71
      - The architecture said that updates through in-place words come out
        canonical, but an add beside the empty leaf under a chain makes the

@@ -442,8 +442,9 @@ Route delete
     removes the default. A delete never fails NO_MEMORY. A delete for whose
     rebuilt nodes the node memories have no room rewrites one node word in
     place and may leave a word that holds no route. Such a word stays in use,
-    and counts in OCCUPANCY, until an add reuses it or a later delete removes
-    its parent's last real child. Later copies of its parent's array keep it.
+    and counts in OCCUPANCY, until the engine removes it between commands,
+    once there is room, or an update on its path reuses it. A command that
+    arrives while the engine removes such a word waits for it.
 
 Host add
     Adds the host route or replaces its result, OK. A new key with the host

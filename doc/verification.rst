@@ -724,10 +724,11 @@ In the five fill cases every route delete and every empty must complete OK.
 Deletes are sent one at a time while lookups are offered in a fifth of the
 cycles, and their order fragments the free space: every other route of the
 list comes first, and that first part takes a route of a big array and of a
-medium one in turn. A delete that shrinks a medium array can then only split
-the block that the big delete before it freed, so the next big delete finds
-no block long enough once the gap has been drawn down. The rest of the routes
-follow. At the end ``OCCUPANCY`` reads 0 for every allocatable memory, the
+medium one in turn. In a wide or compact RAM the deletes of the first part
+find no block for their shorter arrays and run in place, and in the result
+RAM they draw on the reserve and move their arrays back. The rest of the
+routes follow, and the cleanups run between them. At the end ``OCCUPANCY``
+reads 0 for every allocatable memory, the
 free words of each allocator equal its depth, ``LOST_WORDS`` is 0 and the
 walker finds no word in use. A delete that fails is added back and sent again
 once the others are done, so that the case also shows whether the memory
@@ -1253,8 +1254,10 @@ Cover points
 * release merging below, above, both, and onto the large list
 * one-word remainder absorbed by a release
 * release held by a build, allocation held by a release
-* reserve used by a delete
-* wide node left in place of a compact one
+* result RAM reserve drawn by a delete and its array moved back
+* words left by an in-place delete (a wide node in place of a compact one,
+  the empty leaf, a one-prefix leaf, a chain without a prefix), and their
+  cleanup
 * every status but UNSUPPORTED, and every malformed reason
 * parity error in every memory, by a lookup and by an update
 * ECMP member at index 0 and at count-1, count 1 and 64
@@ -1262,7 +1265,7 @@ Cover points
 * ACL match by the lowest and the highest rule index, port at lo and hi
 * reset during every command kind
 * a route delete in every allocatable memory at its first NO_MEMORY, and one
-  that leaves the gap below the reserve
+  that draws on the result RAM's reserve
 * a split of the large head and a release onto the large list, in a route
   update and in an ECMP write
 
@@ -1324,12 +1327,14 @@ acl_port_at_hi               end of the rule's range
 lost_words                   ``LOST_WORDS`` grown by a broken free list
 wide_for_compact             the walker finds a wide node in place of a
                              compact one
+in_place_words               the walker finds another word left by an
+                             in-place delete
 full_delete_K,               a route delete completing OK in a memory of
 full_empty_ecmp              class K filled to its first NO_MEMORY (first
                              part of the deletes), or a group emptied in the
                              full member RAM
-reserve_drawn_K              such a delete leaving the gap of its memory
-                             below the reserve
+reserve_drawn_K              such a delete leaving the gap of the result
+                             RAM below the reserve
 large_list_split_R,          a split of the large list, a pop of its head or a
 large_head_pop_R,            release onto it while a worst-shape route update
 large_list_release_R         (R ``route``) or a 64-member ECMP write (R

@@ -41,8 +41,10 @@ The block is not released. What holds it back:
   updater, the ACL block and the top level have not been laid out.
 - Capacity case A loses one of its 327,680 adds (NO_MEMORY in wide S3 at 81.7%), and both capacity
   cases leave several memories a little over the occupancy of the capacity derivation.
-- A route delete can still fail NO_MEMORY in a memory at its first NO_MEMORY, and the 128-slot bound
-  of a route update holds only while its single words come from the single region.
+- A route delete that finds no room in a node memory runs in place, and the words it leaves are
+  removed between commands only once that memory has room and only for the last four such deletes,
+  so a memory kept full keeps them. The 128-slot bound of a route update holds only while its single
+  words come from the single region.
 - The latency bound inside the no-stall envelope meets the 64-cycle target with no margin and rests
   on a search in a cycle model.
 
@@ -63,8 +65,9 @@ Built and tested at the top level:
   register only, in a bank-paired order that keeps a copy at `n + 2` slots.
 - Route add and delete through the command port, IPv4 and IPv6, in a canonical trie shape, with
   copy-on-write commit, parity barrier, deferred free on retirement of the commit slot, and a coalescing
-  allocator per memory with a reserve for deletes. Allocator refill reads ride in the trie updater's
-  write-only slots.
+  allocator per memory. A delete that finds no room in a node memory rewrites one word in place, and
+  the result RAM keeps a reserve for deletes in its gap. Allocator refill reads ride in the trie
+  updater's write-only slots.
 - Host routes (/32 and /128) in a two-way cuckoo table with an eight-entry stash. A full pair of
   buckets starts a breadth-first search of up to four moves for a free entry, and every key stays
   findable during a move. A host hit wins over any trie match.
@@ -620,8 +623,11 @@ blocks was added.
 ### The allocator
 
 `pnj_alloc` is laid out with 29 blocks: its six sub-modules and its 23 size classes. The classes come
-in 13 sets of parameters (depth, banked, reserve and reserve extra), and each set is laid out once,
-as the unit `pnj_alloc_class__DEPTH_BANKED_RESERVE_EXTRA` of `ALLOC_CLASS_SETS` in the Makefile. Every
+in 13 sets of parameters (depth, banked, reserve, reserve extra and gap only), and each set is laid
+out once, as the unit `pnj_alloc_class__DEPTH_BANKED_RESERVE_EXTRA_GAPONLY` of `ALLOC_CLASS_SETS` in
+the Makefile. The figures of the class units below are of their layouts with the reserves that the
+node RAMs and the root pool no longer keep, and the units under their present names have not been
+laid out again. Every
 class with that set takes its abstract, timing models and layout. The parent's synthesis boxes the
 classes by module (`PNR_BOXES_pnj_alloc`), which names each set by a hash of its values. The notes of
 that synthesis tell which hash stands for which values, and `BOX_NAMES` (see `tools/`) writes the name
@@ -991,22 +997,12 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   free. Why the shipped depth lost one to two points was not found; a release that leaves a large
   neighbour in place (above it when that neighbour is not the head, or below a block that returns to
   the gap) keeps two free runs apart, which is one candidate.
-- A route delete can still fail NO_MEMORY, although the interface says it never does, once earlier
-  deletes have taken words of the allocator's reserve and no free block or the gap is as long as the
-  array it needs (design review DR-57). The architecture gives two sequences in compact S2: a small
-  delete that splits the block a larger delete freed, and a delete that took 24 words of the gap
-  before one that needs 31. No rule for placing the arrays avoids them. Moving the delete's new array
-  into its own freed block after its commit retires would close both, at up to 77 slots and a second
-  build pass from the trie updater, and is not built. The allocator refuses every other request in
-  the memory until the reserve is held again, so the blocks that deletes free stay for the next delete.
-  `tb/fill_delete_compact` builds the case and fails on it (listed in `dv/known_failures.txt`): with
-  compact S2 at its first NO_MEMORY, 46 deletes that shrink a 64-entry array failed NO_MEMORY with
-  more than 200 words free, each after a delete that shrank a 58-entry array had split the block the
-  one before it freed (seeds 1 and 2, both simulators, on commit 52708ac, and seed 1 again with the
-  singly linked large list). `tb/fill_delete_result`, run by `make test-long`, fails the same way in
-  the result RAM: 7 deletes that shrink a 64-result root chunk failed with about 240 words free in
-  blocks of 30 words or fewer. Every failed delete completed OK when sent again once the others were
-  done.
+- A route delete no longer fails NO_MEMORY (design review DR-66): in `tb/fill_delete_compact` and
+  `tb/fill_delete_wide` every delete completed OK (seed 1, Verilator). Those deletes ran in place
+  while their memory was full, and the words they left stay in use once every route is deleted
+  (455 nodes in compact S2 and 11 in wide S1), because a cleanup needs room that a memory full of
+  such words does not free, and the queue keeps only the last four keys (DR-70). Both cases fail on
+  their end check and are listed in `dv/known_failures.txt`.
 - The worst route update is derived at 128 slots only while its single words come from the single
   list or the top pointer. A single that splits a multi-word block costs up to 5 slots (2 for a
   two-word block), and with every single of the shape served that way the update could take up to 189
@@ -1027,9 +1023,10 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   a deferred release in the command during which it runs. If a command starts only once the allocator
   is idle, no release ever runs in one, and the measured slot figures leave out the release that each
   derived bound includes.
-- Blocks of the large list behind its second block never count as holding the reserve, so two short
-  blocks pushed in front of a long one can refuse every ordinary request in the memory well below the
-  85% target (design review DR-58). The rule before the singly linked large list had the same limit.
+- Blocks of the large list behind its second block never count as holding the reserve of the member
+  RAM, so two short blocks pushed in front of a long one can refuse every ordinary ECMP write there
+  well below 85% of the member RAM (design review DR-58). The node and result RAMs no longer have
+  this rule.
 - The whole block meets 575 MHz by only 18.8 ps by the layout estimate (`make synth` on commit
   ef1aad0), in the allocator. Runs on unchanged logic have moved such paths by 40 ps or more, so the
   margin of the block is smaller than the change that an edit elsewhere makes to the synthesis
@@ -1179,10 +1176,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   than one channel, and place the classes around the plan choice and the slot issue rather than in
   rows by name, with the pins of those two spread over more than one edge. The allocator synthesized flat meets the clock by 25.6 ps on the layout estimate,
   which places its cells together.
-- `make equiv-synth` proves the size classes with three parameters (depth, banked, reserve), so the
-  classes of the root pool, the result RAM and the ECMP member RAM are proven with `ReserveExtra = 2`,
-  where the allocator gives them 0, 1 and 0. Their laid-out blocks were proven with the allocator's
-  own parameters (`make equiv UNITS=pnj_alloc_class__9728_0_1_0` and the like).
+- `make equiv-synth` now proves the size classes with all five of the allocator's parameters, and has
+  not been run with them.
 - The ACL cases are still among the longest of `make test`. A rule write or delete issues a
   maintenance slot in every cycle that the scheduler gives it while a step streams, and waits about 27
   cycles, the round trip of a read, where a step needs the returns of the one before. With lookups
