@@ -726,13 +726,18 @@ otherwise.
        Deleting the 64 tails of a node in a full compact S2 leaves 64 empty
        leaves, which every later copy of the array keeps.
      - medium
-     - The in-place form releases every word below the node it rewrites, and
-       the trie updater queues the keys of the last four in-place deletes and
-       deletes them again in canonical shape between commands, removing the
-       empty word on the path once there is room. Keys that find the queue
-       full are dropped, and their words stay until an update reaches them.
-     - ``tb/fill_delete_wide``, ``tb/fill_delete_compact`` (OCCUPANCY 0 once
-       every route is deleted), ``unit/update_trie`` (cleanups)
+     - Partly fixed. The in-place form releases every word below the node it
+       rewrites, and the trie updater queues the keys of the last four
+       in-place deletes and deletes them again in canonical shape between
+       commands, removing the empty word on the path once there is room.
+       Keys that find the queue full are dropped. A memory that only deletes
+       have filled with such words never has room for a cleanup, so deleting
+       every route of a full compact S2 frees none of it. Moving node arrays
+       back as the result RAM does would avoid the in-place form, but costs
+       up to 77 slots more than the 128 of a route update, and is not built.
+     - ``tb/fill_delete_wide``, ``tb/fill_delete_compact`` (fail on OCCUPANCY
+       0 once every route is deleted, listed in ``dv/known_failures.txt``),
+       ``unit/update_trie`` (cleanups)
    * - DR-71
      - The architecture said that updates through in-place words come out
        canonical, but an add beside the empty leaf under a chain makes the

@@ -1000,9 +1000,10 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 - A route delete no longer fails NO_MEMORY (design review DR-66): in `tb/fill_delete_compact` and
   `tb/fill_delete_wide` every delete completed OK (seed 1, Verilator). Those deletes ran in place
   while their memory was full, and the words they left stay in use once every route is deleted
-  (455 nodes in compact S2 and 11 in wide S1), because a cleanup needs room that a memory full of
-  such words does not free, and the queue keeps only the last four keys (DR-70). Both cases fail on
-  their end check and are listed in `dv/known_failures.txt`.
+  (456 nodes in compact S2 and 11 in wide S1), because a cleanup needs room that a memory full of
+  such words does not free, and the queue keeps only the last four keys (DR-70). Deleting every
+  route of a full compact S2 therefore frees none of it. Both cases fail on their end check and are
+  listed in `dv/known_failures.txt`.
 - The worst route update is derived at 128 slots only while its single words come from the single
   list or the top pointer. A single that splits a multi-word block costs up to 5 slots (2 for a
   two-word block), and with every single of the shape served that way the update could take up to 189
