@@ -1087,13 +1087,13 @@ While no command is in the engine it takes the oldest and runs it again as a
 cleanup, a canonical delete of the same prefix with no completion. When the
 deepest node on its path holds nothing (the empty leaf, or a wide node with
 neither child nor result), the cleanup removes that word from its parent as a
-delete removes a tail, and the parent is rebuilt as in any delete. A key
-whose prefix has been added again, or whose path ends in a word that holds
+delete removes a tail, and the parent is rebuilt as in any delete. A key whose
+prefix has been added again, or whose path ends in a word that holds
 something, is dropped, as is one whose reads meet a parity error. A cleanup
-whose allocation is refused goes back into the queue and waits until a
-command has completed, and keys that find the queue full are dropped. Commands for the other updaters wait while a cleanup
-runs, because it shares the allocator, and a cleanup's slots count in no
-command.
+whose allocation is refused goes back into the queue and waits until a command
+has completed, and keys that find the queue full are dropped. Commands for the
+other updaters wait while a cleanup runs, because it shares the allocator, and
+a cleanup's slots count in no command.
 
 Any other word that the in-place form leaves stays until an update reaches it
 as above, and a later copy of its parent's array copies it. The nodes that an
@@ -1101,10 +1101,10 @@ update rebuilds are therefore canonical except where they hold such a word,
 and a wide node left in place whose canonical shape would take its results
 inline stays wide when the result buffer already holds an array built below
 it. A root keeps its word while its child map is not empty, in-place words
-included. The walker in the testbench
-accepts, in place of the canonical format, a wide node, a leaf with fewer
-than two prefixes, a chain without a prefix of its own and every node above
-one of these, and counts the nodes it accepts so.
+included. The walker in the testbench accepts, in place of the canonical
+format, a wide node, a leaf with fewer than two prefixes, a chain without a
+prefix of its own and every node above one of these, and counts the nodes it
+accepts so.
 
 Slot cost of a route update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
