@@ -353,14 +353,21 @@ module pnj_update_trie
       cleanup_hold_q  <= 1'b0;
     end else begin
       if (cleanup_start) begin
-        for (int unsigned i = 0; i + 1 < CleanupDepth; i++) cleanup_key_q[i] <= cleanup_key_q[i+1];
         cleanup_count_q <= cleanup_count_q - 1'b1;
       end else if (cleanup_push && (32'(cleanup_count_q) < CleanupDepth)) begin
-        cleanup_key_q[cleanup_count_q[1:0]] <= cleanup_key;
         cleanup_count_q <= cleanup_count_q + 1'b1;
       end
       if (route_done_o) cleanup_hold_q <= 1'b0;
       else if (cleanup_push && cleanup_q) cleanup_hold_q <= 1'b1;
+    end
+  end
+
+  // storage needs no reset: a key is read only below the count
+  always_ff @(posedge clk_i) begin
+    if (cleanup_start) begin
+      for (int unsigned i = 0; i + 1 < CleanupDepth; i++) cleanup_key_q[i] <= cleanup_key_q[i+1];
+    end else if (cleanup_push && (32'(cleanup_count_q) < CleanupDepth)) begin
+      cleanup_key_q[cleanup_count_q[1:0]] <= cleanup_key;
     end
   end
 
