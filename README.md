@@ -191,7 +191,7 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
 | Cycles to load the random rules of tb/acl_random_scan | none set | 630,948 for 256 rules; 2,576,392 for 1,024 rules (539 s in Verilator, 538 s CPU) | `make test`, `make test-long` (tb/acl_random_scan) |
-| Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 87.2%, 84.8%, 88.6%, 86.3%, 84.4% and 87.5% on commit 4b23c77 (seeds 2 and 5 missed) | `make figures` (alloc_fill) |
+| Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 87.5%, 90.7%, 87.8%, 84.8%, 86.3% and 88.0% with no reserve in the node RAMs (seed 4 missed) | `make figures` (alloc_fill) |
 | Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 93.4% to 94.6% on the RTL of commit d8e4dbf before its formatting, which changed only white space (95.2% to 96.3% before the singly linked large list) | `make alloc-fill` |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator, after the IPv4 half of capacity case A on commit ef1aad0 (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=capacity_single_vrf VERILATOR_OPT=-O2 FULL_THREADS=1` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
@@ -973,17 +973,11 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 ## Known issues
 
 - Under insert and delete churn in the reduced configuration the first NO_MEMORY, always in compact
-  S2, came at 87.2%, 84.8%, 88.6%, 86.3%, 84.4% and 87.5% occupancy with seeds 1 to 6 of
-  `tb/alloc_fill` in the simulator of `make figures`, on commit d8e4dbf. Seeds 2 and 5 miss the 85%
-  target, each on the growth of an array to 25 or 26 words with 311 or 319 words free: a gap of 35 or
-  39 words against a reserve of 33 or 36 and the request, and 276 or 280 words below it in 56 or 57
-  blocks, the longest 25 words at an odd start. Before the singly linked large list the same seeds gave 87.3%,
-  87.1%, 87.8%, 84.8%, 86.9% and 86.4%, with seed 4 missing. The mean is about the same, and the
-  release rules of the new list rarely applied in compact S2 in seed 2 (three upper large neighbours
-  left in place in the whole run), so the change moves each run's path rather than a rule costing
-  room, but two seeds now miss where one did. With the fixed reserve of 64 words that the allocator had
-  earlier, the same seeds gave 84.9%, 85.7%, 89.9%, 84.7%, 84.4% and 86.3% (the architecture gives the
-  free space at each failure).
+  S2, came at 87.5%, 90.7%, 87.8%, 84.8%, 86.3% and 88.0% occupancy with seeds 1 to 6 of
+  `tb/alloc_fill` in the simulator of `make figures`, now that the node RAMs keep no reserve. Seed 4
+  misses the 85% target on free space alone: a 27-word request with 308 words free, the gap at 4
+  words and the longest free run 27 words at an odd start. With the reserve of the high-water mark
+  the same seeds gave 87.2%, 84.8%, 88.6%, 86.3%, 84.4% and 87.5%.
 - The shipped figure is measured on the allocator alone, not through the command port, because a
   top-level fill of a shipped memory would take days of simulation. `make alloc-fill` runs the
   allocator's unit testbench in the shipped configuration on compact S2, the memory that fails first
