@@ -697,8 +697,8 @@ otherwise.
        the RTL did, and Release and Reserve and move now say so. Nothing is
        allocated in the result RAM between a delete's allocation and the
        release of its moved block.
-     - ``tb/fill_delete_result`` (a directed case in ``unit/alloc`` is not
-       written)
+     - ``unit/alloc`` (one word drawn from the top pointer),
+       ``tb/fill_delete_result``
    * - DR-68
      - An ordinary result RAM request served from a list could raise the
        high-water mark with no check of the gap. With the mark at 20 and the

@@ -1468,6 +1468,40 @@ module tb #(
     check_occupancy("node case");
   endtask
 
+  // directed: a delete's one-word result array drawn from the top pointer returns to the gap when
+  // it is released, as the move back of the updater releases it
+  task automatic case_drawn_single();
+    int fill_first;
+    int word;
+    int unsigned gap;
+    $display("case: one word drawn from the top pointer");
+    empty_memory(21);
+    fill_first = blocks.size();
+    fill_with(21, 2);
+    start_command();
+    expect_block("single case, ordinary word", 21, 1, 1'b1, -1);
+    build_all();
+    commit(3);
+    wait_idle();
+    gap = gap_of(21);
+    start_command();
+    free_block(fill_first);
+    word = blocks.size();
+    expect_block("single case, delete's word", 21, 1, 1'b1, int'(u_dut.top[21]) - 1);
+    if (!last_drawn) fail("single case: the delete's word from the top pointer was not drawn");
+    build_all();
+    commit(3);
+    wait_idle();
+    if (gap_of(21) != gap - 1) fail($sformatf("single case: gap %0d, expected %0d", gap_of(21), gap - 1));
+    start_command();
+    free_block(word);
+    commit(3);
+    wait_idle();
+    if (gap_of(21) != gap)
+      fail($sformatf("single case: gap %0d once the word is released, expected %0d", gap_of(21), gap));
+    check_occupancy("single case");
+  endtask
+
   // every live block of a memory freed from the top down, so that each release returns to the gap
   task automatic empty_memory(input int unsigned m);
     int list[$];
@@ -1821,6 +1855,7 @@ module tb #(
       case_raise_then_delete();
       case_short_holder();
       case_deletes_back_to_back();
+      case_drawn_single();
       reset_in_traffic();
       latency_span  = 40;
       ready_percent = 40;
