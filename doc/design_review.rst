@@ -23,6 +23,8 @@ the copy register, DR-54 to DR-61 of the change that makes the large list
 singly linked with its second block's length read before it counts, which
 closes DR-44, and DR-62 to DR-64 of the change that owes an idle slot at the
 merge only when the idle slots on their way cannot empty the merge FIFO.
+DR-65 and DR-66 are faults shown by the allocator's churn and delete cases,
+and DR-67 to DR-73 come from a review, on the same terms, of their fix.
 Each fault was fixed in the plan as stated, except where the table says
 otherwise.
 
@@ -568,7 +570,7 @@ otherwise.
      - The architecture gives both cases. The proposed relocation after the
        delete's completion needs a second build pass and state in the trie
        updater and is not built. The interface keeps the requirement, and the
-       README lists the cases.
+       README lists the cases. DR-66 closes it.
      - none
    * - DR-58
      - Large blocks behind the second never hold the reserve, so two short
@@ -576,7 +578,8 @@ otherwise.
        64% occupancy. The rule before this change had the same limit.
      - medium
      - Not fixed. Counting blocks whose length has not been read brings back
-       the exception of DR-44. The README lists it.
+       the exception of DR-44. The README lists it. DR-65 closes it outside
+       the member RAM.
      - ``tb/alloc_fill`` (occupancy at the first NO_MEMORY)
    * - DR-59
      - A worst-shape update that fails at its last copy read spends more than
@@ -641,3 +644,128 @@ otherwise.
        the state of the empty pipeline, and the architecture says so.
      - ``unit/sched`` (resets in mid-traffic with the assertions on), the
        top-level reset cases
+   * - DR-65
+     - Ordinary allocations were refused with a fifth to three fifths of a
+       memory free. An ordinary request was served only while the gap or
+       another free block held the reserve (high-water mark + 2), the mark
+       never falls, and churn breaks free space into blocks shorter than that.
+       In the reduced configuration, VRF 3, with 24 random IPv4 /8s, then adds
+       of IPv6 /127s and of IPv4 /14s below the /8s until compact S2 is 70%
+       used, then 68% adds and 32% deletes, the first NO_MEMORY came in
+       compact S2 at 75.3% to 83.7% in 15 of 16 seeds (at 1,632 words, a
+       25-word request with 416 words free, gap 25, reserve 36, every listed
+       block 25 words or shorter), and in wide S1 at 39.5% in the 16th (a
+       48-word request with 310 words free, gap 82, reserve 49).
+     - high
+     - The wide and compact RAMs and the root pool keep no reserve, and a
+       request there is refused only when no block fits. The result RAM keeps
+       its reserve (``h + 1``) in the gap alone, so an ordinary request served
+       from a list is always served. The member RAM keeps its rule.
+     - ``tb/alloc_churn`` (the case above over 16 seeds, first NO_MEMORY at
+       85% or more of the memory that fails), ``tb/alloc_fill``,
+       ``unit/alloc``, ``formal/alloc``
+   * - DR-66
+     - A route delete completed NO_MEMORY, which the interface rules out. With
+       10 /8s in VRF 3, adds until six completed NO_MEMORY, then 150 rounds of
+       a delete of a random /14 below one of the two fullest /8 nodes and an
+       add, the delete of 54.116.0.0/14 failed NO_MEMORY (detail 13), its
+       privileged 40-word request in compact S2 meeting 611 free words, gap
+       34, longest listed block 39. No placement rule without moving a live
+       array avoids it.
+     - high
+     - A delete whose canonical shape is refused runs again in the in-place
+       form, which rewrites only the word of the node that holds the prefix
+       and allocates nothing in a wide or compact RAM. A delete's request in
+       the result RAM takes the gap, reserve included, and when it leaves the
+       gap short of the reserve the new array is moved back into the
+       delete's own old block after the commit has retired, so the gap holds
+       the reserve at the end of every command. The worst delete with a move
+       costs 121 slots.
+     - ``tb/delete_full``, ``tb/fill_delete_compact``,
+       ``tb/fill_delete_result``, ``tb/slots_release_count`` (slots of the
+       worst delete with a move), ``unit/update_trie`` (in-place words and
+       updates through them)
+   * - DR-67
+     - A delete's one-word result array taken from the top pointer was said to
+       return to the gap on its release after the move, but a release in the
+       single region was said to push the word on the single list. With the
+       gap at the reserve of 33, deletes that shrink two-result nodes each
+       leave it a word short, ordinary adds take the listed words, and a
+       delete of one of 64 results of a root chunk is refused.
+     - high
+     - The release returns a single word at the top pointer to the gap, as
+       the RTL did, and Release and Reserve and move now say so. Nothing is
+       allocated in the result RAM between a delete's allocation and the
+       release of its moved block.
+     - ``unit/alloc`` (one word drawn from the top pointer),
+       ``tb/fill_delete_result``
+   * - DR-68
+     - An ordinary result RAM request served from a list could raise the
+       high-water mark with no check of the gap. With the mark at 20 and the
+       gap at 21, two growths of one array to 21 words from split blocks and
+       one of another from list 21 leave a delete of a 21-word array with
+       neither a list block nor a gap of 22.
+     - high
+     - A request that raises the mark is served, from a list or the bump
+       pointer, only while the gap holds the new reserve.
+     - ``unit/alloc`` (raise from a list in the result RAM)
+   * - DR-69
+     - A delete run in place left the path of a removed long IPv6 route below
+       its depth-10 node, so lookups into the covering /64 still
+       recirculated, although the interface tied recirculation to routes
+       longer than /67.
+     - medium
+     - The in-place form now follows the canonical steps up through chains
+       and rewrites the highest compact node below a wide node or the root,
+       releasing the words below it. A run hanging from a depth-10 node still
+       leaves one word in pass 2, and the interface counts such a word in
+       the definition of a recirculating lookup.
+     - ``unit/update_trie`` (in-place deletes), ``tb/delete_full``
+   * - DR-70
+     - The words that the in-place form leaves are reclaimed only by an add
+       into them or by a delete whose sibling read finds the empty leaf.
+       Deleting the 64 tails of a node in a full compact S2 leaves 64 empty
+       leaves, which every later copy of the array keeps.
+     - medium
+     - Partly fixed. The in-place form releases every word below the node it
+       rewrites, and the trie updater queues the keys of the last four
+       in-place deletes and deletes them again in canonical shape between
+       commands, removing the empty word on the path once there is room.
+       Keys that find the queue full are dropped. A memory that only deletes
+       have filled with such words never has room for a cleanup, so deleting
+       every route of a full compact S2 frees none of it. Moving node arrays
+       back as the result RAM does would avoid the in-place form, but costs
+       up to 77 slots more than the 128 of a route update, and is not built.
+     - ``tb/fill_delete_wide``, ``tb/fill_delete_compact`` (fail on OCCUPANCY
+       0 once every route is deleted, listed in ``dv/known_failures.txt``),
+       ``unit/update_trie`` (cleanups)
+   * - DR-71
+     - The architecture said that updates through in-place words come out
+       canonical, but an add beside the empty leaf under a chain makes the
+       chain wide with two children, one of them empty.
+     - low
+     - The architecture states which words the plan inspects (the walk and
+       the one sibling read), that every other child counts as a node, and
+       that rebuilt nodes holding such words are not canonical.
+     - ``unit/update_trie`` (walker rules)
+   * - DR-72
+     - A refusal in the in-place form was not specified, so it could rerun
+       for ever or complete NO_MEMORY.
+     - low
+     - The in-place form runs once. A refusal in it, impossible while the gap
+       holds the result RAM's reserve, completes NO_MEMORY, and an assertion
+       of the trie updater flags it.
+     - ``in_place_served_a`` in every run
+   * - DR-73
+     - Rules left open: a parity error in the canonical attempt, which steps
+       make the sibling read, whether the root stays while only in-place
+       words are below it, where the move's releases are counted, their
+       order, and what "no free block can hold the array" means.
+     - low
+     - The architecture gives each: a parity error completes PARITY with no
+       rerun, the sibling read and the empty leaf are defined, the root
+       stays while its child map is not empty, a command's figure includes
+       its own releases, the new block is released before the old block's
+       last word, and a block counts when it is listed or the gap and starts
+       at an even address.
+     - ``unit/update_trie``, ``tb/slots_release_count``

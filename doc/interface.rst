@@ -444,7 +444,12 @@ Route add
 
 Route delete
     Removes the route and completes OK, or completes NOT_FOUND. Length 0
-    removes the default. A delete never fails NO_MEMORY.
+    removes the default. A delete never fails NO_MEMORY. A delete for whose
+    rebuilt nodes the node memories have no room rewrites one node word in
+    place and may leave a word that holds no route. Such a word stays in use,
+    and counts in OCCUPANCY, until the engine removes it between commands,
+    once there is room, or an update on its path reuses it. A command that
+    arrives while the engine removes such a word waits for it.
 
 Host add
     Adds the host route or replaces its result, OK. A new key with the host
@@ -732,7 +737,8 @@ An IPv6 lookup recirculates when its path continues below its depth-10 trie
 node, that is, in the canonical shape, when a route of length 68 or more has
 the same first 68 bits as the destination address, unless that route is the
 only route of length 62 or more with the same first 62 bits and is at most
-/86.
+/86. It also recirculates when a route delete that ran in place (see Command
+outcomes) left a word on its path below the depth-10 node.
 
 A recirculating IPv6 walk of the update engine counts in the envelope as a
 recirculated lookup.
@@ -886,4 +892,11 @@ next-hop indices                 16,384
 
 Route capacity depends on how prefixes share trie nodes. The first NO_MEMORY
 under random insert and delete churn comes at no less than 85% occupancy of
-the memory that fails.
+the memory that fails. A route add fails NO_MEMORY in the root pool or a wide
+or compact RAM only when neither the gap nor a listed free block there can
+take the array it needs, a block of two words or more starting at an even
+address. Free words lost to a broken free list (LOST_WORDS) are not listed.
+In
+the result RAM, adds leave up to 33 words free for deletes, and in the member
+RAM, ECMP writes that add members leave up to 32 words free for those that do
+not.

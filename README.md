@@ -41,8 +41,10 @@ The block is not released. What holds it back:
   updater, the ACL block and the top level have not been laid out.
 - Capacity case A loses one of its 327,680 adds (NO_MEMORY in wide S3 at 81.7%), and both capacity
   cases leave several memories a little over the occupancy of the capacity derivation.
-- A route delete can still fail NO_MEMORY in a memory at its first NO_MEMORY, and the 128-slot bound
-  of a route update holds only while its single words come from the single region.
+- A route delete that finds no room in a node memory runs in place, and the words it leaves are
+  removed between commands only once that memory has room and only for the last four such deletes,
+  so a memory kept full keeps them. The 128-slot bound of a route update holds only while its single
+  words come from the single region.
 - The latency bound inside the no-stall envelope meets the 64-cycle target with no margin and rests
   on a search in a cycle model.
 
@@ -63,8 +65,9 @@ Built and tested at the top level:
   register only, in a bank-paired order that keeps a copy at `n + 2` slots.
 - Route add and delete through the command port, IPv4 and IPv6, in a canonical trie shape, with
   copy-on-write commit, parity barrier, deferred free on retirement of the commit slot, and a coalescing
-  allocator per memory with a reserve for deletes. Allocator refill reads ride in the trie updater's
-  write-only slots.
+  allocator per memory. A delete that finds no room in a node memory rewrites one word in place, and
+  the result RAM keeps a reserve for deletes in its gap. Allocator refill reads ride in the trie
+  updater's write-only slots.
 - Host routes (/32 and /128) in a two-way cuckoo table with an eight-entry stash. A full pair of
   buckets starts a breadth-first search of up to four moves for a free entry, and every key stays
   findable during a move. A host hit wins over any trie match.
@@ -197,7 +200,7 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
 | Cycles to load the random rules of tb/acl_random_scan | none set | 630,948 for 256 rules; 2,576,392 for 1,024 rules (539 s in Verilator, 538 s CPU) | `make test`, `make test-long` (tb/acl_random_scan) |
-| Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 87.2%, 84.8%, 88.6%, 86.3%, 84.4% and 87.5% on commit 4b23c77 (seeds 2 and 5 missed) | `make figures` (alloc_fill) |
+| Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 87.5%, 90.7%, 87.8%, 84.8%, 86.3% and 88.0% with no reserve in the node RAMs (seed 4 missed) | `make figures` (alloc_fill) |
 | Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 93.4% to 94.6% on the RTL of commit d8e4dbf before its formatting, which changed only white space (95.2% to 96.3% before the singly linked large list) | `make alloc-fill` |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator, after the IPv4 half of capacity case A on commit ef1aad0 (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=capacity_single_vrf VERILATOR_OPT=-O2 FULL_THREADS=1` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
@@ -632,8 +635,11 @@ blocks was added.
 ### The allocator
 
 `pnj_alloc` is laid out with 29 blocks: its six sub-modules and its 23 size classes. The classes come
-in 13 sets of parameters (depth, banked, reserve and reserve extra), and each set is laid out once,
-as the unit `pnj_alloc_class__DEPTH_BANKED_RESERVE_EXTRA` of `ALLOC_CLASS_SETS` in the Makefile. Every
+in 13 sets of parameters (depth, banked, reserve, reserve extra and gap only), and each set is laid
+out once, as the unit `pnj_alloc_class__DEPTH_BANKED_RESERVE_EXTRA_GAPONLY` of `ALLOC_CLASS_SETS` in
+the Makefile. The figures of the class units below are of their layouts with the reserves that the
+node RAMs and the root pool no longer keep, and the units under their present names have not been
+laid out again. Every
 class with that set takes its abstract, timing models and layout. The parent's synthesis boxes the
 classes by module (`PNR_BOXES_pnj_alloc`), which names each set by a hash of its values. The notes of
 that synthesis tell which hash stands for which values, and `BOX_NAMES` (see `tools/`) writes the name
@@ -979,17 +985,11 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 ## Known issues
 
 - Under insert and delete churn in the reduced configuration the first NO_MEMORY, always in compact
-  S2, came at 87.2%, 84.8%, 88.6%, 86.3%, 84.4% and 87.5% occupancy with seeds 1 to 6 of
-  `tb/alloc_fill` in the simulator of `make figures`, on commit d8e4dbf. Seeds 2 and 5 miss the 85%
-  target, each on the growth of an array to 25 or 26 words with 311 or 319 words free: a gap of 35 or
-  39 words against a reserve of 33 or 36 and the request, and 276 or 280 words below it in 56 or 57
-  blocks, the longest 25 words at an odd start. Before the singly linked large list the same seeds gave 87.3%,
-  87.1%, 87.8%, 84.8%, 86.9% and 86.4%, with seed 4 missing. The mean is about the same, and the
-  release rules of the new list rarely applied in compact S2 in seed 2 (three upper large neighbours
-  left in place in the whole run), so the change moves each run's path rather than a rule costing
-  room, but two seeds now miss where one did. With the fixed reserve of 64 words that the allocator had
-  earlier, the same seeds gave 84.9%, 85.7%, 89.9%, 84.7%, 84.4% and 86.3% (the architecture gives the
-  free space at each failure).
+  S2, came at 87.5%, 90.7%, 87.8%, 84.8%, 86.3% and 88.0% occupancy with seeds 1 to 6 of
+  `tb/alloc_fill` in the simulator of `make figures`, now that the node RAMs keep no reserve. Seed 4
+  misses the 85% target on free space alone: a 27-word request with 308 words free, the gap at 4
+  words and the longest free run 27 words at an odd start. With the reserve of the high-water mark
+  the same seeds gave 87.2%, 84.8%, 88.6%, 86.3%, 84.4% and 87.5%.
 - The shipped figure is measured on the allocator alone, not through the command port, because a
   top-level fill of a shipped memory would take days of simulation. `make alloc-fill` runs the
   allocator's unit testbench in the shipped configuration on compact S2, the memory that fails first
@@ -1003,22 +1003,13 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   free. Why the shipped depth lost one to two points was not found; a release that leaves a large
   neighbour in place (above it when that neighbour is not the head, or below a block that returns to
   the gap) keeps two free runs apart, which is one candidate.
-- A route delete can still fail NO_MEMORY, although the interface says it never does, once earlier
-  deletes have taken words of the allocator's reserve and no free block or the gap is as long as the
-  array it needs (design review DR-57). The architecture gives two sequences in compact S2: a small
-  delete that splits the block a larger delete freed, and a delete that took 24 words of the gap
-  before one that needs 31. No rule for placing the arrays avoids them. Moving the delete's new array
-  into its own freed block after its commit retires would close both, at up to 77 slots and a second
-  build pass from the trie updater, and is not built. The allocator refuses every other request in
-  the memory until the reserve is held again, so the blocks that deletes free stay for the next delete.
-  `tb/fill_delete_compact` builds the case and fails on it (listed in `dv/known_failures.txt`): with
-  compact S2 at its first NO_MEMORY, 46 deletes that shrink a 64-entry array failed NO_MEMORY with
-  more than 200 words free, each after a delete that shrank a 58-entry array had split the block the
-  one before it freed (seeds 1 and 2, both simulators, on commit 52708ac, and seed 1 again with the
-  singly linked large list). `tb/fill_delete_result`, run by `make test-long`, fails the same way in
-  the result RAM: 7 deletes that shrink a 64-result root chunk failed with about 240 words free in
-  blocks of 30 words or fewer. Every failed delete completed OK when sent again once the others were
-  done.
+- A route delete no longer fails NO_MEMORY (design review DR-66): in `tb/fill_delete_compact` and
+  `tb/fill_delete_wide` every delete completed OK (seed 1, Verilator). Those deletes ran in place
+  while their memory was full, and the words they left stay in use once every route is deleted
+  (456 nodes in compact S2 and 11 in wide S1), because a cleanup needs room that a memory full of
+  such words does not free, and the queue keeps only the last four keys (DR-70). Deleting every
+  route of a full compact S2 therefore frees none of it. Both cases fail on their end check and are
+  listed in `dv/known_failures.txt`.
 - The worst route update is derived at 128 slots only while its single words come from the single
   list or the top pointer. A single that splits a multi-word block costs up to 5 slots (2 for a
   two-word block), and with every single of the shape served that way the update could take up to 189
@@ -1031,9 +1022,6 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   both simulators, commit aecb211). Its worst route updates split the large list in up to three of the
   memories of the shape at once but popped the head in only one, so the derived worst case was not
   built.
-- Blocks of the large list behind its second block never count as holding the reserve, so two short
-  blocks pushed in front of a long one can refuse every ordinary request in the memory well below the
-  85% target (design review DR-58). The rule before the singly linked large list had the same limit.
 - The whole block meets 575 MHz by only 18.8 ps by the layout estimate (`make synth` on commit
   ef1aad0), in the allocator. Runs on unchanged logic have moved such paths by 40 ps or more, so the
   margin of the block is smaller than the change that an edit elsewhere makes to the synthesis
@@ -1183,10 +1171,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   than one channel, and place the classes around the plan choice and the slot issue rather than in
   rows by name, with the pins of those two spread over more than one edge. The allocator synthesized flat meets the clock by 25.6 ps on the layout estimate,
   which places its cells together.
-- `make equiv-synth` proves the size classes with three parameters (depth, banked, reserve), so the
-  classes of the root pool, the result RAM and the ECMP member RAM are proven with `ReserveExtra = 2`,
-  where the allocator gives them 0, 1 and 0. Their laid-out blocks were proven with the allocator's
-  own parameters (`make equiv UNITS=pnj_alloc_class__9728_0_1_0` and the like).
+- `make equiv-synth` now proves the size classes with all five of the allocator's parameters, and has
+  not been run with them.
 - The ACL cases are still among the longest of `make test`. A rule write or delete issues a
   maintenance slot in every cycle that the scheduler gives it while a step streams, and waits about 27
   cycles, the round trip of a read, where a step needs the returns of the one before. With lookups
