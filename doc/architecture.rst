@@ -1394,7 +1394,7 @@ In the result RAM an ordinary request served from a list, its own or by a
 split, is always served unless it raises the high-water mark. It takes the
 bump pointer only while the gap left after it still holds the reserve of the
 mark that it sets, and a request that raises the mark is served from a list
-only while the gap holds the new reserve. A command starts only once the
+only while the gap holds the new reserve. The trie updater begins a command only once the
 allocator is idle, its deferred frees released, and the gap holds the reserve
 at the end of every command (below), so a delete's request always finds its
 block.

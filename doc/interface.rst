@@ -119,9 +119,12 @@ response FIFO, and the 16-entry input FIFO holds requests waiting for
 admission. A credit is taken when a slot is admitted and returned when its
 entry retires into the resolver, so the admission register holds no request
 beyond the 128. Backpressure on the response stream therefore reaches
-``req_ready_o`` once 152 requests are accepted and not answered (16 in the
-input FIFO, 128 holding credits and 8 in the resolver), and a response is
-never lost.
+``req_ready_o`` once 151 or 152 requests are accepted and not answered (16 in
+the input FIFO, 128 holding credits and 7 or 8 in the resolver), and a
+response is never lost. The resolver stops at 7 when the last retirement
+before the stall did not follow another one in the cycle before, because its
+room is registered and keeps an entry spare for a retirement that the reorder
+buffer has already registered.
 
 Lookup semantics
 ----------------
@@ -426,8 +429,10 @@ Val Reason       Case
 
 The beat count check applies only to a known opcode and, for an ECMP write,
 to a count of at most 64. An ECMP write with a count over 64 is dropped to
-TLAST and reports COUNT. Checks on fields of beats that never arrived, because
-TLAST came early, are not made. No state changes for a malformed command.
+TLAST and reports COUNT, or RESERVED when header bits 22:0 are not 0, and its
+later beats are not checked. Checks on fields of beats that never arrived,
+because TLAST came early, are not made. No state changes for a malformed
+command.
 
 Command outcomes
 ~~~~~~~~~~~~~~~~
@@ -537,7 +542,7 @@ Where the order is free
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The response stream and the completion stream are not ordered against each
-other. A counter or status bit may change some cycles after the event it
+other. A counter or status bit changes at most 16 cycles after the event it
 counts, but every counter is exact once the block has been idle for 200
 cycles. The order in which parity errors of one cycle are captured in
 ``ERR_MEM`` follows the memory id, lowest first.
@@ -585,11 +590,11 @@ WC marks a counter that any write clears, whatever the data. Counters are 32
 bits and saturate at 0xFFFFFFFF. Every register resets to 0 unless stated.
 
 CTRL.MAINT_SHARE
-    When a maintenance slot is waiting and none has been issued for
-    MAINT_SHARE cycles, the next slot not owed to a recirculation is a
-    maintenance slot, ahead of waiting lookups. 0 turns this off, and
-    maintenance then uses only cycles with no lookup waiting. It may be
-    changed at any time.
+    When a maintenance slot is waiting and the last one was issued
+    MAINT_SHARE or more cycles earlier, the next slot not owed to a
+    recirculation is a maintenance slot, ahead of waiting lookups. 0 turns
+    this off, and maintenance then uses only cycles with no lookup waiting.
+    It may be changed at any time.
 
 HASH_SEED
     Initial value of the ECMP hash. A change applies to requests accepted
@@ -676,10 +681,11 @@ After reset every table is empty. The block sweeps every RAM word that a
 lookup or command could read before writing it (the VRF table, host table,
 ECMP group table, ACL boundary levels, protocol and DSCP tables, class vectors
 and action table) and frees all allocatable memory. The sweep takes one cycle
-per word of the deepest swept RAM, the VRF table with 8,192 entries, and a few
-cycles more. During the sweep ``req_ready_o`` and ``cmd_tready_o`` stay low
-and ``STATUS.SWEEP_DONE`` is 0. APB is fully usable from the first cycle after
-reset, and registers written during the sweep keep their values.
+per word of the deepest swept RAM, the VRF table with 8,192 entries, so the
+ports are ready and ``STATUS.SWEEP_DONE`` is set 8,192 cycles after the first
+cycle after reset. During the sweep ``req_ready_o`` and ``cmd_tready_o`` stay
+low and ``STATUS.SWEEP_DONE`` is 0. APB is fully usable from the first cycle
+after reset, and registers written during the sweep keep their values.
 
 A reset in mid-traffic therefore gives the same state as a reset at power-up,
 whatever the RAMs held. There is one clock domain and one reset, so no part of
@@ -727,10 +733,11 @@ route updates a second run. It holds inside this envelope:
 * CTRL.MAINT_SHARE at 0 or at 16 or more, and ``rsp_ready_i`` high.
 
 An IPv6 lookup recirculates when its path continues below its depth-10 trie
-node, that is, when its longest match can be longer than 67 bits and lies in
-a subtree holding a route longer than 67 bits, or when a route delete that
-ran in place (see Command outcomes) left a word on that path below the
-depth-10 node.
+node, that is, in the canonical shape, when a route of length 68 or more has
+the same first 68 bits as the destination address, unless that route is the
+only route of length 62 or more with the same first 62 bits and is at most
+/86. It also recirculates when a route delete that ran in place (see Command
+outcomes) left a word on its path below the depth-10 node.
 
 A recirculating IPv6 walk of the update engine counts in the envelope as a
 recirculated lookup.

@@ -7,6 +7,7 @@
     longint last_cycle;
     longint presented_cycle;
     int status;
+    int detail;
   } history_t;
 
   virtual class pnj_observer;
@@ -86,7 +87,7 @@
         "route_delete_twice": list = '{"status_NOT_FOUND", "recirculated_lookup", "delete_removes_node"};
         "exhaustion_mid_insert", "alloc_fill": list = '{"status_NO_MEMORY"};
         "response_stall", "response_backpressure":
-          list = '{"rsp_backpressure", "req_stall", "lookups_outstanding_152"};
+          list = '{"rsp_backpressure", "req_stall", "lookups_outstanding_full"};
         "register_counters": list = '{"req_stall", "rsp_backpressure", "cpl_backpressure"};
         "lookup_parity_inject": list = '{"lookup_parity_vrf", "lookup_parity_root", "lookup_parity_result"};
         "update_parity_copy": list = '{"status_PARITY"};
@@ -96,10 +97,10 @@
         "reset_mid_traffic", "reset_first_cycle", "apb_held_reset": list = '{"reset_in_traffic"};
         "envelope_edges", "lookup_latency", "worst_queueing": list = '{"recirculated_lookup"};
         "recirc_backpressure":
-          list = '{"recirculated_lookup", "rsp_backpressure", "req_stall", "lookups_outstanding_152"};
+          list = '{"recirculated_lookup", "rsp_backpressure", "req_stall", "lookups_outstanding_full"};
         "port_handshake", "valid_withdraw": list = '{"rsp_backpressure", "cpl_backpressure", "req_stall"};
         "lookup_parity_pass2": list = '{"recirculated_lookup"};
-        "hash_seed_timing": list = '{"rsp_backpressure", "lookups_outstanding_152"};
+        "hash_seed_timing": list = '{"rsp_backpressure", "lookups_outstanding_full"};
         "ecmp_rewrite_inflight": list = '{"ecmp_inflight_old", "ecmp_inflight_new", "ecmp_mix_visible"};
         "ecmp_route_before_group": list = '{"ecmp_unwritten_miss", "ecmp_hit_after_write"};
         "ecmp_member_exhaustion": list = '{"status_NO_MEMORY", "ecmp_write_after_no_memory"};
@@ -147,6 +148,10 @@
         "slots_large_list":
           list = '{"large_list_split_ecmp", "large_head_pop_ecmp", "large_list_release_ecmp", "large_list_split_route",
                    "large_head_pop_route", "large_list_release_route"};
+        "alloc_churn": list = '{"status_NO_MEMORY", "ordered_in_flight", "churn_add_ipv4", "churn_add_ipv6", "churn_delete"};
+        "delete_full": list = '{"status_NO_MEMORY", "ordered_in_flight", "churn_add_ipv4", "churn_add_ipv6", "churn_delete"};
+        "slots_release_count":
+          list = '{"ecmp_count_64", "ordered_in_flight", "maintenance_slot_seen", "write_behind_completion"};
         "copy_back_to_back":
           list = '{"copy_back_to_back", "copy_edge_lookup", "copy_edge_in_update", "ordered_in_flight",
                    "commit_between_lookups", "copy_insert_first", "copy_insert_last", "copy_remove_first",

@@ -113,15 +113,24 @@ make equiv UNITS="..."   # routed netlists of layout units proven equal to their
 
 The top-level cases run in the reduced configuration, except `tb/full/full_size`, which runs the
 shipped one. `make test` runs `tb/acl_random_scan` with 256 rules and `tb/acl_update_slots` with 64,
-and `make test-long` runs them at the counts of `dv/tb/long.txt` (1,024 and 254 rules). Tests listed
-in `dv/known_failures.txt` are run and reported but do not fail `make test`. Each top-level case prints
-a count of every scenario it claims to reach and fails when one stays at 0. Every random top-level case
-resets the block once in the middle of its traffic, rebuilds its tables and carries on against the
-reference model.
+and `make test-long` runs them at the counts of `dv/tb/long.txt` (1,024 and 254 rules). Each top-level
+case prints a count of every scenario it claims to reach and fails when one stays at 0. Every random
+top-level case resets the block once in the middle of its traffic, rebuilds its tables and carries on
+against the reference model.
 
 `make test` runs each case once in each simulator, seed 1 in Verilator and seed 2 in the team
 simulator, and `make test SEEDS="1 2"` runs both seeds in both. Every job prints its wall and CPU
 seconds, and `.ci/run` ends with `make times`, which sums them per target.
+
+A run that fails in the way `dv/known_failures.txt` expects is reported as a KNOWN FAILURE and does not
+fail `make test` or `make test-long`. Each line of that list describes one run in five fields separated
+by tabs: the test, the simulator (`verilator`, or `SIM_NAME` for the team simulator), the seed, the
+expected text and the reason. Lines that begin with `#` are comments. A run is excused only when its
+test, simulator and seed match a line and the last line that it printed contains the expected text,
+compared as a fixed string. The expected text is normally the whole last line, as the run's FAIL line
+quotes it after `last line`. Every other failure of a listed test counts, including another seed or
+last line, a time-out, an exit on a signal (code 128 or more) and a failed build. A listed run that
+passes is counted as passed and marked as listed.
 
 `.ci/run` on a fresh clone of commit 5f21aec with an empty HOME and eight jobs took 21.3 minutes and
 147.3 CPU minutes, user and system time, on an eight-core machine that also ran one capacity load on
@@ -179,11 +188,11 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 60 over 50,000 cycles and over 200,000 cycles on commit 4b23c77 | `make figures` (latency, rate_burst), `make figures-full` (rate_burst) |
 | Latency of a lookup not recirculated, worst case inside the envelope found by the cycle model's search | at most 64 cycles | 64 (13.4 million patterns on commit c14a98f, see Known issues) | `make queue-model` |
 | Latency of a lookup not recirculated, the requests of that worst case and of the longest burst after a pause, with ECMP member writes as maintenance | at most 64 cycles | 62 and 59 on commit c66bd0a, both simulators, as the cycle model gives them (65 for the second before the merge's rule for owed idle slots) | `make test` (tb/worst_queueing) |
-| Maintenance slots of one route update, most seen in the rate runs | at most 128 | 43 (41 under the burst) on commit 4b23c77 | `make figures-full` (rate_share, rate_burst) |
-| Maintenance slots of the worst route update shape (128 derived with its single words from the single region, with size-list blocks or the large list; up to 189 with every single split from a multi-word block) | at most 128 | 90 on commit 4b23c77 (94 before the singly linked large list and the bank-paired copy order) | `make figures` (slots_worst_shape) |
-| Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites (46 derived for a pop, 50 for a split of the large head) | at most 46 | 36 on commit 4b23c77 (38 before the singly linked large list) | `make figures` (ecmp_groups) |
-| Maintenance slots of the worst route update shape with its splits and releases on the large list, most over eight rounds | at most 128 | 102 (commit 70bbe9d) | `make test` (tb/slots_large_list), also printed by `make figures` |
-| Maintenance slots of one ECMP write of 64 members that pops the large head, beside a release between two large free blocks | at most 46 | 38 (commit 70bbe9d) | `make test` (tb/slots_large_list), also printed by `make figures` |
+| Maintenance slots of one route update, most seen in the rate runs | at most 128 | 43 (54 under the burst) on commit aecb211, both simulators | `make figures-full FULL_RUNS="rate_share rate_burst"` (rate_share, rate_burst) |
+| Maintenance slots of the worst route update shape (128 derived with its single words from the single region, with size-list blocks or the large list; up to 189 with every single split from a multi-word block) | at most 128 | 90 on commit aecb211 (94 before the singly linked large list and the bank-paired copy order) | `make figures` (slots_worst_shape) |
+| Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites (46 derived for a pop, 50 for a split of the large head) | at most 46 | 42 on commit aecb211 | `make figures` (ecmp_groups) |
+| Maintenance slots of the worst route update shape with its splits and releases on the large list, most over eight rounds | at most 128 | 114 on commit aecb211 | `make test` (tb/slots_large_list), also printed by `make figures` |
+| Maintenance slots of one ECMP write of 64 members that pops the large head, beside a release between two large free blocks | at most 46 | 42 on commit aecb211 | `make test` (tb/slots_large_list), also printed by `make figures` |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
@@ -330,8 +339,11 @@ inputs are unchanged goes on from its last finished step. `make pnr` ends with t
 it cannot read and on a unit that does not pass. The tools behind each step are described in `tools/`.
 
 A unit passes with every net routed, no DRC violation left by the router, and no negative setup or hold
-slack at the WC and BC corners, at a period of 1,739 ps. Every input and output has a minimum delay of
-20 ps and a maximum delay of 20% of the period. The false path on `rst_ni` is lifted before clock tree
+slack at the WC and BC corners, at a period of 1,739 ps. Every input and output has a maximum delay of 20% of the period. Every input
+has a minimum delay of 20 ps and every output one of -20 ps, so an output is held to change no earlier
+than 20 ps after the clock edge, which is what every input of a neighbouring unit assumes. Block budgets
+keep both minimum delays of `syn/pnj.sdc`. Every layout in this README was made with a minimum output
+delay of +20 ps, which asks no hold of an output, and none has been made again since. The false path on `rst_ni` is lifted before clock tree
 synthesis (`syn/reset_timing.tcl`), once placement has buffered the reset net, so the recovery and
 removal of the reset are timed in every routed unit but the reset synchronizer.
 
@@ -1015,18 +1027,10 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   members is derived at 46 slots when its allocation is a pop, 49 when it splits a size-list block and
   50 when it pops the large head, whose refill reads go out alone. The earlier derivation counted a
   release at 9 slots and a split at 3, where the RTL issues up to 11 and 5. `tb/slots_large_list`
-  builds both shapes on the large list and measured at most 102 and 38 (`make test`, seeds 1 and 2 in
-  both simulators, commit 70bbe9d), and 100 and 37 with the singly linked large list (seed 1). Its
-  worst route updates split the large list in up to three of the memories of the shape at once but
-  popped the head in only one, so the derived worst case was not built.
-- `MAX_UPDATE_SLOTS` and `LAST_UPDATE_SLOTS` show no slot of a release. In `tb/slots_large_list` the
-  release of the block that one 64-member rewrite freed ran after the first beat of the next rewrite was
-  taken and before its completion, merging onto the large list, and still no command counted more than
-  38 slots, where that rewrite's 32 member writes, group read and commit, a slot for its allocation and
-  the two neighbour reads and two tag writes of the release come to at least 39. The interface counts
-  a deferred release in the command during which it runs. If a command starts only once the allocator
-  is idle, no release ever runs in one, and the measured slot figures leave out the release that each
-  derived bound includes.
+  builds both shapes on the large list and measured at most 114 and 42 (`make test`, seeds 1 and 2 in
+  both simulators, commit aecb211). Its worst route updates split the large list in up to three of the
+  memories of the shape at once but popped the head in only one, so the derived worst case was not
+  built.
 - Blocks of the large list behind its second block never count as holding the reserve, so two short
   blocks pushed in front of a long one can refuse every ordinary request in the memory well below the
   85% target (design review DR-58). The rule before the singly linked large list had the same limit.
@@ -1316,11 +1320,6 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   ports, and none makes the rule-valid vector (memory 77) bad for a lookup, because the testbench's
   backdoor does not reach that RAM. The host update's bound of 71 slots and `86 + 5R` cycles is
   checked in the host fill testbench only, not at the top level (verification plan, Interface audit).
-- `tb/recirc_backpressure` in Verilator with seed 2 reaches at most 151 lookups outstanding under its
-  random backpressure and fails its claim of 152 (`make test SEEDS="1 2"` on commit 8b649a2). The same
-  seed reached 152 before the merge's rule for owed idle slots changed the cycles of its traffic. Seed 1
-  in Verilator and seeds 1 and 2 in the team simulator reach 152 and pass. The case reaches 152 about once
-  a run, by chance, so it does not show reliably that the block can hold 152 lookups under backpressure.
 - A second block of the large list holds the allocator's reserve before its own first word has been
   read. If that word has bad parity when the block becomes head, the large list goes to LOST_WORDS with
   the reserve in it, and a later route delete can fail NO_MEMORY (design review DR-44). No case makes
