@@ -71,9 +71,11 @@ number of answers judged and the CPU seconds spent in the judgement.
 
 A backdoor walker reads the trie memories through hierarchical references.
 It checks that no block is reachable twice, that every node has the canonical
-shape (or is a wide node standing in for a compact one, which it counts),
-that the words reachable and the free words add up to each OCCUPANCY count,
-and it reports words per memory and bits per prefix.
+shape, that the words reachable and the free words add up to each OCCUPANCY count,
+and it reports words per memory and bits per prefix. In place of the
+canonical format it accepts the words that a route delete run in place leaves
+(a wide node, a leaf with fewer than two prefixes, a chain without a prefix of
+its own) and every node above one of them, and counts each such node by kind.
 
 Table generator
 ---------------
@@ -1359,6 +1361,9 @@ acl_port_at_hi               end of the rule's range
 lost_words                   ``LOST_WORDS`` grown by a broken free list
 wide_for_compact             the walker finds a wide node in place of a
                              compact one
+walk_empty_leaf,             the walker finds the empty leaf, a leaf of one
+walk_one_prefix_leaf,        prefix or a chain without a prefix of its own
+walk_chain_without_prefix    where the canonical shape has none
 full_delete_K,               a route delete completing OK in a memory of
 full_empty_ecmp              class K filled to its first NO_MEMORY (first
                              part of the deletes), or a group emptied in the

@@ -31,12 +31,17 @@ class pnj_walker;
     int children;
     int total;
     int length_sum;
+    bit in_place;
   } walk_node_t;
 
   int walk_words[NumMem];
   int walk_prefixes[2];
   int walk_nodes;
   int walk_wide_for_compact;
+  int walk_in_place;
+  int walk_empty_leaves;
+  int walk_short_leaves;
+  int walk_bare_chains;
   int walk_errors;
   bit walk_claimed[longint];
   walk_item_t walk_queue[$];
@@ -154,6 +159,7 @@ class pnj_walker;
     n.children = 0;
     n.total = 0;
     n.length_sum = 0;
+    n.in_place = 1'b0;
     walk_tree.push_back(n);
     if (parent >= 0) walk_tree[parent].children++;
     walk_nodes++;
@@ -278,7 +284,6 @@ class pnj_walker;
     case (word[48:47])
       2'd0: begin
         node = new_node(item.parent, item.depth, FmtLeaf);
-        if (word[46:41] == 0 || word[25:20] == 0) walk_fail({what, ": leaf with fewer than two prefixes"});
         if (word[46:41] != 0) begin
           heap_prefix(int'(word[46:41]), len, value);
           found_prefix(item.vrf, item.family, offset + len, place(item.path, item.family, offset, len, value),
@@ -318,11 +323,14 @@ class pnj_walker;
     endcase
   endfunction
 
-  // canonical shape, bottom up over the nodes in walk order
+  // canonical shape, bottom up over the nodes in walk order. A route delete run in place may leave a
+  // wide node, a leaf with fewer than two prefixes or a chain without a prefix of its own, and every
+  // node above such a word is taken as it stands.
   function void check_shapes();
     for (int i = walk_tree.size() - 1; i >= 0; i--) begin
       walk_node_t n = walk_tree[i];
       int expected;
+      bit lenient;
       if (n.parent >= 0) begin
         walk_tree[n.parent].total += n.total;
         walk_tree[n.parent].length_sum += n.length_sum;
@@ -333,11 +341,22 @@ class pnj_walker;
       else if (n.children == 0 && n.own == 2) expected = FmtLeaf;
       else if (n.children == 1 && n.own <= 1) expected = FmtChain;
       else expected = FmtWide;
-      if (expected < 0) walk_fail($sformatf("depth %0d node holds no prefix", n.depth));
-      else if (n.format == FmtWide && expected != FmtWide) walk_wide_for_compact++;
-      else if (n.format != expected)
-        walk_fail($sformatf("depth %0d node of format %0d, canonical format %0d (%0d prefixes, %0d own, %0d children)",
-                            n.depth, n.format, expected, n.total, n.own, n.children));
+      if (n.format == expected) continue;
+      lenient = n.in_place || n.format == FmtWide || (n.format == FmtLeaf && n.own < 2) ||
+                (n.format == FmtChain && n.own == 0);
+      if (!lenient) begin
+        if (expected < 0) walk_fail($sformatf("depth %0d node holds no prefix", n.depth));
+        else
+          walk_fail($sformatf("depth %0d node of format %0d, canonical format %0d (%0d prefixes, %0d own, %0d children)",
+                              n.depth, n.format, expected, n.total, n.own, n.children));
+        continue;
+      end
+      walk_in_place++;
+      if (n.format == FmtWide) walk_wide_for_compact++;
+      if (n.format == FmtLeaf && n.own == 0) walk_empty_leaves++;
+      if (n.format == FmtLeaf && n.own == 1) walk_short_leaves++;
+      if (n.format == FmtChain && n.own == 0) walk_bare_chains++;
+      if (n.parent >= 0) walk_tree[n.parent].in_place = 1'b1;
     end
   endfunction
 
@@ -348,6 +367,10 @@ class pnj_walker;
     walk_errors = 0;
     walk_nodes = 0;
     walk_wide_for_compact = 0;
+    walk_in_place = 0;
+    walk_empty_leaves = 0;
+    walk_short_leaves = 0;
+    walk_bare_chains = 0;
     walk_prefixes = '{0, 0};
     foreach (walk_words[i]) walk_words[i] = 0;
     walk_claimed.delete();
