@@ -741,6 +741,38 @@ slots_release_count        a 64-member ECMP write of group 100, a rewrite of
                            must add up to the slots seen, and the second
                            must exceed that of the first write alone,
                            because the rewrite's release runs in it
+delete_in_place_words      IPv4 and IPv6 tails below wide depth-1 nodes, a
+                           depth-2 wide node of three prefixes and the
+                           nodes of ``fill_delete_compact`` to its first
+                           NO_MEMORY, then pairs of /19s that take the last
+                           single words of compact S2. A delete whose walk
+                           meets a tail word with bad parity must complete
+                           PARITY (detail 13) with the word and OCCUPANCY
+                           unchanged. Deletes of tails and of two prefixes of the depth-2 wide node must
+                           complete OK with OCCUPANCY of compact S2 and wide
+                           S2 unchanged, deletes of routes below the words
+                           left complete NOT_FOUND, and adds into and below
+                           the empty leaves (a tail, and an IPv6 /64 that
+                           needs a chain) complete OK without a word of
+                           compact S2. Once two-word arrays have been freed,
+                           the delete of a node's last tail beside an empty
+                           leaf must remove the node and its array. Each
+                           changed prefix is looked up at both edges and one
+                           address outside each
+delete_move_back           wide nodes of 63 results in pass 1 and pass 2,
+                           then root prefixes to the first NO_MEMORY of the
+                           result RAM, then 16 rounds of a delete from each
+                           wide node and from two 64-result root chunks,
+                           with lookups in half the cycles. Every delete
+                           must complete OK, with ``LAST_UPDATE_SLOTS`` at
+                           most 121 for a wide node and 111 for a root
+                           chunk, OCCUPANCY of the result RAM less by the
+                           words the array lost, and the gap holding the
+                           reserve once the block is idle. Then a word of a
+                           root chunk's array is given bad parity, and a
+                           delete from it must complete PARITY (detail 22)
+                           with OCCUPANCY and the gap unchanged, and after
+                           the repair the same delete must complete OK
 ========================== ==================================================
 
 In the five fill cases every route delete and every empty must complete OK.
@@ -1364,6 +1396,25 @@ wide_for_compact             the walker finds a wide node in place of a
 walk_empty_leaf,             the walker finds the empty leaf, a leaf of one
 walk_one_prefix_leaf,        prefix or a chain without a prefix of its own
 walk_chain_without_prefix    where the canonical shape has none
+in_place_empty_leaf,         a route delete in a full compact S2 that leaves
+in_place_ipv6,               the empty leaf (IPv4 or IPv6) or keeps a wide
+in_place_wide_kept           node, with no word of compact S2 taken
+in_place_not_found           a delete of a route below such a word
+add_into_empty_leaf,         an add into the empty leaf, or below it as a
+add_below_empty_leaf,        tail or as a chain, in a full compact S2
+add_chain_below_empty_leaf
+sibling_empty_leaf           a delete whose sibling read finds the empty leaf
+                             and that removes the node
+move_back_K                  a route delete from an array of kind K
+                             (``root_chunk``, ``root_chunk_ipv6``,
+                             ``wide_node``, ``wide_node_pass2``) that draws
+                             on the result RAM's reserve and moves its array
+                             back
+lookup_during_move           a lookup accepted while the gap is below the
+                             reserve
+move_parity_unchanged,       a delete failing PARITY in the full result RAM
+move_back_after_parity       with the gap unchanged, and the same delete
+                             moving back after the repair
 full_delete_K,               a route delete completing OK in a memory of
 full_empty_ecmp              class K filled to its first NO_MEMORY (first
                              part of the deletes), or a group emptied in the

@@ -708,6 +708,7 @@
   endtask
 
   `include "pnj_tb_large_tests.svh"
+  `include "pnj_tb_delete_tests.svh"
 
   task run_alloc_test(string name, output bit known);
     known = 1'b1;
@@ -721,6 +722,8 @@
       "alloc_churn": test_alloc_churn();
       "delete_full": test_delete_full();
       "slots_release_count": test_slots_release_count();
+      "delete_in_place_words": test_delete_in_place_words();
+      "delete_move_back": test_delete_move_back();
       default: known = 1'b0;
     endcase
   endtask

@@ -150,6 +150,15 @@
                    "large_head_pop_route", "large_list_release_route"};
         "alloc_churn": list = '{"status_NO_MEMORY", "ordered_in_flight", "churn_add_ipv4", "churn_add_ipv6", "churn_delete"};
         "delete_full": list = '{"status_NO_MEMORY", "ordered_in_flight", "churn_add_ipv4", "churn_add_ipv6", "churn_delete"};
+        "delete_in_place_words":
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "in_place_empty_leaf", "in_place_ipv6", "in_place_wide_kept",
+                   "in_place_not_found", "walk_empty_leaf", "wide_for_compact", "add_into_empty_leaf",
+                   "add_below_empty_leaf", "add_chain_below_empty_leaf", "sibling_empty_leaf", "status_PARITY",
+                   "in_place_parity_unchanged"};
+        "delete_move_back":
+          list = '{"status_NO_MEMORY", "status_PARITY", "ordered_in_flight", "move_back_root_chunk",
+                   "move_back_root_chunk_ipv6", "move_back_wide_node", "move_back_wide_node_pass2", "lookup_during_move",
+                   "update_parity_result", "move_parity_unchanged", "move_back_after_parity"};
         "slots_release_count":
           list = '{"ecmp_count_64", "ordered_in_flight", "maintenance_slot_seen", "write_behind_completion"};
         "copy_back_to_back":

@@ -1,0 +1,453 @@
+  // route deletes run in place in a full compact RAM, and result arrays moved back after a drawn reserve
+
+  localparam int PlaceVrf = 8;
+  localparam int PairVrf = 9;
+  localparam int CompactS2 = 13;
+  localparam int CompactS2Index = 12;
+  localparam int ResultIndex = 21;
+
+  task occupancy_of(int index, output int words);
+    logic [31:0] value;
+    env.read(RegOccupancy + 12'(4 * index), value);
+    words = int'(value);
+  endtask
+
+  // the lookups of the case keep running, so settle() would never see the block idle
+  task quiet();
+    wait_commands();
+    env.wait_cycles(200);
+  endtask
+
+  task place_walk(string when);
+    env.auto_lookups = 0;
+    walk_check(when);
+    env.auto_lookups = 1 << 30;
+  endtask
+
+  task place_step(pnj_command c, int expected, string scenario, output int status);
+    issue(c, status);
+    quiet();
+    if (status != expected)
+      env.fail($sformatf("%s: completed %s, expected %s", c.name, status_name(status), status_name(expected)));
+    else if (scenario != "") env.scenarios.hit(scenario);
+  endtask
+
+  // a step that must take and give back no word of compact S2
+  task kept_step(pnj_command c, int expected, string scenario);
+    int ahead;
+    int after;
+    int status;
+    string name = c.name;
+    occupancy_of(CompactS2Index, ahead);
+    issue(c, status);
+    quiet();
+    occupancy_of(CompactS2Index, after);
+    if (status != expected)
+      env.fail($sformatf("%s: completed %s, expected %s", name, status_name(status), status_name(expected)));
+    else if (after != ahead)
+      env.fail($sformatf("%s: OCCUPANCY[%0d] went from %0d to %0d, expected no change", name, CompactS2Index, ahead,
+                         after));
+    else env.scenarios.hit(scenario);
+  endtask
+
+  task expect_words(int index, int words, string when);
+    logic [31:0] value;
+    env.read(RegOccupancy + 12'(4 * index), value);
+    if (int'(value) != words)
+      env.fail($sformatf("%s: OCCUPANCY[%0d] reads %0d, expected %0d", when, index, value, words));
+  endtask
+
+  function void place_pool(int vrf, bit family, int len, logic [127:0] prefix);
+    pool_route(route(vrf, family, len, prefix));
+  endfunction
+
+  task place_add(int vrf, bit family, int len, logic [127:0] prefix);
+    pnj_command c = route_add(id(), family, vrf, len, prefix, random_result());
+    c.expect_completion(StOk);
+    load(c);
+    place_pool(vrf, family, len, prefix);
+  endtask
+
+  function logic [127:0] ipv6_slot(int q);
+    return {8'h20, 6'(q), 2'b00, 112'b0};
+  endfunction
+
+  // single words of compact S2 taken one a time by pairs of /19s that make a chain in S1 over a leaf in
+  // S2, until three pairs in a row are refused
+  task fill_singles(output int pairs);
+    int refused = 0;
+    int status;
+    pairs = 0;
+    env.rate = 0.2;
+    env.auto_lookups = 1 << 30;
+    for (int i = 0; i < 1024 && refused < 3 && !env.abort; i++) begin
+      int vrf = PairVrf + i / 256;
+      logic [127:0] low = ipv4(i % 256, 8'h04, 8'h00, 0);
+      logic [127:0] high = ipv4(i % 256, 8'h04, 8'h20, 0);
+      issue(route_add(id(), 1'b0, vrf, 19, low, random_result()), status);
+      if (status == StOk) place_pool(vrf, 1'b0, 19, low);
+      issue(route_add(id(), 1'b0, vrf, 19, high, random_result()), status);
+      if (status == StOk) begin
+        place_pool(vrf, 1'b0, 19, high);
+        pairs++;
+        refused = 0;
+      end else if (status == StNoMemory && int'(env.last_completion[47:40]) == CompactS2) begin
+        refused++;
+      end
+    end
+    env.auto_lookups = 0;
+    settle();
+    env.note($sformatf("compact S2 topped up with %0d single words: %s", pairs, free_space(CompactS2Index)));
+  endtask
+
+  // a bad tail word met by the walk of the canonical attempt fails the delete, and there is no rerun
+  task place_parity();
+    logic [1023:0] word;
+    int root = vrf_entry_root(PlaceVrf, 1'b0);
+    int node;
+    int tail;
+    int words;
+    int status;
+    pnj_command c;
+    env.auto_lookups = 0;
+    settle();
+    if (!backdoor_ready(PlaceVrf, 1'b0) || root < 0) begin
+      env.fail("backdoor: no root word for vrf 8 ipv4");
+      return;
+    end
+
+    // node 100 is the first wide child of root chunk 1, and its second compact child holds 100.8.0.0/16
+    void'(port.read_word(1, root, word));
+    node = int'(word[156+19+:19]);
+    void'(port.read_word(2, node, word));
+    tail = int'(word[38:20]) + 1;
+    void'(port.read_word(CompactS2, tail, word));
+    if (word[48:47] != 2'd2 || word[46:42] != 5'd2) begin
+      env.fail($sformatf("backdoor: word %0d of compact S2 is not the tail of 100.8.0.0/16", tail));
+      return;
+    end
+    occupancy_of(CompactS2Index, words);
+    port.flip_bit(CompactS2, tail, 10);
+    pnj_model_config(819, 1, CompactS2);
+    c = route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(100, 8, 0, 0));
+    c.expect_completion(StParity, CompactS2);
+    issue(c, status);
+    settle();
+    pnj_model_config(819, 1, -1);
+    port.flip_bit(CompactS2, tail, 10);
+    expect_words(CompactS2Index, words, "after the delete that failed PARITY");
+    void'(port.read_word(CompactS2, tail, word));
+    if (status == StParity && word[48:47] == 2'd2) env.scenarios.hit("in_place_parity_unchanged");
+    walk_check("after the delete that failed PARITY");
+    env.rate = 0.2;
+    env.auto_lookups = 1 << 30;
+  endtask
+
+  // /16 routes of IPv4 node p and IPv6 node 0x20 are tails in compact S2
+  task test_delete_in_place_words();
+    int status;
+    int pairs;
+    int words;
+    int wide;
+    int results;
+    int after_compact;
+    int after_wide;
+    fill_setup();
+
+    // nodes 100, 101 and 103: tails below a wide depth-1 node, 100 with a /8 of its own
+    place_add(PlaceVrf, 1'b0, 8, ipv4(100, 0, 0, 0));
+    for (int q = 1; q <= 4; q++) place_add(PlaceVrf, 1'b0, 16, ipv4(100, q << 2, 0, 0));
+    for (int q = 1; q <= 3; q++) place_add(PlaceVrf, 1'b0, 16, ipv4(101, q << 2, 0, 0));
+    for (int q = 1; q <= 3; q++) place_add(PlaceVrf, 1'b0, 16, ipv4(103, q << 2, 0, 0));
+
+    // node 102: a depth-2 wide node of three prefixes beside two tails
+    place_add(PlaceVrf, 1'b0, 15, ipv4(102, 4, 0, 0));
+    place_add(PlaceVrf, 1'b0, 16, ipv4(102, 4, 0, 0));
+    place_add(PlaceVrf, 1'b0, 17, ipv4(102, 4, 0, 0));
+    for (int q = 2; q <= 3; q++) place_add(PlaceVrf, 1'b0, 16, ipv4(102, q << 2, 0, 0));
+
+    // nodes 110 to 117: two tails each, whose 2-word arrays the free phase gives back
+    for (int p = 110; p < 118; p++)
+      for (int q = 1; q <= 2; q++) place_add(PlaceVrf, 1'b0, 16, ipv4(p, q << 2, 0, 0));
+
+    // ipv6 tails below 0x20
+    for (int q = 1; q <= 4; q++) place_add(PlaceVrf, 1'b1, 16, ipv6_slot(q));
+    settle();
+
+    for (int p = 0; p < 48; p++)
+      for (int q = 0; q < (p % 2 == 0 ? 64 : 58); q++)
+        fill_plan.push_back(held(PlaceVrf, 1'b0, 16, ipv4(p, q << 2, 0, 0), p % 2 == 0, p, q, q % 2 == 0));
+    fill_to_no_memory(CompactS2, "in place");
+    if (env.abort) return;
+    fill_singles(pairs);
+    walk_check("with compact S2 full");
+    env.rate = 0.2;
+    env.auto_lookups = 1 << 30;
+
+    place_parity();
+
+    // tails emptied in place
+    kept_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(100, 4, 0, 0)), StOk, "in_place_empty_leaf");
+    kept_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(101, 4, 0, 0)), StOk, "in_place_empty_leaf");
+    kept_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(103, 4, 0, 0)), StOk, "in_place_empty_leaf");
+    kept_step(route_delete(id(), 1'b1, PlaceVrf, 16, ipv6_slot(1)), StOk, "in_place_ipv6");
+    kept_step(route_delete(id(), 1'b1, PlaceVrf, 16, ipv6_slot(2)), StOk, "in_place_ipv6");
+    look_around(PlaceVrf, 1'b0, 16, ipv4(100, 4, 0, 0));
+    look_around(PlaceVrf, 1'b0, 16, ipv4(101, 4, 0, 0));
+    look_around(PlaceVrf, 1'b1, 16, ipv6_slot(1));
+
+    // the depth-2 wide node kept with two results and then one, its result array rebuilt
+    occupancy_of(2, wide);
+    occupancy_of(ResultIndex, results);
+    kept_step(route_delete(id(), 1'b0, PlaceVrf, 17, ipv4(102, 4, 0, 0)), StOk, "in_place_wide_kept");
+    expect_words(2, wide, "wide S2 after the first delete from the depth-2 wide node");
+    expect_words(ResultIndex, results - 1, "result RAM after the first delete from the depth-2 wide node");
+    kept_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(102, 4, 0, 0)), StOk, "in_place_wide_kept");
+    expect_words(2, wide, "wide S2 after the second delete from the depth-2 wide node");
+    look_around(PlaceVrf, 1'b0, 17, ipv4(102, 4, 0, 0));
+    look_around(PlaceVrf, 1'b0, 16, ipv4(102, 4, 0, 0));
+    look_around(PlaceVrf, 1'b0, 15, ipv4(102, 4, 0, 0));
+    place_walk("after the deletes in place");
+
+    // nothing held below the words left
+    kept_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(100, 4, 0, 0)), StNotFound, "in_place_not_found");
+    kept_step(route_delete(id(), 1'b0, PlaceVrf, 20, ipv4(100, 4, 16, 0)), StNotFound, "in_place_not_found");
+    kept_step(route_delete(id(), 1'b0, PlaceVrf, 17, ipv4(101, 4, 0, 0)), StNotFound, "in_place_not_found");
+    kept_step(route_delete(id(), 1'b0, PlaceVrf, 17, ipv4(102, 4, 0, 0)), StNotFound, "in_place_not_found");
+    kept_step(route_delete(id(), 1'b0, PlaceVrf, 18, ipv4(102, 4, 0, 0)), StNotFound, "in_place_not_found");
+    kept_step(route_delete(id(), 1'b1, PlaceVrf, 16, ipv6_slot(1)), StNotFound, "in_place_not_found");
+    kept_step(route_delete(id(), 1'b1, PlaceVrf, 64, ipv6_slot(1) | (128'h1 << 64)), StNotFound,
+              "in_place_not_found");
+
+    // adds into and below the empty leaves, each rewriting the leaf's own word
+    kept_step(route_add(id(), 1'b0, PlaceVrf, 16, ipv4(100, 4, 0, 0), 101), StOk, "add_into_empty_leaf");
+    place_pool(PlaceVrf, 1'b0, 16, ipv4(100, 4, 0, 0));
+    kept_step(route_add(id(), 1'b0, PlaceVrf, 22, ipv4(101, 4, 64, 0), 102), StOk, "add_below_empty_leaf");
+    place_pool(PlaceVrf, 1'b0, 22, ipv4(101, 4, 64, 0));
+    kept_step(route_add(id(), 1'b1, PlaceVrf, 30, ipv6_slot(2) | (128'h1 << 98), 103), StOk, "add_below_empty_leaf");
+    place_pool(PlaceVrf, 1'b1, 30, ipv6_slot(2) | (128'h1 << 98));
+    kept_step(route_add(id(), 1'b1, PlaceVrf, 64, ipv6_slot(1) | (128'h1 << 64), 104), StOk,
+              "add_chain_below_empty_leaf");
+    place_pool(PlaceVrf, 1'b1, 64, ipv6_slot(1) | (128'h1 << 64));
+    look_around(PlaceVrf, 1'b0, 16, ipv4(100, 4, 0, 0));
+    look_around(PlaceVrf, 1'b0, 22, ipv4(101, 4, 64, 0));
+    look_around(PlaceVrf, 1'b1, 30, ipv6_slot(2) | (128'h1 << 98));
+    look_around(PlaceVrf, 1'b1, 64, ipv6_slot(1) | (128'h1 << 64));
+    place_walk("after the adds through the words left");
+
+    // room in compact S2 from the two-tail nodes, whose deletes release their arrays there
+    for (int p = 110; p < 118; p++)
+      place_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(p, 4, 0, 0)), StOk, "", status);
+    env.note($sformatf("compact S2 after the free phase: %s", free_space(CompactS2Index)));
+
+    // node 103 down to its empty leaf and one tail, then the tail's delete finds the empty leaf beside it
+    place_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(103, 12, 0, 0)), StOk, "", status);
+    occupancy_of(CompactS2Index, words);
+    occupancy_of(1, wide);
+    place_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(103, 8, 0, 0)), StOk, "", status);
+    expect_words(CompactS2Index, words - 2, "after the delete beside the empty leaf");
+    expect_words(1, wide - 1, "wide S1 after the delete beside the empty leaf");
+    occupancy_of(CompactS2Index, after_compact);
+    occupancy_of(1, after_wide);
+    if (after_compact == words - 2 && after_wide == wide - 1) env.scenarios.hit("sibling_empty_leaf");
+    look_around(PlaceVrf, 1'b0, 8, ipv4(103, 0, 0, 0));
+
+    // the kept wide node's last prefix
+    place_step(route_delete(id(), 1'b0, PlaceVrf, 15, ipv4(102, 4, 0, 0)), StOk, "", status);
+    look_around(PlaceVrf, 1'b0, 15, ipv4(102, 4, 0, 0));
+    env.auto_lookups = 0;
+    walk_check("after the free phase");
+    fill_report("in place");
+  endtask
+
+  // result RAM: two wide nodes of 63 results, in pass 1 and pass 2, then root prefixes to the first
+  // NO_MEMORY, then deletes that shrink the arrays of both wide nodes and of two 64-result root chunks
+
+  localparam int MoveWideVrf = 450;
+
+  typedef struct {
+    string kind;
+    int limit;
+    held_route_t routes[$];
+  } move_array_t;
+
+  function logic [127:0] deep_base();
+    return {32'h2001_0DB8, 32'h0000_0001, 64'b0};
+  endfunction
+
+  function void wide_routes(bit family, output held_route_t routes[$]);
+    routes.delete();
+    for (int h = 1; h < 64; h++) begin
+      int l = $clog2(h + 1) - 1;
+      int value = h - (1 << l);
+      if (family)
+        routes.push_back(held(MoveWideVrf, 1'b1, 68 + l, deep_base() | (128'(value) << (60 - l)), 1'b1, 0, h, 1'b0));
+      else routes.push_back(held(MoveWideVrf, 1'b0, 8 + l, ipv4(7, value << (6 - l), 0, 0), 1'b1, 0, h, 1'b0));
+    end
+  endfunction
+
+  // a delete alone, watching the result RAM's gap against its reserve while it runs
+  task move_delete(route_t r, output int status, output bit drawn, output int looked);
+    longint seen;
+    drawn = 1'b0;
+    looked = 0;
+    env.send(route_delete(id(), r.family, r.vrf, r.len, r.prefix));
+    seen = env.accepted;
+    while ((env.cmd_queue.size() > 0 || env.cmd_active || env.sent.size() > 0) && !env.abort) begin
+      env.wait_cycles(1);
+      if (walker.port.alloc_value(ResultIndex, 0) < walker.port.alloc_value(ResultIndex, 5)) begin
+        drawn = 1'b1;
+        looked += int'(env.accepted - seen);
+      end
+      seen = env.accepted;
+    end
+    status = int'(env.last_completion[35:32]);
+  endtask
+
+  task test_delete_move_back();
+    move_array_t arrays[$];
+    move_array_t array;
+    held_route_t routes[$];
+    int rounds = plusarg_int("rounds", 16);
+    int most[string];
+    int moves = 0;
+    int len;
+    logic [127:0] prefix;
+    fill_setup();
+
+    wide_routes(1'b0, routes);
+    foreach (routes[i]) fill_plan.push_back(routes[i]);
+    array.kind = "wide_node";
+    array.limit = 121;
+    array.routes = routes;
+    arrays.push_back(array);
+    wide_routes(1'b1, routes);
+    foreach (routes[i]) fill_plan.push_back(routes[i]);
+    array.kind = "wide_node_pass2";
+    array.limit = 121;
+    array.routes = routes;
+    arrays.push_back(array);
+    for (int root = 0; root < 64; root++)
+      for (int chunk = 0; chunk < 4; chunk++)
+        for (int j = 0; j < 64; j++) begin
+          int h = 64 * chunk + 1 + j;
+          if (h < 2 || h > 255) continue;
+          heap_route(h, 1'(root % 2), len, prefix);
+          fill_plan.push_back(held(400 + root / 2, 1'(root % 2), len, prefix, 1'b1, 4 * root + chunk, j, 1'b1));
+        end
+    fill_to_no_memory(22, "move");
+    if (env.abort) return;
+
+    // chunk 1 of the first ipv4 root and chunk 2 of the first ipv6 root, both of 64 results
+    routes.delete();
+    foreach (fill_held[i]) if (fill_held[i].group == 1) routes.push_back(fill_held[i]);
+    array.kind = "root_chunk";
+    array.limit = 111;
+    array.routes = routes;
+    arrays.push_back(array);
+    routes.delete();
+    foreach (fill_held[i]) if (fill_held[i].group == 6) routes.push_back(fill_held[i]);
+    array.kind = "root_chunk_ipv6";
+    array.limit = 111;
+    array.routes = routes;
+    arrays.push_back(array);
+    foreach (arrays[a]) begin
+      if (arrays[a].routes.size() < 64 - (a < 2 ? 1 : 0))
+        env.fail($sformatf("%s: %0d routes held at the first NO_MEMORY", arrays[a].kind, arrays[a].routes.size()));
+      most[arrays[a].kind] = 0;
+    end
+
+    env.rate = 0.5;
+    env.auto_lookups = 1 << 30;
+    env.write(RegMaxUpdateSlots, 0);
+    for (int round = 0; round < rounds && !env.abort; round++) begin
+      foreach (arrays[a]) begin
+        int k;
+        held_route_t victim;
+        int earlier;
+        int count = arrays[a].routes.size();
+        int status;
+        bit drawn;
+        int looked;
+        logic [31:0] slots;
+        if (count == 0) continue;
+        occupancy_of(ResultIndex, earlier);
+        k = env.range(0, count - 1);
+        victim = arrays[a].routes[k];
+        arrays[a].routes.delete(k);
+        move_delete(victim.key, status, drawn, looked);
+        quiet();
+        if (status != StOk) begin
+          env.fail($sformatf("%s delete %0d of round %0d completed %s, detail %0d: %s", arrays[a].kind, a, round,
+                             status_name(status), int'(env.last_completion[47:40]), free_space(ResultIndex)));
+          continue;
+        end
+        env.read(RegLastUpdateSlots, slots);
+        if (int'(slots) > most[arrays[a].kind]) most[arrays[a].kind] = int'(slots);
+        if (slots > 128 || int'(slots) > arrays[a].limit)
+          env.fail($sformatf("%s: delete of one of %0d results counts %0d slots, over %0d", arrays[a].kind, count, slots,
+                             arrays[a].limit));
+        expect_words(ResultIndex, earlier - result_words(count) + result_words(count - 1),
+                         $sformatf("%s after a delete from %0d results", arrays[a].kind, count));
+        if (walker.port.alloc_value(ResultIndex, 0) < walker.port.alloc_value(ResultIndex, 5))
+          env.fail($sformatf("%s: the gap holds less than the reserve after a delete: %s", arrays[a].kind,
+                             free_space(ResultIndex)));
+        if (drawn) begin
+          moves++;
+          env.scenarios.hit({"move_back_", arrays[a].kind});
+          if (looked > 0) env.scenarios.hit("lookup_during_move");
+        end
+        look_around(victim.key.vrf, victim.key.family, victim.key.len, victim.key.prefix);
+      end
+    end
+    foreach (most[kind]) figure({"delete_move_slots_", kind}, $sformatf("%0d", most[kind]), "128");
+    env.note($sformatf("move: %0d deletes drew on the reserve and moved back", moves));
+    move_parity(arrays[2]);
+    env.auto_lookups = 0;
+    walk_check("after the moves");
+    fill_report("move");
+  endtask
+
+  // a bad word in the old array of a 64-result root chunk fails the delete with the tables unchanged
+  task move_parity(move_array_t chunk);
+    logic [1023:0] word;
+    int root = vrf_entry_root(400, 1'b0);
+    int bad;
+    int earlier;
+    int gap;
+    int status;
+    bit drawn;
+    int looked;
+    pnj_command c;
+    if (env.abort || chunk.routes.size() < 2) return;
+    env.auto_lookups = 0;
+    settle();
+    if (!backdoor_ready(400, 1'b0) || root < 0) begin
+      env.fail("backdoor: no root word for vrf 400 ipv4");
+      return;
+    end
+    void'(port.read_word(1, root, word));
+    bad = int'(word[20+:20]) / 2 + 3;
+    occupancy_of(ResultIndex, earlier);
+    gap = walker.port.alloc_value(ResultIndex, 0);
+    port.flip_bit(22, bad, 0);
+    pnj_model_config(819, 1, 22);
+    c = route_delete(id(), 1'b0, 400, chunk.routes[0].key.len, chunk.routes[0].key.prefix);
+    c.expect_completion(StParity, 22);
+    env.send(c);
+    settle();
+    pnj_model_config(819, 1, -1);
+    port.flip_bit(22, bad, 0);
+    expect_words(ResultIndex, earlier, "after the delete that failed PARITY");
+    if (walker.port.alloc_value(ResultIndex, 0) != gap)
+      env.fail($sformatf("the gap is %0d words after the delete that failed PARITY, %0d before",
+                         walker.port.alloc_value(ResultIndex, 0), gap));
+    else env.scenarios.hit("move_parity_unchanged");
+    walk_check("after the delete that failed PARITY");
+
+    env.auto_lookups = 1 << 30;
+    move_delete(chunk.routes[0].key, status, drawn, looked);
+    quiet();
+    if (status != StOk) env.fail($sformatf("the delete after the PARITY completed %s", status_name(status)));
+    if (drawn) env.scenarios.hit("move_back_after_parity");
+  endtask
