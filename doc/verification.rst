@@ -1413,8 +1413,9 @@ move_back_K                  a route delete from an array of kind K
 lookup_during_move           a lookup accepted while the gap is below the
                              reserve
 move_parity_unchanged,       a delete failing PARITY in the full result RAM
-move_back_after_parity       with the gap unchanged, and the same delete
-                             moving back after the repair
+delete_after_parity,         with the gap unchanged, and the same delete
+move_back_after_parity       completing OK after the repair, moving back or
+                             not
 full_delete_K,               a route delete completing OK in a memory of
 full_empty_ecmp              class K filled to its first NO_MEMORY (first
                              part of the deletes), or a group emptied in the

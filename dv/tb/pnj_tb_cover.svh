@@ -158,7 +158,7 @@
         "delete_move_back":
           list = '{"status_NO_MEMORY", "status_PARITY", "ordered_in_flight", "move_back_root_chunk",
                    "move_back_root_chunk_ipv6", "move_back_wide_node", "move_back_wide_node_pass2", "lookup_during_move",
-                   "update_parity_result", "move_parity_unchanged", "move_back_after_parity"};
+                   "update_parity_result", "move_parity_unchanged", "delete_after_parity"};
         "slots_release_count":
           list = '{"ecmp_count_64", "ordered_in_flight", "maintenance_slot_seen", "write_behind_completion"};
         "copy_back_to_back":

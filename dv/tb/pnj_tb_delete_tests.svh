@@ -282,7 +282,7 @@
       int value = h - (1 << l);
       if (family)
         routes.push_back(held(MoveWideVrf, 1'b1, 68 + l, deep_base() | (128'(value) << (60 - l)), 1'b1, 0, h, 1'b0));
-      else routes.push_back(held(MoveWideVrf, 1'b0, 8 + l, ipv4(7, value << (6 - l), 0, 0), 1'b1, 0, h, 1'b0));
+      else routes.push_back(held(MoveWideVrf, 1'b0, 8 + l, ipv4(7, value << (8 - l), 0, 0), 1'b1, 0, h, 1'b0));
     end
   endfunction
 
@@ -317,16 +317,8 @@
 
     wide_routes(1'b0, routes);
     foreach (routes[i]) fill_plan.push_back(routes[i]);
-    array.kind = "wide_node";
-    array.limit = 121;
-    array.routes = routes;
-    arrays.push_back(array);
     wide_routes(1'b1, routes);
     foreach (routes[i]) fill_plan.push_back(routes[i]);
-    array.kind = "wide_node_pass2";
-    array.limit = 121;
-    array.routes = routes;
-    arrays.push_back(array);
     for (int root = 0; root < 64; root++)
       for (int chunk = 0; chunk < 4; chunk++)
         for (int j = 0; j < 64; j++) begin
@@ -338,7 +330,16 @@
     fill_to_no_memory(22, "move");
     if (env.abort) return;
 
-    // chunk 1 of the first ipv4 root and chunk 2 of the first ipv6 root, both of 64 results
+    // both wide nodes, chunk 1 of the first ipv4 root and chunk 2 of the first ipv6 root
+    for (int family = 0; family < 2; family++) begin
+      routes.delete();
+      foreach (fill_held[i])
+        if (fill_held[i].key.vrf == MoveWideVrf && fill_held[i].key.family == 1'(family)) routes.push_back(fill_held[i]);
+      array.kind = family == 0 ? "wide_node" : "wide_node_pass2";
+      array.limit = 121;
+      array.routes = routes;
+      arrays.push_back(array);
+    end
     routes.delete();
     foreach (fill_held[i]) if (fill_held[i].group == 1) routes.push_back(fill_held[i]);
     array.kind = "root_chunk";
@@ -449,5 +450,6 @@
     move_delete(chunk.routes[0].key, status, drawn, looked);
     quiet();
     if (status != StOk) env.fail($sformatf("the delete after the PARITY completed %s", status_name(status)));
+    else env.scenarios.hit("delete_after_parity");
     if (drawn) env.scenarios.hit("move_back_after_parity");
   endtask
