@@ -1393,6 +1393,8 @@ acl_port_at_hi               end of the rule's range
 lost_words                   ``LOST_WORDS`` grown by a broken free list
 wide_for_compact             the walker finds a wide node in place of a
                              compact one
+in_place_words               the walker finds another word left by an
+                             in-place delete
 walk_empty_leaf,             the walker finds the empty leaf, a leaf of one
 walk_one_prefix_leaf,        prefix or a chain without a prefix of its own
 walk_chain_without_prefix    where the canonical shape has none

@@ -105,6 +105,7 @@ class pnj_tests;
     errors = walker.walk_tables();
     if (errors == 0) walker.check_occupancy();
     if (walker.walk_wide_for_compact > 0) env.scenarios.hit("wide_for_compact");
+    if (walker.walk_in_place > walker.walk_wide_for_compact) env.scenarios.hit("in_place_words");
     if (walker.walk_empty_leaves > 0) env.scenarios.hit("walk_empty_leaf");
     if (walker.walk_short_leaves > 0) env.scenarios.hit("walk_one_prefix_leaf");
     if (walker.walk_bare_chains > 0) env.scenarios.hit("walk_chain_without_prefix");
