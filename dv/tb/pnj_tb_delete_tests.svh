@@ -50,6 +50,13 @@
     else env.scenarios.hit(scenario);
   endtask
 
+  task kept_quiet();
+    int status;
+    env.wait_cycles(2000);
+    issue(route_delete(id(), 1'b0, PlaceVrf, 24, ipv4(104, 0, 0, 0)), status);
+    env.wait_cycles(2000);
+  endtask
+
   task expect_words(int index, int words, string when);
     logic [31:0] value;
     env.read(RegOccupancy + 12'(4 * index), value);
@@ -186,12 +193,13 @@
 
     place_parity();
 
-    // tails emptied in place
+    // tails emptied in place, node 103 fifth and four more after it, so that its empty leaf is not
+    // among the last four keys of in-place deletes, whose words the engine may take out once there is room
     kept_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(100, 4, 0, 0)), StOk, "in_place_empty_leaf");
     kept_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(101, 4, 0, 0)), StOk, "in_place_empty_leaf");
-    kept_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(103, 4, 0, 0)), StOk, "in_place_empty_leaf");
     kept_step(route_delete(id(), 1'b1, PlaceVrf, 16, ipv6_slot(1)), StOk, "in_place_ipv6");
     kept_step(route_delete(id(), 1'b1, PlaceVrf, 16, ipv6_slot(2)), StOk, "in_place_ipv6");
+    kept_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(103, 4, 0, 0)), StOk, "in_place_empty_leaf");
     look_around(PlaceVrf, 1'b0, 16, ipv4(100, 4, 0, 0));
     look_around(PlaceVrf, 1'b0, 16, ipv4(101, 4, 0, 0));
     look_around(PlaceVrf, 1'b1, 16, ipv6_slot(1));
@@ -207,6 +215,8 @@
     look_around(PlaceVrf, 1'b0, 17, ipv4(102, 4, 0, 0));
     look_around(PlaceVrf, 1'b0, 16, ipv4(102, 4, 0, 0));
     look_around(PlaceVrf, 1'b0, 15, ipv4(102, 4, 0, 0));
+    kept_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(100, 12, 0, 0)), StOk, "in_place_empty_leaf");
+    kept_step(route_delete(id(), 1'b1, PlaceVrf, 16, ipv6_slot(3)), StOk, "in_place_ipv6");
     place_walk("after the deletes in place");
 
     // nothing held below the words left
@@ -240,8 +250,11 @@
       place_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(p, 4, 0, 0)), StOk, "", status);
     env.note($sformatf("compact S2 after the free phase: %s", free_space(CompactS2Index)));
 
-    // node 103 down to its empty leaf and one tail, then the tail's delete finds the empty leaf beside it
+    // node 103 down to its empty leaf and one tail, then the tail's delete finds the empty leaf beside it.
+    // Words taken out between commands must have gone before the counts are read.
+    kept_quiet();
     place_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(103, 12, 0, 0)), StOk, "", status);
+    kept_quiet();
     occupancy_of(CompactS2Index, words);
     occupancy_of(1, wide);
     place_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(103, 8, 0, 0)), StOk, "", status);
