@@ -742,18 +742,18 @@ slots_release_count        a 64-member ECMP write of group 100, a rewrite of
                            must exceed that of the first write alone,
                            because the rewrite's release runs in it
 delete_in_place_words      IPv4 and IPv6 tails below wide depth-1 nodes, a
-                           depth-2 wide node of three prefixes and the
-                           nodes of ``fill_delete_compact`` to its first
-                           NO_MEMORY, then pairs of /19s that take the last
-                           single words of compact S2. A delete whose walk
-                           meets a tail word with bad parity must complete
-                           PARITY (detail 13) with the word and OCCUPANCY
-                           unchanged. Deletes of tails and of two prefixes of the depth-2 wide node must
-                           complete OK with OCCUPANCY of compact S2 and wide
-                           S2 unchanged, deletes of routes below the words
-                           left complete NOT_FOUND, and adds into and below
-                           the empty leaves (a tail, and an IPv6 /64 that
-                           needs a chain) complete OK without a word of
+                           depth-2 wide node of three prefixes and the nodes
+                           of ``fill_delete_compact`` to its first NO_MEMORY,
+                           then pairs of /19s that take the last single words
+                           of compact S2. A delete whose walk meets a tail
+                           word with bad parity must complete PARITY (detail
+                           13) with the word and OCCUPANCY unchanged. Deletes
+                           of tails and of two prefixes of the depth-2 wide
+                           node must complete OK with OCCUPANCY of compact S2
+                           and wide S2 unchanged, deletes of routes below the
+                           words left complete NOT_FOUND, and adds into and
+                           below the empty leaves (a tail, and an IPv6 /64
+                           that needs a chain) complete OK without a word of
                            compact S2. Once two-word arrays have been freed,
                            the delete of a node's last tail beside an empty
                            leaf must remove the node and its array. Each
