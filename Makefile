@@ -585,7 +585,7 @@ PNR_SIDE_SHARE_pnj_update_walk := 0.15
 # shares.
 ALLOC_CLASS_SETS := 9728_0_0_0_0 29184_1_0_0_0 22016_1_0_0_0 9728_1_0_0_0 512_1_0_0_0 \
   331776_1_0_0_0 110592_1_0_0_0 61440_1_0_0_0 16384_1_0_0_0 12288_1_0_0_0 4096_1_0_0_0 \
-  20480_1_32_1_1 10240_0_32_0_0
+  20480_1_32_1_1 10240_0_0_0_0
 ALLOC_CLASS_BLOCKS := $(addprefix pnj_alloc_class__,$(ALLOC_CLASS_SETS))
 ALLOC_SUBMODULES := pnj_alloc_serve pnj_alloc_relist pnj_alloc_defer pnj_alloc_release pnj_alloc_issue \
   pnj_alloc_lost

@@ -1379,31 +1379,29 @@ and last words, whose links never moved.
 Reserve and move
 ~~~~~~~~~~~~~~~~
 
-The wide and compact RAMs and the root pool keep no reserve. A request there
-is served from its own list, the bump pointer or a split whenever a block fits
-it, and is refused only when none does. No delete allocates in these
-memories once its canonical shape is refused, because it then runs in place
-(see `Route delete`_), and no delete ever allocates a root word.
+The wide and compact RAMs, the root pool and the member RAM keep no reserve.
+A request there is served from its own list, the bump pointer or a split
+whenever a block fits it, and is refused only when none does. No delete
+allocates in the node RAMs once its canonical shape is refused, because it
+then runs in place (see `Route delete`_), no delete ever allocates a root
+word, and an ECMP write may fail NO_MEMORY whatever it replaces.
 
-The result RAM and the member RAM each keep a reserve. Each keeps the size of
-the largest block it has handed out since reset in a register, its
-high-water mark, and the reserve follows the mark, or the size of the request
-being served when that is larger (``h``):
+The result RAM keeps a reserve. It keeps the size of the largest block it has
+handed out since reset in a register, its high-water mark, and the reserve
+follows the mark, or the size of the request being served when that is larger
+(``h``):
 
 ========== ============================================== =======
 Memory     Reserve                                        Largest
 ========== ============================================== =======
 result     ``h + 1``: an array and a lead word, held by   33
            the gap alone
-member     ``h``, held by the gap or a listed block       32
 ========== ============================================== =======
 
 A request that may take the reserve is privileged. In the result RAM every
 request of a route delete is privileged, and the request says so, because a
 delete builds at most one result array, never longer than the one it
-replaces, and nothing else there. In the member RAM a request is privileged
-when the command's deferred frees in that memory are at least as large as
-what it takes there, this request included. A privileged request ignores the
+replaces, and nothing else there. A privileged request ignores the
 reserve, but takes words of it only when no list can serve it.
 
 In the result RAM an ordinary request served from a list, its own or by a
@@ -1446,26 +1444,6 @@ read is ignored as the first's is. A reset during the move empties every
 table and list, so nothing of the move remains. The move allocates nothing,
 so it takes no release hold, and the delete's refills of the result RAM that
 were held for riding go out alone once the first commit has been issued.
-
-In the member RAM an ordinary request must leave the reserve free. It takes
-the bump pointer only while the gap stays at least the reserve, and it is
-served from a list only while a free block other than the one it takes holds
-the reserve. The gap holds it when it is at least the reserve, and a listed
-block when it is at least the reserve. Of the large list the head counts by
-its length, and what a split leaves of it counts by the same rule. The block
-after the head counts by its length once that has been read with good
-parity, and it becomes the head once a split leaves 64 words of the head or
-fewer, so a privileged request that needs the reserve finds it there. The
-head's length is never read back. It is written by the push or the split that
-makes the block head, or it was read when the block was second, before it
-could count, and a release that grows the head or the second block in place
-writes its register too. A request that would be refused while the second
-block's length is unread waits for that read. A request that raises the
-high-water mark counts only the gap and the large list. Words of the reserve
-that a privileged request takes come back to the gap only when released
-blocks reach the bump pointer. Until a free block holds the reserve again,
-every ordinary request in the member RAM is refused, so the blocks that the
-privileged writes free stay for the next one.
 
 The count of a list changes as follows: a push adds one, a pop or an unlink
 takes one, and a bad link leaves only the head, as does a bad length of the
@@ -1521,7 +1499,7 @@ compact S6       7,725      7,820      0       12,288    63.6%
 compact S7       7,075      7,139      0       12,288    58.1%
 compact S8 to 10 3,249      3,258      0       4,096     79.5%
 result           15,166     19         33      20,480    74.1%
-member           8,192      8,192      32      10,240    80.0%
+member           8,192      8,192      0       10,240    80.0%
 ================ ========== ========== ======= ========= ===========
 
 Case A is dominated by the depth-2 wide nodes of the /24-dense IPv4 space and

@@ -59,11 +59,11 @@ module pnj_alloc
     return (alloc >= AllocWideBase) && (alloc <= AllocResult);
   endfunction
 
-  // reserves: the result RAM keeps a 64-result array (32 words) and a lead word for deletes,
-  // the member RAM 64 members for a write that replaces a group by one no larger, and the node
-  // RAMs and the root pool none, since a delete that finds no room there runs in place
+  // reserves: the result RAM keeps a 64-result array (32 words) and a lead word for deletes.
+  // the node RAMs and the root pool keep none, since a delete that finds no room there runs in
+  // place, and the member RAM none, since an ecmp write may always fail for room
   function automatic int unsigned mem_reserve(input int unsigned alloc);
-    return (alloc >= AllocResult) ? MaxBlock / 2 : 0;
+    return (alloc == AllocResult) ? MaxBlock / 2 : 0;
   endfunction
 
   function automatic int unsigned mem_reserve_extra(input int unsigned alloc);
@@ -259,10 +259,6 @@ module pnj_alloc
       .alloc_i          (alloc_i),
       .alloc_rsp_valid_o(alloc_rsp_valid_o),
       .alloc_rsp_o      (alloc_rsp_o),
-      .free_push_i      (free_push),
-      .free_mem_i       (free_i.mem),
-      .free_size_i      (free_i.size),
-      .cmd_start_i      (cmd_start_i),
       .cmd_commit_i     (cmd_commit_i),
       .hold_o           (hold),
       .waiting_o        (waiting),

@@ -18,10 +18,6 @@ module pnj_alloc_serve
     input  alloc_req_t                alloc_i,
     output logic                      alloc_rsp_valid_o,
     output alloc_rsp_t                alloc_rsp_o,
-    input  logic                      free_push_i,
-    input  alloc_id_t                 free_mem_i,
-    input  size_t                     free_size_i,
-    input  logic                      cmd_start_i,
     input  logic                      cmd_commit_i,
     output logic       [NumAlloc-1:0] hold_o,
 
@@ -77,7 +73,6 @@ module pnj_alloc_serve
 
   `include "pnj_alloc_tags.svh"
 
-  localparam int unsigned CmdWordsWidth = 16;
   localparam int unsigned LargeList = MaxBlock;
 
   typedef logic [ListWidth-1:0] list_t;
@@ -115,8 +110,6 @@ module pnj_alloc_serve
   logic                              rsp_valid_q;
   alloc_rsp_t                        rsp_q;
   logic          [     NumAlloc-1:0] hold_q;
-  logic          [CmdWordsWidth-1:0] freed_q;
-  logic          [CmdWordsWidth-1:0] taken_q;
 
   // the request ports open the cycle after reset ends
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -129,15 +122,8 @@ module pnj_alloc_serve
 
   assign awake_o = awake_q;
 
-  // a route delete may take the result RAM's reserve, and an ecmp write the member RAM's when
-  // its frees there cover what it takes; the other memories keep none
-  always_comb begin
-    privileged = 1'b0;
-    if (req_q.mem == alloc_id_t'(AllocResult)) privileged = req_q.route_delete;
-    if (req_q.mem == alloc_id_t'(AllocMember)) begin
-      privileged = freed_q >= taken_q + CmdWordsWidth'(req_q.size);
-    end
-  end
+  // only a route delete may take the result RAM's reserve, and no other memory keeps one
+  assign privileged = (req_q.mem == alloc_id_t'(AllocResult)) && req_q.route_delete;
 
   // the plan of a waiting request is registered every cycle, and is taken when its memory did
   // not change while it was formed, is quiet now and every earlier allocator slot has gone out
@@ -309,22 +295,12 @@ module pnj_alloc_serve
   assign alloc_rsp_valid_o = rsp_valid_q;
   assign alloc_rsp_o = rsp_q;
 
-  // words freed and taken by the command in the member RAM, and the held memories
+  // held memories
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q  <= '0;
-      freed_q <= '0;
-      taken_q <= '0;
+      hold_q <= '0;
     end else begin
-      if (cmd_start_i) begin
-        freed_q <= '0;
-        taken_q <= '0;
-      end
-      if (free_push_i && (free_mem_i == alloc_id_t'(AllocMember))) begin
-        freed_q <= freed_q + CmdWordsWidth'(free_size_i);
-      end
       if (apply_valid_q && plan_ok_q) begin
-        if (req_q.mem == alloc_id_t'(AllocMember)) taken_q <= taken_q + CmdWordsWidth'(req_q.size);
         hold_q[req_q.mem] <= 1'b1;
       end
       // a commit during an undo is of a command that could allocate nothing, so the holds

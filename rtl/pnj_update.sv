@@ -472,8 +472,9 @@ module pnj_update
   assign slots_o = slots_valid ? slots_count : '0;
 
   `PNJ_ASSUME_NEVER(slot_counts_collide_a, slots_valid && zero_slots_q[2])
+  // a cleanup of the trie updater runs between commands, so its allocator start needs no count
   `PNJ_ASSERT(count_before_updater_a, (route_valid && route_ready) || host_accept || acl_accept
-                                      || ecmp_accept || cmd_start |-> counting_q)
+                                      || ecmp_accept || (cmd_start && !cleanup_busy) |-> counting_q)
   `PNJ_ASSUME_NEVER(maint_queue_underflow_a,
                     maint_queued_q == '0 && maint_admit_i && !(maint_valid_o && maint_ready_i))
 

@@ -409,7 +409,8 @@ module pnj_update_plan
             // a cleanup removes the empty word that an in-place delete left on the prefix's path
             step_q  <= step_up(k_q - 1'b1, k_is_wide ? FmtWide : FmtCompact, FmtNone, 1'b0, '0);
             state_q <= PlanLoad;
-          end else if (!add_q && (!k_valid_q || !k_present)) begin
+          end else if (cleanup_q || (!add_q && (!k_valid_q || !k_present))) begin
+            // a cleanup never removes a route, which an add may have put back since
             status_q <= PlanNotFound;
             state_q  <= PlanDone;
           end else if (!k_valid_q) begin
