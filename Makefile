@@ -529,7 +529,7 @@ PNR_PARAMS_pnj_regs := -GNumPerr=17
 PNR_PARAMS_pnj_trie_root := -GReduced=1
 PNR_PARAMS_pnj_acl_search := -GValueWidth=16
 PNR_PARAMS_pnj_update_slots := -GNumReq=5 -GCarrier=0 -GRider=2
-PNR_PARAMS_pnj_alloc_class := -GDepth=331776 -GBanked=1 -GReserve=64
+PNR_PARAMS_pnj_alloc_class := -GDepth=331776 -GBanked=1 -GReserve=0 -GReserveExtra=0
 # tiles of the RAMs of S1 and of the shipped root stage, full and last, one layout for each set of
 # parameters
 PNR_PARAMS_pnj_ram_tile_s1c := -GKind=0 -GRows=4 -GColumns=2 -GWidth=51 -GSelectWidth=2 -GIndexWidth=5

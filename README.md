@@ -870,28 +870,28 @@ placement, so its minutes count the second part alone.
 
 | Unit | Cells | Macros | Die area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Minutes | Equivalence | Target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `pnj_rst_sync` | 10 | 0 | 400 | +1242.5 | +68.1 | +1323.0 | +31.5 | 0 | 1 | proven | `make pnr` |
-| `pnj_regs` | 25,501 | 0 | 8,171 | +48.8 | +67.4 | +757.2 | +27.7 | 0 | 2 | proven | `make pnr` |
-| `pnj_sched` | 30,087 | 0 | 9,186 | +425.5 | +65.7 | +948.9 | +17.2 | 0 | 3 | proven | `make pnr` |
-| `pnj_vrf_table` | 7,766 | 4 | 36,000 | +236.7 | +74.5 | +827.1 | +30.7 | 0 | 5 | proven | `make pnr` |
-| `pnj_trie_root` | 37,124 | 4 | 29,576 | +292.4 | +49.0 | +959.5 | +13.6 | 0 | 18 | proven | `make pnr` |
-| `pnj_recirc` | 12,629 | 0 | 3,528 | +755.0 | +53.0 | +905.8 | +19.6 | 0 | 5 | proven | `make pnr` |
-| `pnj_result_stage` | 8,979 | 10 | 93,600 | +116.5 | +17.9 | +781.1 | +4.4 | 0 | 4 | proven | `make pnr` |
-| `pnj_host_table` | 63,872 | 54 | 307,400 | +154.5 | +66.5 | +857.4 | +24.0 | 0 | 10 | proven | `make pnr` |
-| `pnj_acl_search` | 33,232 | 3 | 11,363 | +361.6 | +58.5 | +855.1 | +24.4 | 0 | 6 | proven | `make pnr` |
-| `pnj_acl_first` | 199 | 0 | 52 | +580.0 | +124.6 | +821.3 | +80.5 | 0 | 2 | proven | `make pnr` |
-| `pnj_reorder` | 39,260 | 2 | 11,144 | +294.8 | +53.1 | +894.0 | +27.0 | 0 | 13 | proven | `make pnr` |
-| `pnj_nexthop` | 10,172 | 6 | 114,000 | +206.1 | +49.2 | +859.5 | +24.2 | 0 | 4 | proven | `make pnr` |
-| `pnj_update_decode` | 7,490 | 0 | 2,099 | +419.1 | +40.3 | +931.2 | +17.7 | 0 | 2 | proven | `make pnr` |
+| `pnj_rst_sync` | 10 | 0 | 400 | +1242.5 | +68.1 | +1323.0 | +31.5 | 0 | 0 | proven | `make pnr` |
+| `pnj_regs` | 25,501 | 0 | 8,171 | +48.8 | +67.4 | +757.2 | +27.7 | 0 | 1 | proven | `make pnr` |
+| `pnj_sched` | 30,087 | 0 | 9,186 | +425.5 | +65.7 | +948.9 | +17.2 | 0 | 1 | proven | `make pnr` |
+| `pnj_vrf_table` | 7,766 | 4 | 36,000 | +236.7 | +74.5 | +827.1 | +30.7 | 0 | 1 | proven | `make pnr` |
+| `pnj_trie_root` | 40,387 | 4 | 29,758 | +268.3 | +44.9 | +834.6 | +13.8 | 0 | 1 | proven | `make pnr` |
+| `pnj_recirc` | 12,629 | 0 | 3,528 | +755.0 | +42.6 | +905.8 | +19.6 | 0 | 1 | proven | `make pnr` |
+| `pnj_result_stage` | 8,979 | 10 | 93,600 | +116.5 | +17.9 | +781.1 | +4.4 | 0 | 1 | proven | `make pnr` |
+| `pnj_host_table` | 63,872 | 54 | 307,400 | +154.5 | +66.5 | +857.4 | +24.0 | 0 | 3 | proven | `make pnr` |
+| `pnj_acl_search` | 33,232 | 3 | 11,363 | +361.6 | +58.5 | +855.1 | +24.4 | 0 | 1 | proven | `make pnr` |
+| `pnj_acl_first` | 199 | 0 | 52 | +580.0 | +84.6 | +821.3 | +40.5 | 0 | 0 | proven | `make pnr` |
+| `pnj_reorder` | 39,260 | 2 | 11,144 | +294.8 | +53.1 | +894.0 | +27.0 | 0 | 1 | proven | `make pnr` |
+| `pnj_nexthop` | 10,172 | 6 | 114,000 | +206.1 | +49.2 | +859.5 | +24.2 | 0 | 1 | proven | `make pnr` |
+| `pnj_update_decode` | 7,490 | 0 | 2,099 | +419.1 | +40.3 | +931.2 | +17.7 | 0 | 1 | proven | `make pnr` |
 | `pnj_update_walk` | 90,303 | 0 | 45,936 | +177.5 | +12.5 | +590.1 | +1.4 | 0 | 7 | proven | `make pnr` |
 | `pnj_update_plan` | 46,973 | 0 | 11,165 | +137.7 | +63.3 | +674.0 | +19.9 | 0 | 4 | proven | `make pnr` |
 | `pnj_update_blocks` | 9,286 | 0 | 2,057 | +320.1 | +52.5 | +780.1 | +19.8 | 0 | 2 | proven | `make pnr` |
 | `pnj_update_build` | 24,813 | 0 | 12,909 | +29.7 | +34.1 | +518.7 | +24.2 | 0 | 3 | proven | `make pnr` |
-| `pnj_update_host` | 29,508 | 0 | 24,591 | +435.3 | +64.5 | +945.4 | +17.1 | 0 | 8 | proven | `make pnr` |
-| `pnj_update_acl_scan` | 32,710 | 0 | 13,865 | +240.2 | +73.8 | +1020.3 | +33.4 | 0 | 7 | proven | `make pnr` |
-| `pnj_update_acl_stream` | 30,566 | 0 | 11,812 | +24.2 | +90.3 | +917.9 | +41.7 | 0 | 6 | proven | `make pnr` |
-| `pnj_update_ecmp` | 12,829 | 0 | 26,736 | +251.2 | +71.5 | +871.0 | +27.6 | 0 | 2 | proven | `make pnr` |
-| `pnj_update_slots` | 22,746 | 0 | 4,473 | +147.1 | +54.4 | +624.2 | +15.7 | 0 | 3 | proven | `make pnr` |
+| `pnj_update_host` | 29,508 | 0 | 24,591 | +435.3 | +64.5 | +945.4 | +17.1 | 0 | 1 | proven | `make pnr` |
+| `pnj_update_acl_scan` | 32,710 | 0 | 13,865 | +240.2 | +73.8 | +1020.3 | +33.4 | 0 | 2 | proven | `make pnr` |
+| `pnj_update_acl_stream` | 30,566 | 0 | 11,812 | +24.2 | +90.3 | +917.9 | +41.7 | 0 | 1 | proven | `make pnr` |
+| `pnj_update_ecmp` | 12,829 | 0 | 26,736 | +251.2 | +71.5 | +871.0 | +27.6 | 0 | 1 | proven | `make pnr` |
+| `pnj_update_slots` | 22,746 | 0 | 4,473 | +147.1 | +54.4 | +624.2 | +15.7 | 0 | 1 | proven | `make pnr` |
 | `pnj_alloc_class` | 33,889 | 0 | 11,270 | +49.8 | +79.8 | +637.9 | +37.2 | 0 | 4 | proven | `make pnr` |
 | `pnj_alloc_serve` | 9,790 | 0 | 3,780 | +352.6 | +94.8 | +1074.1 | +44.7 | 0 | 5 | proven | `make pnr` |
 | `pnj_alloc_relist` | 9,169 | 0 | 3,984 | +724.8 | +91.0 | +1252.3 | +41.8 | 0 | 2 | proven | `make pnr` |
@@ -913,29 +913,29 @@ placement, so its minutes count the second part alone.
 | `pnj_alloc_class__20480_1_32_1` | 26,059 | 0 | 11,441 | +89.2 | +84.2 | +933.7 | +36.8 | 0 | 4 | proven | `make pnr` |
 | `pnj_alloc_class__10240_0_32_0` | 23,970 | 0 | 10,647 | +85.3 | +70.9 | +956.1 | +31.2 | 0 | 4 | proven | `make pnr` |
 | `pnj_alloc` | 8,431 before layout | 0, and 29 blocks | 595,632 | -3,732.2 after clock tree synthesis | not timed | not timed | not timed | not routed | about 15, stopped in global routing | not run | `make pnr` |
-| `pnj_update_acl` | 13,515 | 0, and 2 blocks | 44,607 | +32.2 | +97.0 | +773.3 | +27.3 | 0 | 3 | proven | `make pnr` |
-| `pnj_ram_tile_s1c` | 3,086 | 8 | 48,974 | +1109.2 | +446.9 | +1445.5 | +212.0 | 0 | 4 | proven, from any start | `make pnr` |
-| `pnj_ram_tile_s1c_last` | 724 | 2 | 12,312 | +1471.9 | +224.6 | +1612.6 | +103.6 | 0 | 3 | proven, from any start | `make pnr` |
-| `pnj_ram_tile_s1w` | 4,510 | 4 | 22,028 | +1493.2 | +106.1 | +1621.9 | +48.8 | 0 | 4 | proven, from any start | `make pnr` |
-| `pnj_ram_tile_s1w_last` | 1,957 | 1 | 8,244 | +1511.5 | +160.6 | +1633.2 | +73.6 | 0 | 5 | proven, from any start | `make pnr` |
-| `pnj_ram_tile_root` | 49,855 | 16 | 155,786 | +327.0 | +1105.4 | +937.0 | +573.9 | 0 | 11 | proven, from any start | `make pnr` |
-| `pnj_ram_tile_root_last` | 15,525 | 8 | 78,047 | +1093.5 | +475.1 | +1441.4 | +227.4 | 0 | 2 | proven, from any start | `make pnr` |
+| `pnj_update_acl` | 13,515 | 0, and 2 blocks | 44,607 | +32.2 | +97.0 | +773.3 | +27.3 | 0 | 1 | proven | `make pnr` |
+| `pnj_ram_tile_s1c` | 3,086 | 8 | 48,974 | +1109.2 | +446.9 | +1445.5 | +212.0 | 0 | 1 | proven, from any start | `make pnr` |
+| `pnj_ram_tile_s1c_last` | 724 | 2 | 12,312 | +1471.9 | +224.6 | +1612.6 | +103.6 | 0 | 1 | proven, from any start | `make pnr` |
+| `pnj_ram_tile_s1w` | 4,510 | 4 | 22,028 | +1493.2 | +106.1 | +1621.9 | +48.8 | 0 | 1 | proven, from any start | `make pnr` |
+| `pnj_ram_tile_s1w_last` | 1,957 | 1 | 8,244 | +1511.5 | +160.6 | +1633.2 | +73.6 | 0 | 1 | proven, from any start | `make pnr` |
+| `pnj_ram_tile_root` | 49,855 | 16 | 155,786 | +327.0 | +1105.4 | +937.0 | +573.9 | 0 | 6 | proven, from any start | `make pnr` |
+| `pnj_ram_tile_root_last` | 15,525 | 8 | 78,047 | +1093.5 | +475.1 | +1441.4 | +227.4 | 0 | 1 | proven, from any start | `make pnr` |
 | `pnj_trie_root_shipped` | 485,956 after global routing | 0, and 10 blocks | 2,612,013 | -6268.9 after global routing (missed) | not timed | not timed | +0.1 after global routing | not routed, 33,086 after 4 optimization passes | stopped in detailed routing | not run | `make pnr` |
 | `pnj_trie_stage_s1` | 198,084 | 0, and 72 blocks | 3,498,379 | -3660.5 (missed) | +60.4 | -1383.3 (missed) | +15.5 | 0 | 37 | proven, 72 blocks at their pins | `make pnr` |
-| `pnj_acl_first__rules` | 198 | 0 | 65 | +585.2 | +126.1 | +823.7 | +81.1 | 0 | 1 | proven | `make pnr` |
-| `pnj_acl_first__groups` | 49 | 0 | 23 | +932.0 | +105.4 | +1087.4 | +72.8 | 0 | 2 | proven | `make pnr` |
-| `pnj_ram_macro_array__class` | 9,512 | 10 | 85,327 | +1273.2 | +409.6 | +1517.0 | +193.7 | 0 | 2 | proven, from any start | `make pnr` |
+| `pnj_acl_first__rules` | 198 | 0 | 65 | +603.0 | +86.2 | +832.6 | +41.1 | 0 | 1 | proven | `make pnr` |
+| `pnj_acl_first__groups` | 49 | 0 | 23 | +932.0 | +65.4 | +1087.4 | +32.8 | 0 | 1 | proven | `make pnr` |
+| `pnj_ram_macro_array__class` | 9,512 | 10 | 85,327 | +1273.2 | +409.6 | +1517.0 | +193.7 | 0 | 1 | proven, from any start | `make pnr` |
 | `pnj_ram_macro_array__proto` | 6,191 | 5 | 42,717 | +281.8 | +39.1 | +712.7 | +4.9 | 0 | 1 | proven, from any start | `make pnr` |
 | `pnj_ram_macro_array__dscp` | 6,203 | 5 | 42,717 | +245.1 | +46.4 | +681.1 | +9.3 | 0 | 1 | proven, from any start | `make pnr` |
 | `pnj_ram_macro_array__action` | 132 | 1 | 10,149 | +676.9 | +67.0 | +740.9 | +16.3 | 0 | 1 | proven, from any start | `make pnr` |
-| `pnj_acl_wdata__valid` | 49 | 0 | 38 | +1290.5 | +96.1 | +1524.5 | +44.8 | 0 | 2 | proven | `make pnr` |
+| `pnj_acl_wdata__valid` | 49 | 0 | 38 | +1290.5 | +96.1 | +1524.5 | +44.8 | 0 | 1 | proven | `make pnr` |
 | `pnj_acl_wdata__action` | 151 | 0 | 103 | +1143.9 | +87.4 | +1454.5 | +40.8 | 0 | 1 | proven | `make pnr` |
 | `pnj_acl_matcher` | 100,010 before layout | 0, and 8 blocks in 26 instances | not placed | not timed | not timed | not timed | not timed | not routed | 1, stopped at the floorplan | not run | `make pnr` |
-| `pnj_acl_wdata_4` | 2,593 | 0 | 1,153 | +1151.2 | +84.2 | +1456.4 | +38.4 | 0 | 5 | proven | `make pnr` |
-| `pnj_acl_wdata_6` | 3,576 | 0 | 1,676 | +1048.1 | +76.8 | +1404.3 | +32.5 | 0 | 2 | proven | `make pnr` |
-| `pnj_acl_wdata_12` | 6,789 | 0 | 3,231 | +1018.7 | +73.4 | +1389.9 | +31.1 | 0 | 4 | proven | `make pnr` |
-| `pnj_acl_search_addr` | 56,380 | 4, and 9 blocks | 96,541 | +145.7 | +41.4 | +897.7 | +28.1 | 0 | 8 | proven | `make pnr` |
-| `pnj_acl_search_port` | 34,158 | 3 | 17,212 | +454.3 | +40.6 | +1119.8 | +26.4 | 0 | 8 | proven | `make pnr` |
+| `pnj_acl_wdata_4` | 2,593 | 0 | 1,153 | +1151.2 | +84.2 | +1456.4 | +38.4 | 0 | 1 | proven | `make pnr` |
+| `pnj_acl_wdata_6` | 3,576 | 0 | 1,676 | +1048.1 | +76.8 | +1404.3 | +32.5 | 0 | 1 | proven | `make pnr` |
+| `pnj_acl_wdata_12` | 6,789 | 0 | 3,231 | +1018.7 | +73.4 | +1389.9 | +31.1 | 0 | 1 | proven | `make pnr` |
+| `pnj_acl_search_addr` | 56,380 | 4, and 9 blocks | 96,541 | +145.7 | +41.4 | +897.7 | +28.1 | 0 | 2 | proven | `make pnr` |
+| `pnj_acl_search_port` | 34,158 | 3 | 17,212 | +454.3 | +40.6 | +1119.8 | +26.4 | 0 | 1 | proven | `make pnr` |
 | `pnj_acl_classifier` | 65,860 | 0, and 4 blocks | 466,478 | -325.5 | +70.4 | +362.7 | +15.2 | 0 | 10 | proven | `make pnr` |
 
 ## Gate level and equivalence
