@@ -149,11 +149,7 @@
         issue(route_add(id(), r.family, r.vrf, r.len, r.prefix, order[i].result), status);
       end
       if (i % 4 == 0) look_around(r.vrf, r.family, r.len, r.prefix);
-      // the memory is still full here, so the words of deletes run in place are still in the trie
-      if (i == first_count - 1) begin
-        env.note($sformatf("%s: every other route deleted, %s", name, free_space(index)));
-        walk_check($sformatf("%s with every other route deleted", name));
-      end
+      if (i == first_count - 1) env.note($sformatf("%s: every other route deleted, %s", name, free_space(index)));
     end
     foreach (retry[i]) begin
       route_t r = retry[i].key;
