@@ -1082,7 +1082,8 @@ hold:
   absent. An emptied wide node, or a chain above the empty leaf, counts as a
   node.
 
-The trie updater keeps the keys of up to 16 deletes that ran in place, and a key that finds the queue full is dropped.
+The trie updater keeps the keys of up to four deletes that ran in place, and a key
+that finds the queue full is dropped.
 While no command is in the engine it takes the oldest and runs it again as a
 cleanup, a canonical delete of the same prefix with no completion. When the
 deepest node on its path holds nothing (the empty leaf, or a wide node with

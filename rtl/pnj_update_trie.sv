@@ -74,10 +74,9 @@ module pnj_update_trie
 
   // keys of deletes run in place, deleted again in canonical shape when the engine is idle, so
   // that the empty words they left go once there is room
-  localparam int unsigned CleanupDepth = 16;
-  localparam int unsigned CleanupIndexWidth = $clog2(CleanupDepth);
-  route_cmd_t                             cleanup_key_q   [CleanupDepth];
-  logic       [CleanupIndexWidth:0]       cleanup_count_q;
+  localparam int unsigned CleanupDepth = 4;
+  route_cmd_t                  cleanup_key_q   [CleanupDepth];
+  logic       [           2:0] cleanup_count_q;
   logic                        cleanup_q;
   logic                        cleanup_hold_q;
   logic                        cleanup_start;
@@ -368,7 +367,7 @@ module pnj_update_trie
     if (cleanup_start) begin
       for (int unsigned i = 0; i + 1 < CleanupDepth; i++) cleanup_key_q[i] <= cleanup_key_q[i+1];
     end else if (cleanup_push && (32'(cleanup_count_q) < CleanupDepth)) begin
-      cleanup_key_q[cleanup_count_q[CleanupIndexWidth-1:0]] <= cleanup_key;
+      cleanup_key_q[cleanup_count_q[1:0]] <= cleanup_key;
     end
   end
 
