@@ -41,10 +41,16 @@ The block is not released. What holds it back:
   updater, the ACL block and the top level have not been laid out.
 - Capacity case A loses one of its 327,680 adds (NO_MEMORY in wide S3 at 81.7%), and both capacity
   cases leave several memories a little over the occupancy of the capacity derivation.
+- Under the insert and delete churn of `tb/alloc_churn` the first NO_MEMORY comes at 74.9% to 77.0%
+  of compact S2, under the 85% target, although no node memory keeps a reserve now: the free space is
+  in runs shorter than the growing arrays need. `tb/alloc_fill` misses the target in one of six seeds.
 - A route delete that finds no room in a node memory runs in place, and the words it leaves are
-  removed between commands only once that memory has room and only for the last four such deletes,
-  so a memory kept full keeps them. The 128-slot bound of a route update holds only while its single
+  removed between commands only once that memory has room and only for up to four such deletes, so a
+  memory kept full keeps them. The 128-slot bound of a route update holds only while its single
   words come from the single region.
+- The layouts were made again with a minimum output delay of -20 ps for the units that passed before
+  and for the allocator and trie updater units that changed, but not for S1, whose detailed routing
+  now leaves violations, nor for the joining modules that did not pass before.
 - The latency bound inside the no-stall envelope meets the 64-cycle target with no margin and rests
   on a search in a cycle model.
 
@@ -201,7 +207,8 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
 | Cycles to load the random rules of tb/acl_random_scan | none set | 630,948 for 256 rules; 2,576,392 for 1,024 rules (539 s in Verilator, 538 s CPU) | `make test`, `make test-long` (tb/acl_random_scan) |
 | Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 87.5%, 90.7%, 87.8%, 84.8%, 86.3% and 88.0% with no reserve in the node RAMs (seed 4 missed) | `make figures` (alloc_fill) |
-| Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 93.4% to 94.6% on the RTL of commit d8e4dbf before its formatting, which changed only white space (95.2% to 96.3% before the singly linked large list) | `make alloc-fill` |
+| Occupancy of compact S2 at the first NO_MEMORY under the churn of IPv6 /127s and IPv4 /14s below 24 /8s, four runs | at least 85% | 76.5%, 74.9%, 76.1% and 77.0% on commit 41fbc64, team simulator, seed 2 (missed) | `make test` (tb/alloc_churn) |
+| Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 93.3% to 94.5% on commit 41fbc64, with no reserve in the node RAMs (93.4% to 94.6% with the reserve) | `make alloc-fill` |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator, after the IPv4 half of capacity case A on commit ef1aad0 (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=capacity_single_vrf VERILATOR_OPT=-O2 FULL_THREADS=1` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
@@ -990,6 +997,16 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   misses the 85% target on free space alone: a 27-word request with 308 words free, the gap at 4
   words and the longest free run 27 words at an odd start. With the reserve of the high-water mark
   the same seeds gave 87.2%, 84.8%, 88.6%, 86.3%, 84.4% and 87.5%.
+- `tb/alloc_churn` adds IPv6 /127s and IPv4 /14s below 24 random /8s in one VRF to 70% of compact S2,
+  then adds and deletes them at random until the first NO_MEMORY, four times a run. On commit 41fbc64
+  the first NO_MEMORY came at 76.5%, 74.9%, 76.1% and 77.0% of compact S2 (team simulator, seed 2),
+  against 71.1% to 76.4% with the reserve of the high-water mark, and every delete completed OK. The
+  /14s of one /8 share one child array in S2 that grows a word at a time up to 64 words, and each
+  growth leaves the old block behind. Removing the reserve therefore gained little: at the refusal
+  the free words lie in runs shorter than the growing arrays. Meeting the target needs a placement
+  that keeps free space in long runs (for example arrays rounded up to a few size classes so that a
+  freed block fits the next growth), which is not built. Both runs of the case are listed in
+  `dv/known_failures.txt`.
 - The shipped figure is measured on the allocator alone, not through the command port, because a
   top-level fill of a shipped memory would take days of simulation. `make alloc-fill` runs the
   allocator's unit testbench in the shipped configuration on compact S2, the memory that fails first
@@ -998,7 +1015,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   proportions and sizes that `tb/alloc_fill` printed for compact S2 over seeds 1 to 6 (blocks of 1 to
   34 words), and the freed block is released only once the commit has retired. Whether compact S2 is
   also the memory that fails first in a shipped configuration under top-level churn was not measured.
-  The four seeds gave 93.6%, 93.4%, 93.6% and 94.6% with the singly linked large list, against 95.2% to
+  With no reserve in the node RAMs the four seeds gave 93.7%, 93.3%, 94.1% and 94.5% (commit 41fbc64),
+  and with the reserve 93.6%, 93.4%, 93.6% and 94.6% with the singly linked large list, against 95.2% to
   96.3% before it, each refusing the growth of an array to 24 to 26 words with 5,969 to 7,245 words
   free. Why the shipped depth lost one to two points was not found; a release that leaves a large
   neighbour in place (above it when that neighbour is not the head, or below a block that returns to
@@ -1007,9 +1025,26 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   `tb/fill_delete_wide` every delete completed OK (seed 1, Verilator). Those deletes ran in place
   while their memory was full, and the words they left stay in use once every route is deleted
   (456 nodes in compact S2 and 11 in wide S1), because a cleanup needs room that a memory full of
-  such words does not free, and the queue keeps only the last four keys (DR-70). Deleting every
+  such words does not free, and the queue keeps at most four keys (DR-70). Deleting every
   route of a full compact S2 therefore frees none of it. Both cases fail on their end check and are
   listed in `dv/known_failures.txt`.
+- A word that a delete run in place leaves below a depth-10 node keeps IPv6 lookups into it
+  recirculating until a later update removes it (interface, Rate and no-stall envelope), so such words
+  can take recirculating traffic past the envelope that the routes alone give (design review DR-69).
+- A cleanup of the trie updater runs only while no command is in the engine, but a command whose first
+  beat arrives during a cleanup counts the cleanup's remaining slots in its own, as it counts a deferred
+  release. A route delete that runs in place after a refused canonical attempt is derived at 46 slots,
+  but a command behind a cleanup can report up to the cleanup's slots more than its own. No case builds
+  that overlap.
+- The size class still holds the rule by which a listed block, or the large list's head and second
+  block, holds an ordinary request's reserve. No memory uses it now: the node RAMs, the root pool and
+  the member RAM keep no reserve, and the result RAM holds its reserve in the gap alone. The logic is
+  constant in every instance and was not removed, to keep the change small.
+- No mutation rows were drawn on the logic of the in-place delete, the move back, the cleanup queue or
+  the result RAM's gap reserve. Seventeen rows whose lines moved were realigned to the new lines of the
+  same text, and the row on the listed-block reserve test left the table, since its line is gone.
+- The capacity cases and the ten memory cases of `make figures-full` were not run again on the RTL
+  without node reserves. Their figures in this README are those of commit ef1aad0.
 - The worst route update is derived at 128 slots only while its single words come from the single
   list or the top pointer. A single that splits a multi-word block costs up to 5 slots (2 for a
   two-word block), and with every single of the shape served that way the update could take up to 189
