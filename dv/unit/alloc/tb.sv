@@ -916,14 +916,14 @@ module tb #(
     check_occupancy("link case");
   endtask
 
-  // directed: a full memory still serves a command whose frees cover what it takes
-  task automatic case_reserve();
+  // directed: the member RAM keeps no reserve, so a fill takes every word, and a block that a
+  // command frees serves only the commands after its commit has retired
+  task automatic case_member_full();
     bit ok;
     int unsigned got;
     int list[$];
     int victim;
-    $display("case: reserve in a full memory");
-    // fill with 32-word blocks, then single words, a few per command
+    $display("case: member RAM filled to its last word");
     for (int size = 32; size >= 1; size -= 31) begin
       ok = 1'b1;
       while (ok) begin
@@ -934,27 +934,27 @@ module tb #(
         wait_idle();
       end
     end
+    if (gap_of(22) != 0) fail($sformatf("member case: %0d words left in the gap of a full member RAM", gap_of(22)));
     live_blocks_of(22, list);
     victim = -1;
     foreach (list[i]) if (blocks[list[i]].size == 32) victim = list[i];
     start_command();
-    allocate(22, 20, ok, got);
-    if (ok) fail("reserve case: a command without frees took the reserve");
+    free_block(victim);
+    allocate(22, 31, ok, got);
+    if (ok) fail("member case: a block was served before the commit that frees its room retired");
     abort();
     wait_idle();
     start_command();
     free_block(victim);
-    allocate(22, 31, ok, got);
-    if (!ok) fail("reserve case: a delete could not use the reserve");
-    build_all();
-    commit(20);
+    commit(3);
     wait_idle();
     start_command();
-    allocate(22, 2, ok, got);
+    allocate(22, 31, ok, got);
+    if (!ok) fail("member case: the freed block did not serve the next command");
     build_all();
     commit(3);
     wait_idle();
-    check_occupancy("reserve case");
+    check_occupancy("member case");
   endtask
 
   function automatic int unsigned gap_of(input int unsigned m);
@@ -1844,7 +1844,7 @@ module tb #(
       case_refill();
       case_abort();
       case_link_parity();
-      case_reserve();
+      case_member_full();
       case_reserve_mark();
       case_large();
       case_large_neighbours();
