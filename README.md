@@ -48,9 +48,10 @@ The block is not released. What holds it back:
   removed between commands only once that memory has room and only for up to four such deletes, so a
   memory kept full keeps them. The 128-slot bound of a route update holds only while its single
   words come from the single region.
-- The layouts were made again with a minimum output delay of -20 ps for the units that passed before
-  and for the allocator and trie updater units that changed, but not for S1, whose detailed routing
-  now leaves violations, nor for the joining modules that did not pass before.
+- Every output now has a minimum delay of -20 ps. The units that passed before were laid out again
+  with it and pass, and so do most of the allocator's units on the new allocator RTL, but eight size
+  classes, the trie updater's walk, plan, blocks and build and the ECMP updater, whose RTL changed,
+  were not laid out again, and S1 now leaves 264 router violations.
 - The latency bound inside the no-stall envelope meets the 64-cycle target with no margin and rests
   on a search in a cycle model.
 
@@ -710,26 +711,26 @@ column, and is laid out for every instance with those parameters.
 | `pnj_update_acl_stream` | | slot stream of the ACL rule updater, a block of `pnj_update_acl` | 0 |
 | `pnj_update_ecmp` | | ECMP group updater | 0 |
 | `pnj_update_slots` | `NumReq = 5`, `Carrier = 0`, `Rider = 2` | maintenance slot issuer, write-data bus, return routing | 0 |
-| `pnj_alloc_class` | `Depth = 331776`, `Reserve = 64` | free lists of one memory (compact S1 and S3, the deepest) | 0 |
+| `pnj_alloc_class` | `Depth = 331776`, `Reserve = 0`, `ReserveExtra = 0` | free lists of one memory (compact S1 and S3, the deepest) | 0 |
 | `pnj_alloc_serve` | | choice of a waiting request's plan, and the rest of a split block, a block of `pnj_alloc` | 0 |
 | `pnj_alloc_relist` | | undo of allocations, newest first, a block of `pnj_alloc` | 0 |
 | `pnj_alloc_defer` | | frees held until their command commits, a block of `pnj_alloc` | 0 |
 | `pnj_alloc_release` | | release engine of freed blocks, a block of `pnj_alloc` | 0 |
 | `pnj_alloc_issue` | | slot bursts of the allocator and its refill reads, a block of `pnj_alloc` | 0 |
 | `pnj_alloc_lost` | | reports of lost words, lowest memory first, a block of `pnj_alloc` | 0 |
-| `pnj_alloc_class__9728_0_1_0` | `Depth = 9728`, `Banked = 0`, `Reserve = 1`, `ReserveExtra = 0` | free lists of the root pool, a block of `pnj_alloc` | 0 |
-| `pnj_alloc_class__29184_1_64_2` | `Depth = 29184`, `Banked = 1`, `Reserve = 64`, `ReserveExtra = 2` | free lists of wide S1, a block of `pnj_alloc` | 0 |
-| `pnj_alloc_class__22016_1_64_2` | `Depth = 22016`, as above | free lists of wide S2, a block of `pnj_alloc` | 0 |
-| `pnj_alloc_class__9728_1_64_2` | `Depth = 9728`, as above | free lists of wide S3, a block of `pnj_alloc` | 0 |
-| `pnj_alloc_class__512_1_64_2` | `Depth = 512`, as above | free lists of wide S4 to S10, seven instances, a block of `pnj_alloc` | 0 |
-| `pnj_alloc_class__331776_1_64_2` | `Depth = 331776`, as above | free lists of compact S1 and S3, a block of `pnj_alloc` | 0 |
-| `pnj_alloc_class__110592_1_64_2` | `Depth = 110592`, as above | free lists of compact S2, a block of `pnj_alloc` | 0 |
-| `pnj_alloc_class__61440_1_64_2` | `Depth = 61440`, as above | free lists of compact S4, a block of `pnj_alloc` | 0 |
-| `pnj_alloc_class__16384_1_64_2` | `Depth = 16384`, as above | free lists of compact S5, a block of `pnj_alloc` | 0 |
-| `pnj_alloc_class__12288_1_64_2` | `Depth = 12288`, as above | free lists of compact S6 and S7, a block of `pnj_alloc` | 0 |
-| `pnj_alloc_class__4096_1_64_2` | `Depth = 4096`, as above | free lists of compact S8 to S10, a block of `pnj_alloc` | 0 |
-| `pnj_alloc_class__20480_1_32_1` | `Depth = 20480`, `Banked = 1`, `Reserve = 32`, `ReserveExtra = 1` | free lists of the result RAM, a block of `pnj_alloc` | 0 |
-| `pnj_alloc_class__10240_0_32_0` | `Depth = 10240`, `Banked = 0`, `Reserve = 32`, `ReserveExtra = 0` | free lists of the ECMP member RAM, a block of `pnj_alloc` | 0 |
+| `pnj_alloc_class__9728_0_0_0_0` | `Depth = 9728`, `Banked = 0`, `Reserve = 0`, `ReserveExtra = 0`, `GapOnly = 0` | free lists of the root pool, a block of `pnj_alloc` | 0 |
+| `pnj_alloc_class__29184_1_0_0_0` | `Depth = 29184`, `Banked = 1`, `Reserve = 0`, `ReserveExtra = 0`, `GapOnly = 0` | free lists of wide S1, a block of `pnj_alloc` | 0 |
+| `pnj_alloc_class__22016_1_0_0_0` | `Depth = 22016`, as above | free lists of wide S2, a block of `pnj_alloc` | 0 |
+| `pnj_alloc_class__9728_1_0_0_0` | `Depth = 9728`, as above | free lists of wide S3, a block of `pnj_alloc` | 0 |
+| `pnj_alloc_class__512_1_0_0_0` | `Depth = 512`, as above | free lists of wide S4 to S10, seven instances, a block of `pnj_alloc` | 0 |
+| `pnj_alloc_class__331776_1_0_0_0` | `Depth = 331776`, as above | free lists of compact S1 and S3, a block of `pnj_alloc` | 0 |
+| `pnj_alloc_class__110592_1_0_0_0` | `Depth = 110592`, as above | free lists of compact S2, a block of `pnj_alloc` | 0 |
+| `pnj_alloc_class__61440_1_0_0_0` | `Depth = 61440`, as above | free lists of compact S4, a block of `pnj_alloc` | 0 |
+| `pnj_alloc_class__16384_1_0_0_0` | `Depth = 16384`, as above | free lists of compact S5, a block of `pnj_alloc` | 0 |
+| `pnj_alloc_class__12288_1_0_0_0` | `Depth = 12288`, as above | free lists of compact S6 and S7, a block of `pnj_alloc` | 0 |
+| `pnj_alloc_class__4096_1_0_0_0` | `Depth = 4096`, as above | free lists of compact S8 to S10, a block of `pnj_alloc` | 0 |
+| `pnj_alloc_class__20480_1_32_1_1` | `Depth = 20480`, `Banked = 1`, `Reserve = 32`, `ReserveExtra = 1`, `GapOnly = 1` | free lists of the result RAM, a block of `pnj_alloc` | 0 |
+| `pnj_alloc_class__10240_0_0_0_0` | `Depth = 10240`, `Banked = 0`, `Reserve = 0`, `ReserveExtra = 0`, `GapOnly = 0` | free lists of the ECMP member RAM, a block of `pnj_alloc` | 0 |
 | `pnj_update_acl` | | ACL rule updater, its rule write and delete sequencing, with the scan and stream as blocks | 0, and 2 blocks |
 | `pnj_ram_tile_s1c` | `Kind = 0`, `Rows = 4`, `Columns = 2`, `Width = 51`, `SelectWidth = 2`, `IndexWidth = 5` | full tile of S1's compact RAM (20 of 21 a bank), with its row decode, hit, row select and mux, a block of S1 | 8 x 2048x39 |
 | `pnj_ram_tile_s1c_last` | as `pnj_ram_tile_s1c`, `Rows = 1` | last tile of S1's compact RAM, one a bank, a block of S1 | 2 x 2048x39 |
@@ -797,16 +798,24 @@ next section.
 Each row comes from one run of `make pnr` with `PNR_THREADS=2` and of `make equiv` on the same units,
 on the commit below.
 
-- The VRF table, the result stage, the host table, the ACL search and the next-hop resolver, the
-  recirculation merge, the allocator's size class laid out alone, and the trie updater's walk, plan,
-  blocks and build: commit 08cb7e3, which has the RTL of ef1aad0. The walk, plan and blocks gave the
-  figures of their earlier run to the last digit.
-- The allocator's sub-modules but the reports of lost words, and its 13 size-class blocks: commits
-  6279d9e and 209c0c2, as blocks of `pnj_alloc` (see The allocator).
-- The root stage (`Reduced = 1`): commit a209123, before the tiled macro arrays.
-- S1 and its four tiles: commit bff19f2. The root stage at its shipped size and its two tiles:
-  commit 1d4d81d (see below).
-- The other units: commit d1c87ae, whose RTL they still have.
+- Every unit that passed before, but those named below: laid out again with the minimum output delay
+  of -20 ps on commits b763eed to 08027cb, which hold their RTL as it stands, and proven again. Most figures are the same
+  to the last digit as with +20 ps. The ACL first-match encoders lost 40 ps of hold slack, still met.
+- The allocator's lone size class, its sub-modules but the reports of lost words, and the size
+  classes of the root pool and of wide S1 to S10: laid out on commit 1065cbe, which has the RTL of
+  41fbc64 (no reserve in the node RAMs and the member RAM), with the minimum output delay of -20 ps.
+  The other eight classes were not laid out with their new parameters, and their rows give the
+  figures of the earlier ones.
+- The trie updater's walk, plan, blocks and build and the ECMP updater, whose RTL changed with the
+  route delete run in place and the move back: not laid out again. Their rows give the figures of
+  commit 08cb7e3 (walk, plan, blocks and build) and 08027cb (the ECMP updater, before the change).
+- S1 and its four tiles: the tiles were laid out again on commit 08027cb with the minimum output delay
+  of -20 ps and pass. The stage itself then left 264 violations after 24 rounds of detailed routing,
+  and its final report stopped on 32 nets that touch another net, so it has no figures of its own.
+  Its setup slack after global routing was -2,391.8 ps at WC. Its row gives the figures of commit
+  bff19f2.
+- The root stage (`Reduced = 1`): commit 08027cb. The root stage at its shipped size and its two
+  tiles: the tiles again on commit 08027cb, the stage on commit 1d4d81d (see below).
 
 The ACL rule updater and its two blocks were laid out on commit 8628c16 by `make pnr
 UNITS="pnj_update_acl_scan pnj_update_acl_stream pnj_update_acl"`, and again on commits 6a54ac2,
@@ -899,26 +908,26 @@ placement, so its minutes count the second part alone.
 | `pnj_update_acl_stream` | 30,566 | 0 | 11,812 | +24.2 | +90.3 | +917.9 | +41.7 | 0 | 1 | proven | `make pnr` |
 | `pnj_update_ecmp` | 12,829 | 0 | 26,736 | +251.2 | +71.5 | +871.0 | +27.6 | 0 | 1 | proven | `make pnr` |
 | `pnj_update_slots` | 22,746 | 0 | 4,473 | +147.1 | +54.4 | +624.2 | +15.7 | 0 | 1 | proven | `make pnr` |
-| `pnj_alloc_class` | 33,889 | 0 | 11,270 | +49.8 | +79.8 | +637.9 | +37.2 | 0 | 4 | proven | `make pnr` |
-| `pnj_alloc_serve` | 9,790 | 0 | 3,780 | +352.6 | +94.8 | +1074.1 | +44.7 | 0 | 5 | proven | `make pnr` |
-| `pnj_alloc_relist` | 9,169 | 0 | 3,984 | +724.8 | +91.0 | +1252.3 | +41.8 | 0 | 2 | proven | `make pnr` |
-| `pnj_alloc_defer` | 8,336 | 0 | 3,986 | +792.0 | +89.9 | +1278.8 | +41.5 | 0 | 5 | proven | `make pnr` |
-| `pnj_alloc_release` | 4,151 | 0 | 1,636 | +256.2 | +88.4 | +1022.2 | +40.5 | 0 | 4 | proven | `make pnr` |
-| `pnj_alloc_issue` | 6,204 | 0 | 2,356 | +661.1 | +102.9 | +1228.0 | +47.8 | 0 | 8 | proven | `make pnr` |
+| `pnj_alloc_class` | 32,263 | 0 | 10,906 | +104.7 | +82.3 | +639.9 | +36.2 | 0 | 5 | proven | `make pnr` |
+| `pnj_alloc_serve` | 5,944 | 0 | 2,664 | +390.1 | +93.5 | +1093.4 | +44.1 | 0 | 2 | proven | `make pnr` |
+| `pnj_alloc_relist` | 9,050 | 0 | 3,984 | +709.6 | +91.0 | +1250.0 | +41.9 | 0 | 1 | proven | `make pnr` |
+| `pnj_alloc_defer` | 8,261 | 0 | 3,986 | +803.6 | +90.2 | +1293.9 | +41.3 | 0 | 1 | proven | `make pnr` |
+| `pnj_alloc_release` | 4,113 | 0 | 1,644 | +230.6 | +83.7 | +1010.6 | +38.7 | 0 | 1 | proven | `make pnr` |
+| `pnj_alloc_issue` | 6,374 | 0 | 2,356 | +695.2 | +103.7 | +1239.5 | +48.3 | 0 | 2 | proven | `make pnr` |
 | `pnj_alloc_lost` | 876 | 0 | 162 | +492.8 | +29.9 | +778.4 | +25.3 | 0 | 2 | proven | `make pnr` |
-| `pnj_alloc_class__9728_0_1_0` | 24,481 | 0 | 10,638 | +129.1 | +81.2 | +950.8 | +34.3 | 0 | 3 | proven | `make pnr` |
-| `pnj_alloc_class__29184_1_64_2` | 26,181 | 0 | 11,576 | +119.8 | +82.2 | +956.6 | +37.9 | 0 | 6 | proven | `make pnr` |
-| `pnj_alloc_class__22016_1_64_2` | 26,579 | 0 | 11,568 | +94.2 | +78.5 | +942.9 | +36.2 | 0 | 8 | proven | `make pnr` |
-| `pnj_alloc_class__9728_1_64_2` | 25,598 | 0 | 10,885 | +67.9 | +82.9 | +945.4 | +38.1 | 0 | 5 | proven | `make pnr` |
-| `pnj_alloc_class__512_1_64_2` | 17,783 | 0 | 8,002 | +133.4 | +90.5 | +965.0 | +40.4 | 0 | 2 | proven | `make pnr` |
-| `pnj_alloc_class__331776_1_64_2` | 35,899 | 0 | 15,087 | +64.8 | +80.9 | +932.1 | +35.2 | 0 | 10 | proven | `make pnr` |
-| `pnj_alloc_class__110592_1_64_2` | 30,195 | 0 | 12,826 | +64.3 | +79.9 | +921.5 | +36.7 | 0 | 9 | proven | `make pnr` |
-| `pnj_alloc_class__61440_1_64_2` | 29,875 | 0 | 12,288 | +85.1 | +84.1 | +944.1 | +38.5 | 0 | 9 | proven | `make pnr` |
-| `pnj_alloc_class__16384_1_64_2` | 25,360 | 0 | 11,174 | +104.8 | +80.6 | +946.5 | +37.5 | 0 | 5 | proven | `make pnr` |
-| `pnj_alloc_class__12288_1_64_2` | 24,674 | 0 | 10,899 | +72.7 | +80.7 | +946.0 | +37.4 | 0 | 8 | proven | `make pnr` |
-| `pnj_alloc_class__4096_1_64_2` | 21,498 | 0 | 9,843 | +68.5 | +76.6 | +939.3 | +34.7 | 0 | 3 | proven | `make pnr` |
-| `pnj_alloc_class__20480_1_32_1` | 26,059 | 0 | 11,441 | +89.2 | +84.2 | +933.7 | +36.8 | 0 | 4 | proven | `make pnr` |
-| `pnj_alloc_class__10240_0_32_0` | 23,970 | 0 | 10,647 | +85.3 | +70.9 | +956.1 | +31.2 | 0 | 4 | proven | `make pnr` |
+| `pnj_alloc_class__9728_0_0_0_0` | 23,847 | 0 | 10,444 | +153.4 | +67.3 | +958.7 | +30.5 | 0 | 17 | proven | `make pnr` |
+| `pnj_alloc_class__29184_1_0_0_0` | 25,441 | 0 | 11,154 | +77.5 | +79.7 | +942.9 | +36.5 | 0 | 3 | proven | `make pnr` |
+| `pnj_alloc_class__22016_1_0_0_0` | 25,759 | 0 | 11,146 | +99.3 | +78.2 | +951.4 | +36.0 | 0 | 4 | proven | `make pnr` |
+| `pnj_alloc_class__9728_1_0_0_0` | 24,766 | 0 | 10,516 | +94.0 | +86.2 | +946.0 | +37.2 | 0 | 5 | proven | `make pnr` |
+| `pnj_alloc_class__512_1_0_0_0` | 16,795 | 0 | 7,618 | +163.7 | +86.8 | +983.3 | +38.4 | 0 | 4 | proven | `make pnr` |
+| `pnj_alloc_class__331776_1_0_0_0` | 35,899 | 0 | 15,087 | +64.8 | +80.9 | +932.1 | +35.2 | 0 | 10 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
+| `pnj_alloc_class__110592_1_0_0_0` | 30,195 | 0 | 12,826 | +64.3 | +79.9 | +921.5 | +36.7 | 0 | 9 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
+| `pnj_alloc_class__61440_1_0_0_0` | 29,875 | 0 | 12,288 | +85.1 | +84.1 | +944.1 | +38.5 | 0 | 9 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
+| `pnj_alloc_class__16384_1_0_0_0` | 25,360 | 0 | 11,174 | +104.8 | +80.6 | +946.5 | +37.5 | 0 | 5 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
+| `pnj_alloc_class__12288_1_0_0_0` | 24,674 | 0 | 10,899 | +72.7 | +80.7 | +946.0 | +37.4 | 0 | 8 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
+| `pnj_alloc_class__4096_1_0_0_0` | 21,498 | 0 | 9,843 | +68.5 | +76.6 | +939.3 | +34.7 | 0 | 3 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
+| `pnj_alloc_class__20480_1_32_1_1` | 26,059 | 0 | 11,441 | +89.2 | +84.2 | +933.7 | +36.8 | 0 | 4 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
+| `pnj_alloc_class__10240_0_0_0_0` | 23,970 | 0 | 10,647 | +85.3 | +70.9 | +956.1 | +31.2 | 0 | 4 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
 | `pnj_alloc` | 8,431 before layout | 0, and 29 blocks | 595,632 | -3,732.2 after clock tree synthesis | not timed | not timed | not timed | not routed | about 15, stopped in global routing | not run | `make pnr` |
 | `pnj_update_acl` | 13,515 | 0, and 2 blocks | 44,607 | +32.2 | +97.0 | +773.3 | +27.3 | 0 | 1 | proven | `make pnr` |
 | `pnj_ram_tile_s1c` | 3,086 | 8 | 48,974 | +1109.2 | +446.9 | +1445.5 | +212.0 | 0 | 1 | proven, from any start | `make pnr` |
@@ -988,6 +997,7 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 | routed netlist of `pnj_acl_classifier`, commit 0de86fe, its four searches compared at their pins | 65,860 and 4 blocks | proven | 9 s | `make equiv UNITS=pnj_acl_classifier` |
 | routed netlists of the build and the blocks of the trie updater, laid out as its blocks on commits 8451ef1 and 988b82b | 27,207 and 9,620 | proven | 33 s and 12 s | `make equiv UNITS="pnj_update_build pnj_update_blocks"` |
 | routed netlists of the allocator's 19 blocks, each alone, commits 6279d9e and 209c0c2 | 886 to 35,899 | proven | 4 to 79 s | `make equiv UNITS="..."` |
+| routed netlists of the 39 units laid out again with the minimum output delay of -20 ps, each alone, commits b763eed to 08027cb, blocks and macros compared at their pins | 10 to 65,860 | proven, all 39 | 1 to 14 s | `make equiv UNITS="..."` |
 
 ## Known issues
 
