@@ -142,17 +142,16 @@ quotes it after `last line`. Every other failure of a listed test counts, includ
 last line, a time-out, an exit on a signal (code 128 or more) and a failed build. A listed run that
 passes is counted as passed and marked as listed.
 
-`.ci/run` on a fresh clone of commit 5f21aec with an empty HOME and eight jobs took 21.3 minutes and
-147.3 CPU minutes, user and system time, on an eight-core machine that also ran one capacity load on
-one core. By target, from `make times`: lint 0.7 CPU minutes (9 tops clean), test 129.2 (264 jobs, 241
-passed, 0 failed, the known failures of `dv/known_failures.txt` reported as such), elab 0.0 (2 tops
-clean), formal 3.7 (10 proofs passed), mutants 13.5 (95 rows killed, 2 waived) and coverage 0.1 (99.0%
-of lines and 98.3% of branches after exclusions, 150 of 150 cover points). The commits after it change
-the README and share two pieces of the trie root, trie stage and allocator unit benches, after which
-those benches passed seeds 1 and 2 in both simulators and their 26 mutation rows were killed or waived
-again. The run before, on commit 214614f, failed only on three coverage waivers whose lines
-the allocator change had removed. At the CPU time of the whole run a two-core machine needs about 75
-minutes, inside CI's limit of 120 minutes, but no run on two cores has been made. The largest jobs are
+`.ci/run` on a fresh clone of commit b6d91fe with an empty HOME and eight jobs took 21.8 minutes and
+150.6 CPU minutes, user time, on an eight-core machine that also ran layouts on two threads. By target,
+from `make times`: lint 9 tops clean, test 136.1 CPU minutes (294 jobs, 268 passed, 0 failed, the six
+runs of `dv/known_failures.txt` that CI makes reported as known failures), elab 0.1 (2 tops clean),
+formal 3.4 (10 proofs passed), mutants 10.5 and coverage 0.1. Mutants failed on one row whose line had
+moved, and coverage on four waivers whose lines are gone. Both were mended (commits 7c503a6 and
+400b455), and `make mutants` and `make coverage` on the same clone then passed: 94 rows killed and 2
+waived, 98.9% of lines and 98.0% of branches after exclusions, 186 of 186 cover points. At the CPU
+time of the whole run a two-core machine needs about 80 minutes, inside CI's limit of 120 minutes, but
+no run on two cores has been made. The largest jobs are
 the two Verilator builds of the top-level testbench (about 6 CPU minutes each).
 
 Every top-level case holds each answer to the leading-part rule of the ordering section, and prints the
@@ -1037,7 +1036,12 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   (456 nodes in compact S2 and 11 in wide S1), because a cleanup needs room that a memory full of
   such words does not free, and the queue keeps at most four keys (DR-70). Deleting every
   route of a full compact S2 therefore frees none of it. Both cases fail on their end check and are
-  listed in `dv/known_failures.txt`.
+  listed in `dv/known_failures.txt`. `tb/fill_delete_wide` passed before deletes ran in place, when its
+  deletes drew on the reserve of wide S1 instead.
+  `tb/delete_full` completes all its 150 deletes OK in both simulators (commit b6d91fe), and
+  `tb/fill_delete_result` (`make test-long`) passed in both simulators on the RTL of commit 47e0906,
+  with all 7,647 deletes OK and 128 result arrays moved back. It was not run again after the member
+  RAM lost its reserve.
 - A word that a delete run in place leaves below a depth-10 node keeps IPv6 lookups into it
   recirculating until a later update removes it (interface, Rate and no-stall envelope), so such words
   can take recirculating traffic past the envelope that the routes alone give (design review DR-69).
