@@ -49,7 +49,7 @@ The block is not released. What holds it back:
   memory kept full keeps them. The 128-slot bound of a route update holds only while its single
   words come from the single region.
 - Every output now has a minimum delay of -20 ps. The units that passed before were laid out again
-  with it and pass, and so do most of the allocator's units on the new allocator RTL, but eight size
+  with it and pass, and so do most of the allocator's units on the new allocator RTL, but four size
   classes, the trie updater's walk, plan, blocks and build and the ECMP updater, whose RTL changed,
   were not laid out again, and S1 now leaves 264 router violations.
 - The latency bound inside the no-stall envelope meets the 64-cycle target with no margin and rests
@@ -802,9 +802,10 @@ on the commit below.
   to the last digit as with +20 ps. The ACL first-match encoders lost 40 ps of hold slack, still met.
 - The allocator's lone size class, its sub-modules but the reports of lost words, and the size
   classes of the root pool and of wide S1 to S10: laid out on commit 1065cbe, which has the RTL of
-  41fbc64 (no reserve in the node RAMs and the member RAM), with the minimum output delay of -20 ps.
-  The other eight classes were not laid out with their new parameters, and their rows give the
-  figures of the earlier ones.
+  41fbc64 (no reserve in the node RAMs and the member RAM), with the minimum output delay of -20 ps,
+  and proven. The classes of compact S1 to S5 were laid out in the same run but not proven, and the
+  other four classes were not laid out with their new parameters, so their rows give the figures of
+  the earlier ones.
 - The trie updater's walk, plan, blocks and build and the ECMP updater, whose RTL changed with the
   route delete run in place and the move back: not laid out again. Their rows give the figures of
   commit 08cb7e3 (walk, plan, blocks and build) and 08027cb (the ECMP updater, before the change).
@@ -919,10 +920,10 @@ placement, so its minutes count the second part alone.
 | `pnj_alloc_class__22016_1_0_0_0` | 25,759 | 0 | 11,146 | +99.3 | +78.2 | +951.4 | +36.0 | 0 | 4 | proven | `make pnr` |
 | `pnj_alloc_class__9728_1_0_0_0` | 24,766 | 0 | 10,516 | +94.0 | +86.2 | +946.0 | +37.2 | 0 | 5 | proven | `make pnr` |
 | `pnj_alloc_class__512_1_0_0_0` | 16,795 | 0 | 7,618 | +163.7 | +86.8 | +983.3 | +38.4 | 0 | 4 | proven | `make pnr` |
-| `pnj_alloc_class__331776_1_0_0_0` | 35,899 | 0 | 15,087 | +64.8 | +80.9 | +932.1 | +35.2 | 0 | 10 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
-| `pnj_alloc_class__110592_1_0_0_0` | 30,195 | 0 | 12,826 | +64.3 | +79.9 | +921.5 | +36.7 | 0 | 9 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
-| `pnj_alloc_class__61440_1_0_0_0` | 29,875 | 0 | 12,288 | +85.1 | +84.1 | +944.1 | +38.5 | 0 | 9 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
-| `pnj_alloc_class__16384_1_0_0_0` | 25,360 | 0 | 11,174 | +104.8 | +80.6 | +946.5 | +37.5 | 0 | 5 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
+| `pnj_alloc_class__331776_1_0_0_0` | 34,377 | 0 | 14,628 | +67.1 | +80.7 | +916.5 | +37.4 | 0 | 7 | not run | `make pnr` |
+| `pnj_alloc_class__110592_1_0_0_0` | 28,653 | 0 | 12,368 | +53.7 | +79.0 | +929.3 | +36.5 | 0 | 5 | not run | `make pnr` |
+| `pnj_alloc_class__61440_1_0_0_0` | 28,645 | 0 | 11,826 | +72.0 | +79.6 | +933.9 | +36.6 | 0 | 5 | not run | `make pnr` |
+| `pnj_alloc_class__16384_1_0_0_0` | 24,543 | 0 | 10,770 | +85.6 | +82.4 | +945.1 | +37.6 | 0 | 4 | not run | `make pnr` |
 | `pnj_alloc_class__12288_1_0_0_0` | 24,674 | 0 | 10,899 | +72.7 | +80.7 | +946.0 | +37.4 | 0 | 8 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
 | `pnj_alloc_class__4096_1_0_0_0` | 21,498 | 0 | 9,843 | +68.5 | +76.6 | +939.3 | +34.7 | 0 | 3 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
 | `pnj_alloc_class__20480_1_32_1_1` | 26,059 | 0 | 11,441 | +89.2 | +84.2 | +933.7 | +36.8 | 0 | 4 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
@@ -997,6 +998,7 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 | routed netlists of the build and the blocks of the trie updater, laid out as its blocks on commits 8451ef1 and 988b82b | 27,207 and 9,620 | proven | 33 s and 12 s | `make equiv UNITS="pnj_update_build pnj_update_blocks"` |
 | routed netlists of the allocator's 19 blocks, each alone, commits 6279d9e and 209c0c2 | 886 to 35,899 | proven | 4 to 79 s | `make equiv UNITS="..."` |
 | routed netlists of the 39 units laid out again with the minimum output delay of -20 ps, each alone, commits b763eed to 08027cb, blocks and macros compared at their pins | 10 to 65,860 | proven, all 39 | 1 to 14 s | `make equiv UNITS="..."` |
+| routed netlists of the allocator's lone size class, five of its sub-modules and the classes of the root pool and wide S1 to S10, each alone, commit 1065cbe | 4,113 to 32,263 | proven, all 11 | 6 to 141 s | `make equiv UNITS="..."` |
 
 ## Known issues
 
