@@ -243,6 +243,7 @@ module pnj_alloc_class
   logic                   choice_own_q;
   logic                   choice_bump_q;
   logic                   choice_drawn_q;
+  logic                   gap_only_ok;
   logic                   choice_larger_q;
   logic                   choice_wait_q;
   list_t                  choice_list_q;
@@ -296,7 +297,8 @@ module pnj_alloc_class
   assign list_split_holds = !raise_q && (split_shorter ? any_holding : two_holding);
   // where the gap alone holds the reserve, a block taken from a list needs no other holder, but a
   // request that raises the mark needs the new reserve in the gap
-  assign holds_ok = GapOnly ? (priv_q || !raise_q || gap_holds) :
+  assign gap_only_ok = priv_q || !raise_q || gap_holds;
+  assign holds_ok = GapOnly ? gap_only_ok :
       (priv_q || gap_holds || large_holds || large_second_holds || list_holds);
 
   always_comb begin
@@ -307,7 +309,7 @@ module pnj_alloc_class
   end
   assign larger = nonempty & larger_mask;
   assign large_split = !(|larger[LargeList-1:0]);
-  assign split_ok = GapOnly ? (priv_q || !raise_q || gap_holds) : (large_split ?
+  assign split_ok = GapOnly ? gap_only_ok : (large_split ?
       (priv_q || gap_holds || large_keeps || large_second_holds || list_holds) :
       (priv_q || gap_holds || large_holds || large_second_holds || list_split_holds));
 

@@ -81,6 +81,7 @@ module pnj_update_trie
   logic                        cleanup_hold_q;
   logic                        cleanup_start;
   logic                        cleanup_push;
+  logic                        cleanup_store;
   route_cmd_t                  cleanup_key;
 
   // slot output register
@@ -337,6 +338,7 @@ module pnj_update_trie
   assign cleanup_busy_o = cleanup_q && (state_q != TrieIdle);
   assign cleanup_push = (state_q == TrieDone) && (cleanup_q ? (status_q == StatusNoMemory) :
       (in_place_q && (status_q == StatusOk)));
+  assign cleanup_store = cleanup_push && (32'(cleanup_count_q) < CleanupDepth);
   assign cleanup_key = cleanup_q ? cmd_q : '{
           opcode: OpRouteDelete,
           cmd_id: '0,
@@ -354,7 +356,7 @@ module pnj_update_trie
     end else begin
       if (cleanup_start) begin
         cleanup_count_q <= cleanup_count_q - 1'b1;
-      end else if (cleanup_push && (32'(cleanup_count_q) < CleanupDepth)) begin
+      end else if (cleanup_store) begin
         cleanup_count_q <= cleanup_count_q + 1'b1;
       end
       if (route_done_o) cleanup_hold_q <= 1'b0;
@@ -366,7 +368,7 @@ module pnj_update_trie
   always_ff @(posedge clk_i) begin
     if (cleanup_start) begin
       for (int unsigned i = 0; i + 1 < CleanupDepth; i++) cleanup_key_q[i] <= cleanup_key_q[i+1];
-    end else if (cleanup_push && (32'(cleanup_count_q) < CleanupDepth)) begin
+    end else if (cleanup_store) begin
       cleanup_key_q[cleanup_count_q[1:0]] <= cleanup_key;
     end
   end
@@ -449,7 +451,7 @@ module pnj_update_trie
         end
         TrieBlocks: begin
           if (blocks_fail) begin
-            // a delete that cannot get its canonical shape keeps wide nodes wide instead
+            // a delete that cannot get its canonical shape runs again in place
             retry_q <= (cmd_q.opcode == OpRouteDelete) && !in_place_q && !cleanup_q;
             finish(StatusNoMemory, 8'(blocks_fail_mem));
           end else if (blocks_done) begin
