@@ -335,7 +335,7 @@ module pnj_alloc_class
       if (nonempty[own_list] && own_parity) begin
         take_own = own_ready && holds_ok;
         choose_wait = !own_ready;
-      end else if (bump_open) begin
+      end else if (bump_open && !(align && larger_found)) begin
         take_bump = 1'b1;
       end else if (larger_found) begin
         take_larger = larger_ready && split_ok;

@@ -622,6 +622,8 @@
                                                                 churn_first_memory, value, alloc_depth(index),
                                                                 0.1 * real'(occupancy_percent(int'(value), index)),
                                                                 churn_first_commands), "85");
+      env.note($sformatf("%s: first refusal of %0d words, with %s", name, walker.port.refusal_value(-3),
+                         free_space(-1)));
       if (20 * int'(value) < 17 * alloc_depth(index))
         env.fail($sformatf("%s: first NO_MEMORY at %0.1f%% occupancy of memory %0d", name,
                            0.1 * real'(occupancy_percent(int'(value), index)), churn_first_memory));
