@@ -1292,11 +1292,12 @@ blocks, and the count ends the list, so the link of its last block is never
 read. A link left in a block that was kept when its list broke is therefore
 never followed.
 
-A request takes its own list, then the bump pointer of its region, then the
-smallest larger list, splitting that block. For a single word the larger
-lists are those of the multi-word region. A privileged request (see
-`Reserve and move`_) that would take the bump pointer into the reserve tries
-the larger lists first.
+A request of two words or more takes its own list, then the smallest larger
+list, splitting that block, and the bump pointer only when no list holds a
+block that fits it. The gap is the longest free block of the memory, so it is
+kept for the requests that no listed block can serve. A single word takes its
+own list, then the top pointer, then the smallest larger list of the
+multi-word region.
 
 A split of a size-list block gives the request the low end of the block. In a
 two-bank memory a block of two words or more must start on the even bank, and

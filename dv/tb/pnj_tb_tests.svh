@@ -2332,6 +2332,7 @@ class pnj_tests;
     figure("alloc_fill_percent", $sformatf("%0.1f", 100.0 * real'(occupancy) / real'(alloc_depth(index))), "85");
     env.note($sformatf("first NO_MEMORY in memory %0d at %0d of %0d words, %0d routes", env.no_memory_detail, occupancy,
                        alloc_depth(index), order.size() - 1));
+    env.note($sformatf("first refusal of %0d words, with %s", walker.port.refusal_value(-3), free_space(-1)));
     if (real'(occupancy) < 0.85 * real'(alloc_depth(index)))
       env.fail($sformatf("first NO_MEMORY at %0.1f%% occupancy of memory %0d", 100.0 * real'(occupancy) /
                          real'(alloc_depth(index)), env.no_memory_detail));
