@@ -1293,11 +1293,12 @@ read. A link left in a block that was kept when its list broke is therefore
 never followed.
 
 A request of two words or more takes its own list, then the smallest larger
-list, splitting that block, and the bump pointer only when no list holds a
-block that fits it. The gap is the longest free block of the memory, so it is
-kept for the requests that no listed block can serve. A single word takes its
-own list, then the top pointer, then the smallest larger list of the
-multi-word region.
+list, splitting that block, and the bump pointer only when no list can serve
+it, so the gap is kept for the requests that no listed block can serve. A
+single word takes the single list, then the top pointer, then the smallest
+larger list of the multi-word region. A privileged single word (see `Reserve
+and move`_) that would take the top pointer into the reserve tries the larger
+lists before the top pointer.
 
 A split of a size-list block gives the request the low end of the block. In a
 two-bank memory a block of two words or more must start on the even bank, and

@@ -25,6 +25,8 @@ closes DR-44, and DR-62 to DR-64 of the change that owes an idle slot at the
 merge only when the idle slots on their way cannot empty the merge FIFO.
 DR-65 and DR-66 are faults shown by the allocator's churn and delete cases,
 and DR-67 to DR-73 come from a review, on the same terms, of their fix.
+DR-74 is a fault shown by the churn case once that fix was in, and DR-75 to
+DR-78 come from a review, on the same terms, of its fix.
 Each fault was fixed in the plan as stated, except where the table says
 otherwise.
 
@@ -660,9 +662,10 @@ otherwise.
      - The wide and compact RAMs and the root pool keep no reserve, and a
        request there is refused only when no block fits. The result RAM keeps
        its reserve (``h + 1``) in the gap alone, so an ordinary request served
-       from a list is always served. The member RAM keeps its rule.
-     - ``tb/alloc_churn`` (the case above over 16 seeds, first NO_MEMORY at
-       85% or more of the memory that fails), ``tb/alloc_fill``,
+       from a list is always served. The member RAM keeps no reserve either.
+       The churn then still failed below 85% (DR-74).
+     - ``tb/alloc_churn`` (the case above, four runs a seed, first NO_MEMORY
+       at 85% or more of the memory that fails), ``tb/alloc_fill``,
        ``unit/alloc``, ``formal/alloc``
    * - DR-66
      - A route delete completed NO_MEMORY, which the interface rules out. With
@@ -769,3 +772,53 @@ otherwise.
        last word, and a block counts when it is listed or the gap and starts
        at an even address.
      - ``unit/update_trie``, ``tb/slots_release_count``
+   * - DR-74
+     - With no reserve in the node RAMs, the churn of DR-65 still gave its
+       first NO_MEMORY at 74.9% to 77.0% of compact S2 (four runs, seed 2 of
+       the team simulator). Small requests had closed the gap, and the blocks
+       that growing arrays left behind were all a few words shorter than the
+       arrays that grew next: 482 words free, gap 0, 29 listed blocks of 1 to
+       23 words and 89 words off the lists when a 26-word request was refused.
+     - high
+     - A request of two words or more splits the smallest larger listed block
+       before it takes the bump pointer, so the gap is kept for the requests
+       that no listed block can serve. Single words keep their order, so the
+       slot derivations stand. The same runs gave 89.3% to 89.7%.
+     - ``tb/alloc_churn``, ``tb/alloc_churn_wide``, ``tb/alloc_fill``,
+       ``make alloc-fill``
+   * - DR-75
+     - The change of DR-74 dropped the rule that a privileged request which
+       would take a bump pointer into the reserve tries the larger lists
+       first, and a delete's one-word result array could then take the top
+       pointer and move back where it used to split a listed block.
+     - low
+     - The rule stays for a privileged single word, which tries the larger
+       lists before the top pointer when the top pointer would take the
+       reserve.
+     - ``tb/delete_move_back``, ``unit/alloc``
+   * - DR-76
+     - The change of DR-74 gave as its reason that the gap is the longest free
+       block, which is false when the gap is 0 or a large-list block is
+       longer.
+     - low
+     - The architecture gives the reason as keeping the gap for the requests
+       that no listed block can serve.
+     - none (text)
+   * - DR-77
+     - The interface said that ECMP writes adding members leave up to 32
+       words of the member RAM free for those that do not, and DR-65 that the
+       member RAM keeps its rule, while the architecture gives the member RAM
+       no reserve.
+     - low
+     - The interface and DR-65 say that the member RAM keeps no reserve and
+       that an ECMP write can fail NO_MEMORY whatever it replaces.
+     - ``tb/fill_delete_member``, ``unit/alloc`` (``case_member_full``)
+   * - DR-78
+     - DR-65 named 16 seeds of ``tb/alloc_churn`` as its coverage, which the
+       case does not run, and the change of DR-74 was measured in compact S2
+       alone, while wide S1 is where early refusals were seen before.
+     - low
+     - DR-65 names four runs a seed, and ``tb/alloc_churn_wide`` churns wide
+       S1 to its first NO_MEMORY. ``tb/alloc_fill`` (six seeds) and ``make
+       alloc-fill`` were run again on the change.
+     - ``tb/alloc_churn_wide``, ``make figures`` (``alloc_fill``)

@@ -897,6 +897,6 @@ or compact RAM only when neither the gap nor a listed free block there can
 take the array it needs, a block of two words or more starting at an even
 address. Free words lost to a broken free list (LOST_WORDS) are not listed.
 In
-the result RAM, adds leave up to 33 words free for deletes, and in the member
-RAM, ECMP writes that add members leave up to 32 words free for those that do
-not.
+the result RAM, adds leave up to 33 words free for deletes. The member RAM
+keeps no such reserve, so an ECMP write can fail NO_MEMORY whatever it
+replaces.
