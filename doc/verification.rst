@@ -726,9 +726,15 @@ alloc_churn                four runs, each after a reset: 24 random IPv4 /8s
                            parts, alone until compact S2 holds 70% of its
                            words and then with a delete of a held /127 or
                            /14 in 32% of the commands, to the first
-                           NO_MEMORY. The memory it names must hold at least
-                           85% of its depth, and every delete must complete
-                           OK
+                           NO_MEMORY. It must name compact S2 (memory 13)
+                           and find at least 85% of its depth in use, and
+                           every delete must complete OK
+alloc_churn_wide           as ``alloc_churn`` for wide S1 (memory 2), with
+                           IPv4 /14s at random /8s of VRFs 3 to 6 and no /8
+                           routes. A /8 with one /14 is a tail in compact
+                           S1, and one with two or more is a wide node, so
+                           the wide arrays of the 16 root chunks grow and
+                           shrink
 delete_full                the adds of ``alloc_churn`` below ten /8s to the
                            sixth NO_MEMORY, then 150 deletes of a /14 below
                            the /8 with the most /14s and below the second in
@@ -793,12 +799,13 @@ test-long`` only. The large lists of ``slots_large_list`` are watched through
 the backdoor every cycle, and a case in which a split, a pop of the head or a
 release never touches them fails on its cover points.
 
-The commands of ``alloc_churn`` and ``delete_full`` are sent back to back with
-lookups of the held routes in a fifth of the cycles, and ``CTRL`` at its reset
-value. A delete is drawn only from routes whose add has completed OK, and the
-/8s are never deleted. The OCCUPANCY count of the memory named by the first
-NO_MEMORY is read as that completion arrives. ``slots_release_count`` offers an
-IPv4 lookup in every cycle with ``rsp_ready_i`` high and MAINT_SHARE at 16.
+The commands of ``alloc_churn``, ``alloc_churn_wide`` and ``delete_full`` are
+sent back to back with lookups of the held routes in a fifth of the cycles, and
+``CTRL`` at its reset value. A delete is drawn only from routes whose add has
+completed OK, and the /8s are never deleted. The OCCUPANCY count of the memory
+named by the first NO_MEMORY is read as that completion arrives.
+``slots_release_count`` offers an IPv4 lookup in every cycle with
+``rsp_ready_i`` high and MAINT_SHARE at 16.
 No lookup recirculates, so no idle slot is owed, and the input FIFO holds a
 request from the first maintenance slot on. Each maintenance slot then leaves
 exactly one cycle without a response, which the case checks over 2,000 cycles

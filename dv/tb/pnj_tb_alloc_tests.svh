@@ -387,12 +387,10 @@
     fill_report("member");
   endtask
 
-  // churn of lone ipv6 /127s and ipv4 /14s below random /8s in one vrf, with commands back to back. Each
-  // command's completion is taken from the history in order, so a delete is only drawn from routes whose
-  // add has completed OK.
+  // churn of random route adds and deletes, with commands back to back. Each command's completion is
+  // taken from the history in order, so a delete is only drawn from routes whose add has completed OK.
 
   localparam int ChurnVrf = 3;
-  localparam int ChurnMemory = 12;
 
   typedef struct {
     route_t key;
@@ -421,6 +419,7 @@
   int churn_deletes_ok;
   int churn_delete_failures;
   bit churn_look_deletes;
+  int churn_index = 12;
 
   function void churn_pool(churn_route_t r);
     env.add_pool(12'(r.key.vrf), r.key.family, r.key.prefix);
@@ -443,11 +442,15 @@
     end
   endfunction
 
-  // an ipv6 /127 at a random address or an ipv4 /14 below one of the /8s, in equal parts, never one held
-  function churn_route_t churn_draw();
+  // an ipv6 /127 at a random address or an ipv4 /14 below one of the /8s, in equal parts, or for wide
+  // an ipv4 /14 anywhere in one of four vrfs, never one held
+  function churn_route_t churn_draw(bit wide = 1'b0);
     churn_route_t r;
     do begin
-      if (env.range(0, 1) == 0) begin
+      if (wide) begin
+        r.root = -1;
+        r.key = route(ChurnVrf + env.range(0, 3), 1'b0, 14, random_prefix(1'b0, 14));
+      end else if (env.range(0, 1) == 0) begin
         r.root = -1;
         r.key = route(ChurnVrf, 1'b1, 127, random_prefix(1'b1, 127));
       end else begin
@@ -509,7 +512,7 @@
         // the model took the delete, so the route goes back in to match the block
         churn_delete_failures++;
         env.note($sformatf("delete of %s completed %s, detail %0d: %s", route_name(r), status_name(h.status),
-                           h.detail, free_space(ChurnMemory)));
+                           h.detail, free_space(churn_index)));
         churn_retry.push_back(s.route);
       end
     end
@@ -584,54 +587,71 @@
       env.fail($sformatf("%s: %0d route deletes did not complete OK", name, churn_delete_failures));
   endtask
 
-  task test_alloc_churn();
+  // runs of adds alone to 70% of one memory, then adds and deletes to the first NO_MEMORY, which must
+  // name that memory and find it at 85% of its depth or more
+  task churn_runs(string name, string memory_name, int memory, int roots, bit wide);
     int runs = plusarg_int("runs", 4);
+    churn_index = walker.alloc_index(memory);
     for (int run = 0; run < runs && !env.abort; run++) begin
-      string name = $sformatf("run %0d", run);
+      string label = $sformatf("run %0d", run);
       bit churning = 1'b0;
       bit ready;
       int index;
       logic [31:0] value;
-      churn_setup(24);
+      churn_setup(roots);
 
-      // adds alone up to 70% of compact S2, then adds and deletes to the first NO_MEMORY
       while (churn_no_memory == 0 && !env.abort) begin
         churn_next(ready);
         if (!ready || churn_no_memory > 0) continue;
         if (!churning) begin
-          env.read(RegOccupancy + 12'(4 * ChurnMemory), value);
-          if (10 * int'(value) >= 7 * alloc_depth(ChurnMemory)) begin
+          env.read(RegOccupancy + 12'(4 * churn_index), value);
+          if (10 * int'(value) >= 7 * alloc_depth(churn_index)) begin
             churning = 1'b1;
-            env.note($sformatf("%s: compact S2 at %0d words after %0d commands, deletes start", name, value, churn_sent));
+            env.note($sformatf("%s: %s at %0d words after %0d commands, deletes start", label, memory_name, value,
+                               churn_sent));
           end
         end
         if (churning && churn_held.size() > 0 && env.range(0, 99) < 32)
           churn_send_delete(env.range(0, churn_held.size() - 1));
-        else churn_send_add(churn_draw());
+        else churn_send_add(churn_draw(wide));
       end
       if (env.abort) break;
 
       // occupancy as the first NO_MEMORY completes, before the commands behind it change it
       index = walker.alloc_index(churn_first_memory);
       if (index < 0) begin
-        env.fail($sformatf("%s: NO_MEMORY names memory %0d, which is not allocatable", name, churn_first_memory));
+        env.fail($sformatf("%s: NO_MEMORY names memory %0d, which is not allocatable", label, churn_first_memory));
         break;
       end
       env.read(RegOccupancy + 12'(4 * index), value);
-      figure($sformatf("alloc_churn_%0d", run), $sformatf("memory %0d at %0d of %0d words (%0.1f%%) after %0d commands",
-                                                                churn_first_memory, value, alloc_depth(index),
-                                                                0.1 * real'(occupancy_percent(int'(value), index)),
-                                                                churn_first_commands), "85");
-      env.note($sformatf("%s: first refusal of %0d words, with %s", name, walker.port.refusal_value(-3),
+      figure($sformatf("%s_%0d", name, run), $sformatf("memory %0d at %0d of %0d words (%0.1f%%) after %0d commands",
+                                                       churn_first_memory, value, alloc_depth(index),
+                                                       0.1 * real'(occupancy_percent(int'(value), index)),
+                                                       churn_first_commands), "85");
+      env.note($sformatf("%s: first refusal of %0d words, with %s", label, walker.port.refusal_value(-3),
                          free_space(-1)));
       if (20 * int'(value) < 17 * alloc_depth(index))
-        env.fail($sformatf("%s: first NO_MEMORY at %0.1f%% occupancy of memory %0d", name,
+        env.fail($sformatf("%s: first NO_MEMORY at %0.1f%% occupancy of memory %0d", label,
                            0.1 * real'(occupancy_percent(int'(value), index)), churn_first_memory));
+      if (churn_first_memory != memory)
+        env.fail($sformatf("%s: first NO_MEMORY names memory %0d, the churn fills memory %0d", label,
+                           churn_first_memory, memory));
       churn_drain();
-      churn_deletes_judged(name);
-      walk_check($sformatf("after %s", name));
+      churn_deletes_judged(label);
+      walk_check($sformatf("after %s", label));
     end
     check_counters();
+  endtask
+
+  task test_alloc_churn();
+    churn_runs("alloc_churn", "compact S2", 13, 24, 1'b0);
+  endtask
+
+  // ipv4 /14s at random /8s of vrfs 3 to 6. A /8 with one /14 is a tail in compact S1, and one with two
+  // or more a wide node in S1 over a compact S2 array of tails, so the wide arrays of the 16 root chunks
+  // grow and shrink as /8s pass between one /14 and two.
+  task test_alloc_churn_wide();
+    churn_runs("alloc_churn_wide", "wide S1", 2, 0, 1'b1);
   endtask
 
   // the /8s with the most /14s held, largest first
@@ -722,6 +742,7 @@
       "fill_delete_member": test_fill_delete_member();
       "slots_large_list": test_slots_large_list();
       "alloc_churn": test_alloc_churn();
+      "alloc_churn_wide": test_alloc_churn_wide();
       "delete_full": test_delete_full();
       "slots_release_count": test_slots_release_count();
       "delete_in_place_words": test_delete_in_place_words();
