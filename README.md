@@ -44,6 +44,8 @@ The block is not released. What holds it back:
 - Under the insert and delete churn of `tb/alloc_churn` the first NO_MEMORY comes at 74.9% to 77.0%
   of compact S2, under the 85% target, although no node memory keeps a reserve now: the free space is
   in runs shorter than the growing arrays need. `tb/alloc_fill` misses the target in one of six seeds.
+- Under the churn of `tb/alloc_churn_wide` the first NO_MEMORY, in wide S1, comes under the 85% target
+  in every run.
 - A route delete that finds no room in a node memory runs in place, and the words it leaves are
   removed between commands only once that memory has room and only for up to four such deletes, so a
   memory kept full keeps them. The 128-slot bound of a route update holds only while its single
@@ -208,6 +210,7 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Cycles to load the random rules of tb/acl_random_scan | none set | 630,948 for 256 rules; 2,576,392 for 1,024 rules (539 s in Verilator, 538 s CPU) | `make test`, `make test-long` (tb/acl_random_scan) |
 | Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 87.5%, 90.7%, 87.8%, 84.8%, 86.3% and 88.0% with no reserve in the node RAMs (seed 4 missed) | `make figures` (alloc_fill) |
 | Occupancy of compact S2 at the first NO_MEMORY under the churn of IPv6 /127s and IPv4 /14s below 24 /8s, four runs | at least 85% | 76.5%, 74.9%, 76.1% and 77.0% on commit 41fbc64, team simulator, seed 2 (missed) | `make test` (tb/alloc_churn) |
+| Occupancy of wide S1 at the first NO_MEMORY under the churn of IPv4 /14s at random /8s of four VRFs, four runs | at least 85% | 71.9%, 74.4%, 71.7% and 73.6% (seed 1) and 72.7%, 72.3%, 75.0% and 71.5% (seed 2) on commit 269a546, both simulators alike (missed) | `make test` (tb/alloc_churn_wide) |
 | Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 93.3% to 94.5% on commit 41fbc64, with no reserve in the node RAMs (93.4% to 94.6% with the reserve) | `make alloc-fill` |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator, after the IPv4 half of capacity case A on commit ef1aad0 (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=capacity_single_vrf VERILATOR_OPT=-O2 FULL_THREADS=1` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
@@ -1017,6 +1020,14 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   the free words lie in runs shorter than the growing arrays. Meeting the target needs a placement
   that keeps free space in long runs (for example arrays rounded up to a few size classes so that a
   freed block fits the next growth), which is not built. Both runs of the case are listed in
+  `dv/known_failures.txt`.
+- `tb/alloc_churn_wide` adds IPv4 /14s at random /8s of VRFs 3 to 6 to 70% of wide S1, then adds
+  and deletes them at random until the first NO_MEMORY, four times a run. A /8 becomes a wide node
+  with its second /14, so each of the 16 root chunks keeps a wide array in S1 of up to 64 words that
+  grows and shrinks a word at a time. The first NO_MEMORY names wide S1 in every run, but at 71.5% to
+  75.0% of its 512 words, and every delete completes OK. The refused request is a chunk's array of
+  24 to 30 words, with 131 to 157 words free, of which the gap holds 3 to 26, and no listed block is
+  as long as the request. The runs of seeds 1 and 2 in both simulators are listed in
   `dv/known_failures.txt`.
 - The shipped figure is measured on the allocator alone, not through the command port, because a
   top-level fill of a shipped memory would take days of simulation. `make alloc-fill` runs the
