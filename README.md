@@ -41,11 +41,10 @@ The block is not released. What holds it back:
   updater, the ACL block and the top level have not been laid out.
 - Capacity case A loses one of its 327,680 adds (NO_MEMORY in wide S3 at 81.7%), and both capacity
   cases leave several memories a little over the occupancy of the capacity derivation.
-- Under the insert and delete churn of `tb/alloc_churn` the first NO_MEMORY comes at 74.9% to 77.0%
-  of compact S2, under the 85% target, although no node memory keeps a reserve now: the free space is
-  in runs shorter than the growing arrays need. `tb/alloc_fill` misses the target in one of six seeds.
-- Under the churn of `tb/alloc_churn_wide` the first NO_MEMORY, in wide S1, comes under the 85% target
-  in every run.
+- Under the churn of `tb/alloc_churn_wide` the first NO_MEMORY, in wide S1, comes at 71.5% to 75.0%,
+  under the 85% target, in every run: the arrays there reach an eighth of the memory, and only moving
+  live arrays, which is not built, would join the free runs. `tb/alloc_fill` misses the target by
+  two words in one of six seeds (84.9%). The churn of compact S2 in `tb/alloc_churn` meets it.
 - A route delete that finds no room in a node memory runs in place, and the words it leaves are
   removed between commands only once that memory has room and only for up to four such deletes, so a
   memory kept full keeps them. The 128-slot bound of a route update holds only while its single
@@ -208,10 +207,10 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
 | Cycles to load the random rules of tb/acl_random_scan | none set | 630,948 for 256 rules; 2,576,392 for 1,024 rules (539 s in Verilator, 538 s CPU) | `make test`, `make test-long` (tb/acl_random_scan) |
-| Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 87.5%, 90.7%, 87.8%, 84.8%, 86.3% and 88.0% with no reserve in the node RAMs (seed 4 missed) | `make figures` (alloc_fill) |
-| Occupancy of compact S2 at the first NO_MEMORY under the churn of IPv6 /127s and IPv4 /14s below 24 /8s, four runs | at least 85% | 76.5%, 74.9%, 76.1% and 77.0% on commit 41fbc64, team simulator, seed 2 (missed) | `make test` (tb/alloc_churn) |
+| Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 84.9%, 89.5%, 87.8%, 88.6%, 85.2% and 89.6% on commit 8ff4f8a (seed 1 missed) | `make figures` (alloc_fill) |
+| Occupancy of compact S2 at the first NO_MEMORY under the churn of IPv6 /127s and IPv4 /14s below 24 /8s, four runs | at least 85% | 89.7%, 89.4%, 89.6% and 89.3% on commit 59e04c1, team simulator, seed 2; 89.1% to 89.9% in the eight runs of seeds 1 and 2 in both simulators on commit 269a546 | `make test` (tb/alloc_churn) |
 | Occupancy of wide S1 at the first NO_MEMORY under the churn of IPv4 /14s at random /8s of four VRFs, four runs | at least 85% | 71.9%, 74.4%, 71.7% and 73.6% (seed 1) and 72.7%, 72.3%, 75.0% and 71.5% (seed 2) on commit 269a546, both simulators alike (missed) | `make test` (tb/alloc_churn_wide) |
-| Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 93.3% to 94.5% on commit 41fbc64, with no reserve in the node RAMs (93.4% to 94.6% with the reserve) | `make alloc-fill` |
+| Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 96.0%, 95.1%, 95.7% and 96.1% on commit 8ff4f8a | `make alloc-fill` |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator, after the IPv4 half of capacity case A on commit ef1aad0 (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=capacity_single_vrf VERILATOR_OPT=-O2 FULL_THREADS=1` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
@@ -1006,29 +1005,26 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 ## Known issues
 
 - Under insert and delete churn in the reduced configuration the first NO_MEMORY, always in compact
-  S2, came at 87.5%, 90.7%, 87.8%, 84.8%, 86.3% and 88.0% occupancy with seeds 1 to 6 of
-  `tb/alloc_fill` in the simulator of `make figures`, now that the node RAMs keep no reserve. Seed 4
-  misses the 85% target on free space alone: a 27-word request with 308 words free, the gap at 4
-  words and the longest free run 27 words at an odd start. With the reserve of the high-water mark
-  the same seeds gave 87.2%, 84.8%, 88.6%, 86.3%, 84.4% and 87.5%.
+  S2, came at 84.9%, 89.5%, 87.8%, 88.6%, 85.2% and 89.6% occupancy with seeds 1 to 6 of
+  `tb/alloc_fill` in the simulator of `make figures` (commit 8ff4f8a). Seed 1 misses the 85% target
+  by two words: a 24-word request refused with 309 words free, the gap at 14 words, the two longest
+  listed blocks 23 words and 22 words off the lists. It is listed in `dv/known_failures.txt`.
 - `tb/alloc_churn` adds IPv6 /127s and IPv4 /14s below 24 random /8s in one VRF to 70% of compact S2,
-  then adds and deletes them at random until the first NO_MEMORY, four times a run. On commit 41fbc64
-  the first NO_MEMORY came at 76.5%, 74.9%, 76.1% and 77.0% of compact S2 (team simulator, seed 2),
-  against 71.1% to 76.4% with the reserve of the high-water mark, and every delete completed OK. The
-  /14s of one /8 share one child array in S2 that grows a word at a time up to 64 words, and each
-  growth leaves the old block behind. Removing the reserve therefore gained little: at the refusal
-  the free words lie in runs shorter than the growing arrays. Meeting the target needs a placement
-  that keeps free space in long runs (for example arrays rounded up to a few size classes so that a
-  freed block fits the next growth), which is not built. Both runs of the case are listed in
-  `dv/known_failures.txt`.
+  then adds and deletes them at random until the first NO_MEMORY, four times a run. The first
+  NO_MEMORY comes at 89.1% to 89.9% of compact S2, since a request of two words or more splits a
+  listed block before it takes the gap (design review DR-74). With the gap taken first it came at
+  74.9% to 77.0%.
 - `tb/alloc_churn_wide` adds IPv4 /14s at random /8s of VRFs 3 to 6 to 70% of wide S1, then adds
   and deletes them at random until the first NO_MEMORY, four times a run. A /8 becomes a wide node
   with its second /14, so each of the 16 root chunks keeps a wide array in S1 of up to 64 words that
   grows and shrinks a word at a time. The first NO_MEMORY names wide S1 in every run, but at 71.5% to
   75.0% of its 512 words, and every delete completes OK. The refused request is a chunk's array of
   24 to 30 words, with 131 to 157 words free, of which the gap holds 3 to 26, and no listed block is
-  as long as the request. The runs of seeds 1 and 2 in both simulators are listed in
-  `dv/known_failures.txt`.
+  as long as the request. Sixteen arrays of some 25 words each that grow by copy leave free runs
+  shorter than the next growth, and no order of sources joins them. Meeting the target there needs
+  live arrays to be moved together, which needs the parent of each block and is not built. The runs
+  of seeds 1 and 2 in both simulators are listed in `dv/known_failures.txt`. The wide RAMs of S4 to
+  S10 of the shipped configuration have the same 512 words.
 - The shipped figure is measured on the allocator alone, not through the command port, because a
   top-level fill of a shipped memory would take days of simulation. `make alloc-fill` runs the
   allocator's unit testbench in the shipped configuration on compact S2, the memory that fails first
@@ -1037,12 +1033,9 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   proportions and sizes that `tb/alloc_fill` printed for compact S2 over seeds 1 to 6 (blocks of 1 to
   34 words), and the freed block is released only once the commit has retired. Whether compact S2 is
   also the memory that fails first in a shipped configuration under top-level churn was not measured.
-  With no reserve in the node RAMs the four seeds gave 93.7%, 93.3%, 94.1% and 94.5% (commit 41fbc64),
-  and with the reserve 93.6%, 93.4%, 93.6% and 94.6% with the singly linked large list, against 95.2% to
-  96.3% before it, each refusing the growth of an array to 24 to 26 words with 5,969 to 7,245 words
-  free. Why the shipped depth lost one to two points was not found; a release that leaves a large
-  neighbour in place (above it when that neighbour is not the head, or below a block that returns to
-  the gap) keeps two free runs apart, which is one candidate.
+  With a listed block split before the gap is taken the four seeds gave 96.0%, 95.1%, 95.7% and 96.1%
+  (commit 8ff4f8a), each refusing the growth of an array to 24 or 25 words with 4,259 to 5,411 words
+  free. With the gap taken first they gave 93.3% to 94.5%.
 - A route delete no longer fails NO_MEMORY (design review DR-66): in `tb/fill_delete_compact` and
   `tb/fill_delete_wide` every delete completed OK (seed 1, Verilator). Those deletes ran in place
   while their memory was full, and the words they left stay in use once every route is deleted
