@@ -594,9 +594,11 @@ $(foreach set,$(ALLOC_CLASS_SETS),$(eval PNR_PARAMS_pnj_alloc_class__$(set) := $
 PNR_BLOCKS_pnj_alloc := $(ALLOC_CLASS_BLOCKS) $(ALLOC_SUBMODULES)
 PNR_UNITS += $(ALLOC_CLASS_BLOCKS) pnj_alloc
 # Flow variables of one unit. The classes of wide S3 left 50 router violations at the default density,
-# where a cone of OA332 cells crowded the middle of the block, and the class of compact S5 a short on M4.
+# where a cone of OA332 cells crowded the middle of the block, the class of compact S5 a short on M4
+# and the class of the member RAM some 3,500 violations on M2 and M4.
 PNR_FLOW_pnj_alloc_class__9728_1_0_0_0 := PLACE_DENSITY=0.40
 PNR_FLOW_pnj_alloc_class__16384_1_0_0_0 := PLACE_DENSITY=0.40
+PNR_FLOW_pnj_alloc_class__10240_0_0_0_0 := PLACE_DENSITY=0.40
 BLOCK_UNITS := $(sort $(foreach unit,$(PNR_UNITS),$(PNR_BLOCKS_$(unit))))
 unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
 pnr_module = $(strip $(or $(PNR_MODULE_$(1)),$(if $(filter pnj_trie_stage_s%,$(1)),pnj_trie_stage,$(if $(filter \
