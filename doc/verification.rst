@@ -715,11 +715,13 @@ slots_large_list           three 64-member rewrites back to back in a member
                            old block between two large free blocks; then the
                            worst route update shape of
                            ``slots_worst_shape`` in two VRFs beside helper
-                           arrays that leave the gaps of wide S1, compact S1
-                           and compact S2 below their reserves and their free
-                           words on the large list, added and deleted in
-                           pairs for eight rounds: ``MAX_UPDATE_SLOTS``
-                           against 128 and 46
+                           arrays that leave a block on the large list of
+                           wide S1, compact S1 and compact S2 and no
+                           size-list block that the shape's array there
+                           would take first, added and deleted in pairs for
+                           eight rounds, compact S2 split in place in the
+                           first four and its head popped in the last four:
+                           ``MAX_UPDATE_SLOTS`` against 128 and 46
 alloc_churn                four runs, each after a reset: 24 random IPv4 /8s
                            in VRF 3, then adds of IPv6 /127s at random
                            addresses and IPv4 /14s below the /8s in equal
@@ -797,7 +799,10 @@ empties. The result RAM takes about 7,600 adds of root prefixes to its first
 NO_MEMORY, some 3 million cycles, so ``fill_delete_result`` runs in ``make
 test-long`` only. The large lists of ``slots_large_list`` are watched through
 the backdoor every cycle, and a case in which a split, a pop of the head or a
-release never touches them fails on its cover points.
+release never touches them fails on its cover points. The case also fails
+when, before a round, one of the three memories has no block on the large
+list or a listed block from the shape's request there (33, 31 and 2 words) up
+to 64 words.
 
 The commands of ``alloc_churn``, ``alloc_churn_wide`` and ``delete_full`` are
 sent back to back with lookups of the held routes in a fifth of the cycles, and

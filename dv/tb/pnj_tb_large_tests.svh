@@ -155,48 +155,35 @@
     settle();
   endtask
 
-  // helper arrays grown one entry a command, until the gap of their memory runs low. Each growth frees the
-  // array before, so the trail merges into large free blocks below the array.
-
-  int helper_positions[int];
-
-  function bit gap_low(int index, int request);
-    return walker.port.alloc_value(index, 0) - request < walker.port.alloc_value(index, 5);
+  // helper routes: a /8 tail in compact S1 (vrf 20), and a wide depth-1 node of two /16s (vrf 22) that takes a
+  // word of its root chunk's wide array in wide S1 and a two-word child array in compact S2
+  function route_t compact_s1_route(int p);
+    return route(20, 1'b0, 8, ipv4(p, 0, 0, 0));
   endfunction
 
-  // compact S1: tails below a root, one /8 each
-  task grow_compact_s1();
-    int p = helper_positions.exists(11) ? helper_positions[11] : 0;
-    pnj_command c = route_add(id(), 1'b0, 20, 8, ipv4(p, 0, 0, 0), random_result());
-    int status;
-    c.expect_completion(StOk);
-    issue(c, status);
-    helper_positions[11] = p + 1;
+  task wide_s1_routes(int first, int last, output route_t routes[$]);
+    routes.delete();
+    for (int p = first; p <= last; p++) begin
+      routes.push_back(route(22, 1'b0, 16, ipv4(p, 8'h00, 0, 0)));
+      routes.push_back(route(22, 1'b0, 16, ipv4(p, 8'hC4, 0, 0)));
+    end
   endtask
 
-  // compact S2: tails below one wide depth-1 node after another
-  task grow_compact_s2();
-    int k = helper_positions.exists(12) ? helper_positions[12] : 0;
-    pnj_command c = route_add(id(), 1'b0, 21, 16, ipv4(k / 48, (k % 48) << 2, 0, 0), random_result());
-    int status;
-    c.expect_completion(StOk);
-    issue(c, status);
-    helper_positions[12] = k + 1;
+  task delete_routes(route_t routes[$]);
+    foreach (routes[i]) begin
+      pnj_command c = route_delete(id(), routes[i].family, routes[i].vrf, routes[i].len, routes[i].prefix);
+      c.expect_completion(StOk);
+      load(c);
+    end
   endtask
 
-  // wide S1: wide depth-1 nodes of two children, forty to a root chunk
-  task grow_wide_s1();
-    int k = helper_positions.exists(1) ? helper_positions[1] : 0;
-    int p = 64 * (k / 40) + k % 40;
-    pnj_command c = route_add(id(), 1'b0, 22, 16, ipv4(p, 8'h00, 0, 0), random_result());
-    int status;
-    c.expect_completion(StOk);
-    issue(c, status);
-    c = route_add(id(), 1'b0, 22, 16, ipv4(p, 8'hC4, 0, 0), random_result());
-    c.expect_completion(StOk);
-    issue(c, status);
-    helper_positions[1] = k + 1;
-  endtask
+  // a block on the large list, and no size-list block from the request up that an array would take first
+  function string large_list_ready(int index, int request);
+    if (walker.port.alloc_value(index, LargeItem) == 0) return "no block on the large list";
+    for (int k = request; k <= MaxBlock; k++)
+      if (walker.port.alloc_value(index, 9 + k) > 0) return $sformatf("a listed block of %0d words", k);
+    return "";
+  endfunction
 
   // the shape of slots_worst_shape: root chunk 1 with 32 wide and 31 tail children and a chain at 0x41 that
   // holds an ipv6 /127, and the second /127 that turns the chain wide
@@ -229,37 +216,72 @@
     int best_rep = -1;
     int indexes[] = '{1, 11, 12};
     int requests[] = '{33, 31, 2};
+    int rounds = plusarg_int("reps", 8);
     start();
     pnj_model_config(819, 0, -1);
     env.rate = 0.2;
     env.rsp_ready_percent = 90;
 
-    // helpers: wide S1 first, whose nodes also take compact S1 and S2 words, then compact S1 and S2
-    while (!gap_low(1, 33) && !env.abort && (!helper_positions.exists(1) || helper_positions[1] < 160)) grow_wide_s1();
-    while (!gap_low(11, 31) && !env.abort && (!helper_positions.exists(11) || helper_positions[11] < 256)) grow_compact_s1();
-    while (!gap_low(12, 2) && !env.abort && (!helper_positions.exists(12) || helper_positions[12] < 480)) grow_compact_s2();
-    settle();
-    foreach (indexes[i])
-      env.note($sformatf("helpers: memory index %0d after %0d growths, %s", indexes[i],
-                         helper_positions.exists(indexes[i]) ? helper_positions[indexes[i]] : 0, free_space(indexes[i])));
+    // the helper sizes are exact. A released array of the worst shape is a size-list block, which the next
+    // array takes before the large list, and only a few layouts come back after a round with the large head
+    // still first for every array. Compact S1 ends with a 66-word block below root chunk 2's array and a
+    // 2-word block and the worst shape's two arrays above it, and the two sides trade places in every round.
+    // Wide S1 keeps 96 free words above the worst shape's arrays, and compact S2 the 70 words of the deleted
+    // wide nodes.
+    begin
+      route_t helpers[$];
 
-    for (int k = 0; k < 2; k++) begin
-      route_t shape[$];
-      worst_shape_routes(7 + k, shape, second[k]);
-      routes[k] = shape;
-      add_routes(shape);
-      foreach (shape[i]) pool_route(shape[i]);
-      pool_route(route(7 + k, 1'b1, 127, second[k]));
+      // compact S1 tails of root chunks 2 and 0
+      for (int p = 128; p < 192; p++) helpers.push_back(compact_s1_route(p));
+      for (int p = 0; p < 8; p++) helpers.push_back(compact_s1_route(p));
+      add_routes(helpers);
+
+      // both worst shapes
+      for (int k = 0; k < 2; k++) begin
+        route_t shape[$];
+        worst_shape_routes(7 + k, shape, second[k]);
+        routes[k] = shape;
+        add_routes(shape);
+        foreach (shape[i]) pool_route(shape[i]);
+        pool_route(route(7 + k, 1'b1, 127, second[k]));
+      end
+
+      // chunk 0 to 36 tails, chunk 2 down to 62
+      helpers.delete();
+      for (int p = 8; p < 32; p++) helpers.push_back(compact_s1_route(p));
+      add_routes(helpers);
+      helpers = '{compact_s1_route(191), compact_s1_route(190)};
+      delete_routes(helpers);
+      helpers.delete();
+      for (int p = 32; p < 36; p++) helpers.push_back(compact_s1_route(p));
+      add_routes(helpers);
+
+      // wide nodes: 35 in root chunk 0 and 31 in chunk 1, then chunk 0 deleted newest first
+      wide_s1_routes(0, 34, helpers);
+      add_routes(helpers);
+      wide_s1_routes(64, 94, helpers);
+      add_routes(helpers);
+      for (int p = 34; p >= 0; p--) begin
+        wide_s1_routes(p, p, helpers);
+        delete_routes(helpers);
+      end
     end
+    settle();
+    foreach (indexes[i]) env.note($sformatf("helpers: memory index %0d, %s", indexes[i], free_space(indexes[i])));
     walk_check("with the worst shapes beside the helpers");
 
-    for (int rep = 0; rep < plusarg_int("reps", 8) && !env.abort; rep++) begin
+    for (int rep = 0; rep < rounds && !env.abort; rep++) begin
       int splits = 0;
       int pops = 0;
       int releases = 0;
       pnj_command train[$];
-      foreach (indexes[i])
+      foreach (indexes[i]) begin
+        string missing = large_list_ready(indexes[i], requests[i]);
         env.note($sformatf("before the adds of round %0d: memory index %0d, %s", rep, indexes[i], free_space(indexes[i])));
+        if (missing != "")
+          env.fail($sformatf("before the adds of round %0d, memory index %0d has %s for the worst shape's %0d-word array",
+                             rep, indexes[i], missing, requests[i]));
+      end
       for (int k = 0; k < 2; k++) begin
         train.push_back(route_add(id(), 1'b1, 7 + k, 127, second[k], random_result()));
         train[k].expect_completion(StOk);
@@ -321,10 +343,16 @@
         look_around(7 + k, 1'b1, 127, second[k]);
       end
 
-      // every helper one entry longer, so that the heads differ in the next round
-      grow_wide_s1();
-      grow_compact_s1();
-      grow_compact_s2();
+      // halfway, two wide nodes alone in their root chunks take 4 of the 70 words in compact S2, so that the
+      // two-word arrays pop its head in the later rounds as the other two memories do
+      if (rep == rounds / 2 - 1) begin
+        route_t helpers[$];
+        wide_s1_routes(128, 128, helpers);
+        add_routes(helpers);
+        wide_s1_routes(192, 192, helpers);
+        add_routes(helpers);
+        settle();
+      end
     end
     figure("max_update_slots_worst_shape_large_list", $sformatf("%0d", most), $sformatf("%0d", RouteSlotBound));
     env.note($sformatf("most slots of a worst shape update: %0d in round %0d, with splits on the large list in %0d memories",
