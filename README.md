@@ -202,8 +202,8 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 43 (54 under the burst) on commit aecb211, both simulators | `make figures-full FULL_RUNS="rate_share rate_burst"` (rate_share, rate_burst) |
 | Maintenance slots of the worst route update shape (128 derived with its single words from the single region, with size-list blocks or the large list; up to 189 with every single split from a multi-word block) | at most 128 | 90 on commit aecb211 (94 before the singly linked large list and the bank-paired copy order) | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites (46 derived for a pop, 50 for a split of the large head) | at most 46 | 42 on commit aecb211 | `make figures` (ecmp_groups) |
-| Maintenance slots of the worst route update shape with its splits and releases on the large list, most over eight rounds | at most 128 | 114 on commit aecb211 | `make test` (tb/slots_large_list), also printed by `make figures` |
-| Maintenance slots of one ECMP write of 64 members that pops the large head, beside a release between two large free blocks | at most 46 | 42 on commit aecb211 | `make test` (tb/slots_large_list), also printed by `make figures` |
+| Maintenance slots of the worst route update shape with its splits and releases on the large list, most over eight rounds | at most 128 | 107 on commit 4ce3a30, both simulators, seeds 1 and 2 | `make test` (tb/slots_large_list), also printed by `make figures` |
+| Maintenance slots of one ECMP write of 64 members that pops the large head, beside a release between two large free blocks | at most 46 | 43 on commit 4ce3a30, both simulators, seeds 1 and 2 | `make test` (tb/slots_large_list), also printed by `make figures` |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
@@ -1080,10 +1080,9 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   members is derived at 46 slots when its allocation is a pop, 49 when it splits a size-list block and
   50 when it pops the large head, whose refill reads go out alone. The earlier derivation counted a
   release at 9 slots and a split at 3, where the RTL issues up to 11 and 5. `tb/slots_large_list`
-  builds both shapes on the large list and measured at most 114 and 42 (`make test`, seeds 1 and 2 in
-  both simulators, commit aecb211). Its worst route updates split the large list in up to three of the
-  memories of the shape at once but popped the head in only one, so the derived worst case was not
-  built.
+  builds both shapes on the large list and measured at most 107 and 43 (`make test`, seeds 1 and 2 in
+  both simulators, commit 4ce3a30). In its last four rounds the first worst route update of each round
+  pops the large head in all three memories of the shape, and those adds took at most 103 slots.
 - The whole block meets 575 MHz by only 18.8 ps by the layout estimate (`make synth` on commit
   ef1aad0), in the allocator. Runs on unchanged logic have moved such paths by 40 ps or more, so the
   margin of the block is smaller than the change that an edit elsewhere makes to the synthesis
