@@ -49,10 +49,9 @@ The block is not released. What holds it back:
   removed between commands only once that memory has room and only for up to four such deletes, so a
   memory kept full keeps them. The 128-slot bound of a route update holds only while its single
   words come from the single region.
-- Every output now has a minimum delay of -20 ps. The units that passed before were laid out again
-  with it and pass, and so do most of the allocator's units on the new allocator RTL, but four size
-  classes, the trie updater's walk, plan, blocks and build and the ECMP updater, whose RTL changed,
-  were not laid out again, and S1 now leaves 264 router violations.
+- Every output now has a minimum delay of -20 ps. Every unit that passed before was laid out again
+  with it on its RTL as it stands and passes, proven equal to its RTL, but S1, which now leaves 264
+  router violations besides missing the clock.
 - The latency bound inside the no-stall envelope meets the 64-cycle target with no margin and rests
   on a search in a cycle model.
 
@@ -802,20 +801,21 @@ on the commit below.
 - Every unit that passed before, but those named below: laid out again with the minimum output delay
   of -20 ps on commits b763eed to 08027cb, which hold their RTL as it stands, and proven again. Most figures are the same
   to the last digit as with +20 ps. The ACL first-match encoders lost 40 ps of hold slack, still met.
-- The allocator's lone size class, its sub-modules but the reports of lost words, and the size
-  classes of the root pool and of wide S1 to S10: laid out on commit 1065cbe, which has the RTL of
-  41fbc64 (no reserve in the node RAMs and the member RAM), with the minimum output delay of -20 ps,
-  and proven. The classes of compact S1 to S5 were laid out in the same run but not proven, and the
-  other four classes were not laid out with their new parameters, so their rows give the figures of
-  the earlier ones.
-- The trie updater's walk, plan, blocks and build and the ECMP updater, whose RTL changed with the
-  route delete run in place and the move back: not laid out again. Their rows give the figures of
-  commit 08cb7e3 (walk, plan, blocks and build) and 08027cb (the ECMP updater, before the change).
-- S1 and its four tiles: the tiles were laid out again on commit 08027cb with the minimum output delay
-  of -20 ps and pass. The stage itself then left 264 violations after 24 rounds of detailed routing,
-  and its final report stopped on 32 nets that touch another net, so it has no figures of its own.
-  Its setup slack after global routing was -2,391.8 ps at WC. Its row gives the figures of commit
-  bff19f2.
+- The allocator's sub-modules but the reports of lost words: laid out on commit 1065cbe, which has
+  their RTL as it stands, with the minimum output delay of -20 ps, and proven.
+- The allocator's lone size class and its thirteen classes, on the RTL that splits a listed block
+  before the gap: commit 8ff4f8a, and the classes of compact S5 and of the member RAM on commit
+  6101f3b at a placement density of 0.40 (at the default they left one short on M4 and some 3,500
+  violations). All proven. Under the budgets of their parent the class of compact S4 has -8.7 ps of
+  setup slack at WC and the others +1.2 ps to +38.3 ps.
+- The ECMP updater: commit c085ce0. The trie updater's walk, plan, blocks and build: commit 6101f3b,
+  which has their RTL as it stands. All proven.
+- S1 and its four tiles: the tiles were laid out again on commit 6101f3b and pass. The stage itself
+  left 264 violations after detailed routing (mostly end-of-line spacing on M2) and its final report
+  stopped on 32 nets that touch another net, so it has no figures of its own. Its setup slack after
+  global routing was -2,391.8 ps at WC. A second run with channels of 32 um instead of 24 um between
+  its tile columns left 266, and a core utilization of 34% instead of 40% changed nothing, because its
+  middle is set by the channels. Its row gives the figures of commit bff19f2.
 - The root stage (`Reduced = 1`): commit 08027cb. The root stage at its shipped size and its two
   tiles: the tiles again on commit 08027cb, the stage on commit 1d4d81d (see below).
 
@@ -901,35 +901,35 @@ placement, so its minutes count the second part alone.
 | `pnj_reorder` | 39,260 | 2 | 11,144 | +294.8 | +53.1 | +894.0 | +27.0 | 0 | 1 | proven | `make pnr` |
 | `pnj_nexthop` | 10,172 | 6 | 114,000 | +206.1 | +49.2 | +859.5 | +24.2 | 0 | 1 | proven | `make pnr` |
 | `pnj_update_decode` | 7,490 | 0 | 2,099 | +419.1 | +40.3 | +931.2 | +17.7 | 0 | 1 | proven | `make pnr` |
-| `pnj_update_walk` | 90,303 | 0 | 45,936 | +177.5 | +12.5 | +590.1 | +1.4 | 0 | 7 | proven | `make pnr` |
-| `pnj_update_plan` | 46,973 | 0 | 11,165 | +137.7 | +63.3 | +674.0 | +19.9 | 0 | 4 | proven | `make pnr` |
-| `pnj_update_blocks` | 9,286 | 0 | 2,057 | +320.1 | +52.5 | +780.1 | +19.8 | 0 | 2 | proven | `make pnr` |
-| `pnj_update_build` | 24,813 | 0 | 12,909 | +29.7 | +34.1 | +518.7 | +24.2 | 0 | 3 | proven | `make pnr` |
+| `pnj_update_walk` | 90,077 | 0 | 45,936 | +203.6 | +44.6 | +634.2 | +22.5 | 0 | 6 | proven | `make pnr` |
+| `pnj_update_plan` | 48,821 | 0 | 11,485 | +93.8 | +66.6 | +660.1 | +21.6 | 0 | 3 | proven | `make pnr` |
+| `pnj_update_blocks` | 10,500 | 0 | 2,463 | +314.2 | +26.4 | +759.0 | +14.1 | 0 | 1 | proven | `make pnr` |
+| `pnj_update_build` | 24,683 | 0 | 12,909 | +35.3 | +33.0 | +541.5 | +23.7 | 0 | 2 | proven | `make pnr` |
 | `pnj_update_host` | 29,508 | 0 | 24,591 | +435.3 | +64.5 | +945.4 | +17.1 | 0 | 1 | proven | `make pnr` |
 | `pnj_update_acl_scan` | 32,710 | 0 | 13,865 | +240.2 | +73.8 | +1020.3 | +33.4 | 0 | 2 | proven | `make pnr` |
 | `pnj_update_acl_stream` | 30,566 | 0 | 11,812 | +24.2 | +90.3 | +917.9 | +41.7 | 0 | 1 | proven | `make pnr` |
-| `pnj_update_ecmp` | 12,829 | 0 | 26,736 | +251.2 | +71.5 | +871.0 | +27.6 | 0 | 1 | proven | `make pnr` |
+| `pnj_update_ecmp` | 13,024 | 0 | 26,745 | +301.8 | +73.9 | +890.9 | +28.1 | 0 | 3 | proven | `make pnr` |
 | `pnj_update_slots` | 22,746 | 0 | 4,473 | +147.1 | +54.4 | +624.2 | +15.7 | 0 | 1 | proven | `make pnr` |
-| `pnj_alloc_class` | 32,263 | 0 | 10,906 | +104.7 | +82.3 | +639.9 | +36.2 | 0 | 5 | proven | `make pnr` |
+| `pnj_alloc_class` | 32,579 | 0 | 10,934 | +58.2 | +88.9 | +639.1 | +38.4 | 0 | 6 | proven | `make pnr` |
 | `pnj_alloc_serve` | 5,944 | 0 | 2,664 | +390.1 | +93.5 | +1093.4 | +44.1 | 0 | 2 | proven | `make pnr` |
 | `pnj_alloc_relist` | 9,050 | 0 | 3,984 | +709.6 | +91.0 | +1250.0 | +41.9 | 0 | 1 | proven | `make pnr` |
 | `pnj_alloc_defer` | 8,261 | 0 | 3,986 | +803.6 | +90.2 | +1293.9 | +41.3 | 0 | 1 | proven | `make pnr` |
 | `pnj_alloc_release` | 4,113 | 0 | 1,644 | +230.6 | +83.7 | +1010.6 | +38.7 | 0 | 1 | proven | `make pnr` |
 | `pnj_alloc_issue` | 6,374 | 0 | 2,356 | +695.2 | +103.7 | +1239.5 | +48.3 | 0 | 2 | proven | `make pnr` |
 | `pnj_alloc_lost` | 876 | 0 | 162 | +492.8 | +29.9 | +778.4 | +25.3 | 0 | 2 | proven | `make pnr` |
-| `pnj_alloc_class__9728_0_0_0_0` | 23,847 | 0 | 10,444 | +153.4 | +67.3 | +958.7 | +30.5 | 0 | 17 | proven | `make pnr` |
-| `pnj_alloc_class__29184_1_0_0_0` | 25,441 | 0 | 11,154 | +77.5 | +79.7 | +942.9 | +36.5 | 0 | 3 | proven | `make pnr` |
-| `pnj_alloc_class__22016_1_0_0_0` | 25,759 | 0 | 11,146 | +99.3 | +78.2 | +951.4 | +36.0 | 0 | 4 | proven | `make pnr` |
-| `pnj_alloc_class__9728_1_0_0_0` | 24,766 | 0 | 10,516 | +94.0 | +86.2 | +946.0 | +37.2 | 0 | 5 | proven | `make pnr` |
-| `pnj_alloc_class__512_1_0_0_0` | 16,795 | 0 | 7,618 | +163.7 | +86.8 | +983.3 | +38.4 | 0 | 4 | proven | `make pnr` |
-| `pnj_alloc_class__331776_1_0_0_0` | 34,377 | 0 | 14,628 | +67.1 | +80.7 | +916.5 | +37.4 | 0 | 7 | not run | `make pnr` |
-| `pnj_alloc_class__110592_1_0_0_0` | 28,653 | 0 | 12,368 | +53.7 | +79.0 | +929.3 | +36.5 | 0 | 5 | not run | `make pnr` |
-| `pnj_alloc_class__61440_1_0_0_0` | 28,645 | 0 | 11,826 | +72.0 | +79.6 | +933.9 | +36.6 | 0 | 5 | not run | `make pnr` |
-| `pnj_alloc_class__16384_1_0_0_0` | 24,543 | 0 | 10,770 | +85.6 | +82.4 | +945.1 | +37.6 | 0 | 4 | not run | `make pnr` |
-| `pnj_alloc_class__12288_1_0_0_0` | 24,674 | 0 | 10,899 | +72.7 | +80.7 | +946.0 | +37.4 | 0 | 8 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
-| `pnj_alloc_class__4096_1_0_0_0` | 21,498 | 0 | 9,843 | +68.5 | +76.6 | +939.3 | +34.7 | 0 | 3 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
-| `pnj_alloc_class__20480_1_32_1_1` | 26,059 | 0 | 11,441 | +89.2 | +84.2 | +933.7 | +36.8 | 0 | 4 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
-| `pnj_alloc_class__10240_0_0_0_0` | 23,970 | 0 | 10,647 | +85.3 | +70.9 | +956.1 | +31.2 | 0 | 4 | not laid out with these parameters; the figures are of the earlier parameters with a reserve in every memory | `make pnr` |
+| `pnj_alloc_class__9728_0_0_0_0` | 23,847 | 0 | 10,444 | +153.4 | +67.3 | +958.7 | +30.5 | 0 | 12 | proven | `make pnr` |
+| `pnj_alloc_class__29184_1_0_0_0` | 25,864 | 0 | 11,144 | +79.7 | +78.1 | +933.6 | +34.2 | 0 | 6 | proven | `make pnr` |
+| `pnj_alloc_class__22016_1_0_0_0` | 25,589 | 0 | 11,153 | +82.6 | +77.7 | +942.1 | +35.9 | 0 | 4 | proven | `make pnr` |
+| `pnj_alloc_class__9728_1_0_0_0` | 23,854 | 0 | 10,498 | +104.6 | +84.9 | +964.8 | +39.7 | 0 | 3 | proven | `make pnr` |
+| `pnj_alloc_class__512_1_0_0_0` | 16,720 | 0 | 7,608 | +112.8 | +88.3 | +964.4 | +38.1 | 0 | 2 | proven | `make pnr` |
+| `pnj_alloc_class__331776_1_0_0_0` | 34,628 | 0 | 14,645 | +51.0 | +81.3 | +917.4 | +37.7 | 0 | 5 | proven | `make pnr` |
+| `pnj_alloc_class__110592_1_0_0_0` | 28,455 | 0 | 12,409 | +43.6 | +81.2 | +923.4 | +37.7 | 0 | 3 | proven | `make pnr` |
+| `pnj_alloc_class__61440_1_0_0_0` | 27,989 | 0 | 11,816 | +78.3 | +78.9 | +932.0 | +36.4 | 0 | 3 | proven | `make pnr` |
+| `pnj_alloc_class__16384_1_0_0_0` | 25,924 | 0 | 10,778 | +68.9 | +79.6 | +941.6 | +35.8 | 0 | 5 | proven | `make pnr` |
+| `pnj_alloc_class__12288_1_0_0_0` | 24,094 | 0 | 10,514 | +81.2 | +77.6 | +938.4 | +35.8 | 0 | 3 | proven | `make pnr` |
+| `pnj_alloc_class__4096_1_0_0_0` | 21,531 | 0 | 9,471 | +88.6 | +80.5 | +955.4 | +36.9 | 0 | 3 | proven | `make pnr` |
+| `pnj_alloc_class__20480_1_32_1_1` | 25,240 | 0 | 11,285 | +73.5 | +77.4 | +936.2 | +34.1 | 0 | 3 | proven | `make pnr` |
+| `pnj_alloc_class__10240_0_0_0_0` | 24,856 | 0 | 10,430 | +119.8 | +84.5 | +962.3 | +37.9 | 0 | 3 | proven | `make pnr` |
 | `pnj_alloc` | 8,431 before layout | 0, and 29 blocks | 595,632 | -3,732.2 after clock tree synthesis | not timed | not timed | not timed | not routed | about 15, stopped in global routing | not run | `make pnr` |
 | `pnj_update_acl` | 13,515 | 0, and 2 blocks | 44,607 | +32.2 | +97.0 | +773.3 | +27.3 | 0 | 1 | proven | `make pnr` |
 | `pnj_ram_tile_s1c` | 3,086 | 8 | 48,974 | +1109.2 | +446.9 | +1445.5 | +212.0 | 0 | 1 | proven, from any start | `make pnr` |
@@ -1001,6 +1001,7 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 | routed netlists of the allocator's 19 blocks, each alone, commits 6279d9e and 209c0c2 | 886 to 35,899 | proven | 4 to 79 s | `make equiv UNITS="..."` |
 | routed netlists of the 39 units laid out again with the minimum output delay of -20 ps, each alone, commits b763eed to 08027cb, blocks and macros compared at their pins | 10 to 65,860 | proven, all 39 | 1 to 14 s | `make equiv UNITS="..."` |
 | routed netlists of the allocator's lone size class, five of its sub-modules and the classes of the root pool and wide S1 to S10, each alone, commit 1065cbe | 4,113 to 32,263 | proven, all 11 | 6 to 141 s | `make equiv UNITS="..."` |
+| routed netlists of the allocator's lone size class and its thirteen classes (commits 8ff4f8a and 6101f3b), the ECMP updater (c085ce0) and the trie updater's walk, plan, blocks and build (6101f3b), each alone | 10,500 to 90,077 | proven, all 19 | 2 to 102 s | `make equiv UNITS="..."` |
 
 ## Known issues
 
