@@ -71,6 +71,7 @@ module pnj_alloc_release
   typedef enum logic [3:0] {
     StIdle,
     StTop,
+    StSingle,
     StProbe,
     StProbeWait,
     StLink,
@@ -196,6 +197,26 @@ module pnj_alloc_release
             push_valid_o = 1'b1;
             push_addr_o = addr_q;
             push_size_o = ptr_t'(1);
+            release_valid_o = 1'b1;
+            state_d = StIdle;
+          end
+        end
+      end
+
+      // A single word of the multi-word region is marked free off every list, with no read, so
+      // that its release costs one slot, and the next release beside it absorbs it.
+      StSingle: begin
+        if (!settled_q) begin
+          // the bump pointer is registered: wait for it
+        end else if (block_end == bottom_i) begin
+          bottom_valid_o = 1'b1;
+          release_valid_o = 1'b1;
+          state_d = StIdle;
+        end else begin
+          burst[0] = tag_write(addr_q, SizeWidth'(1), '0);
+          burst_count = 3'd1;
+          burst_valid = 1'b1;
+          if (burst_ready_i) begin
             release_valid_o = 1'b1;
             state_d = StIdle;
           end
@@ -404,8 +425,8 @@ module pnj_alloc_release
   end
 
   assign unlink_list_o = query_list_o;
-  assign push_list_o = query_list_o;
   assign bottom_o = merged_start;
+  assign push_list_o = query_list_o;
   assign grow_addr_o = merged_start;
   assign grow_size_o = merged_size;
   assign grow_added_o = merged_size - low_q.size;
@@ -448,7 +469,8 @@ module pnj_alloc_release
         low_q <= '0;
         high_q <= '0;
         low_taken_q <= 1'b0;
-        state_q <= ((start_size_i == size_t'(1)) && (start_addr_i >= start_top_i)) ? StTop : StProbe;
+        if (start_size_i != size_t'(1)) state_q <= StProbe;
+        else state_q <= (start_addr_i >= start_top_i) ? StTop : StSingle;
       end
     end
   end
@@ -460,5 +482,6 @@ module pnj_alloc_release
   `PNJ_ASSERT(middle_has_prev_a,
               unlink_valid_o && (unlink_kind_o == UnlinkMiddle) |-> (side.prev != NullLink))
   `PNJ_ASSERT(released_below_bottom_a, (state_q == StProbe) |-> (block_end <= bottom_i))
+  `PNJ_ASSERT(single_below_bottom_a, (state_q == StSingle) |-> (block_end <= bottom_i))
 
 endmodule

@@ -1502,6 +1502,76 @@ module tb #(
     check_occupancy("single case");
   endtask
 
+  // a model block cut short: its last words become a block of their own, to be given back
+  function automatic int cut_tail(input int index, input int unsigned keep);
+    block_t tail;
+    tail = blocks[index];
+    tail.addr = blocks[index].addr + keep;
+    tail.size = blocks[index].size - keep;
+    blocks[index].size = keep;
+    for (int unsigned w = tail.addr; w < tail.addr + tail.size; w++) owner[tail.mem][w] = blocks.size();
+    blocks.push_back(tail);
+    return blocks.size() - 1;
+  endfunction
+
+  // directed: the last word of a block below the multi-word bump pointer is released alone with
+  // one write, free with size 1 and off every list, and the release of the rest absorbs it. At
+  // the bump pointer the word goes back to the gap with no slot.
+  task automatic case_single_below();
+    localparam int unsigned M = 16;
+    int lower;
+    int upper;
+    int tail;
+    int unsigned reads;
+    int unsigned writes;
+    int unsigned singles;
+    int unsigned bottom;
+    $display("case: one-word release below the multi-word bump pointer");
+    empty_memory(M);
+    lower = blocks.size();
+    upper = lower + 1;
+    start_command();
+    expect_block("single below case, lower block", M, 4, 1'b1, 0);
+    expect_block("single below case, upper block", M, 4, 1'b1, 4);
+    build_all();
+    commit(3);
+    wait_idle();
+
+    tail = cut_tail(lower, 3);
+    reads = reads_seen;
+    writes = writes_seen;
+    singles = u_dut.gen_class[M].u_class.count_q[0];
+    free_alone(tail);
+    if (reads_seen != reads || writes_seen != writes + 1)
+      fail($sformatf("single below case: %0d reads and %0d writes for the word, expected one write",
+                     reads_seen - reads, writes_seen - writes));
+    if (ram[M][3] != {1'b1, SizeWidth'(1), PtrWidth'(0)})
+      fail($sformatf("single below case: word 3 holds %h, not a free word of size 1", ram[M][3]));
+    if (u_dut.gen_class[M].u_class.count_q[0] != singles)
+      fail("single below case: the word went on the single list");
+    check_occupancy("single below case, word released");
+
+    free_alone(lower);
+    if (u_dut.gen_class[M].u_class.count_q[3] != 1 || u_dut.gen_class[M].u_class.head_q[3] != 0)
+      fail("single below case: the rest of the block did not take the word back");
+    start_command();
+    expect_block("single below case, merged block", M, 4, 1'b1, 0);
+    build_all();
+    commit(3);
+    wait_idle();
+
+    tail = cut_tail(upper, 3);
+    bottom = u_dut.bottom[M];
+    reads = reads_seen;
+    writes = writes_seen;
+    free_alone(tail);
+    if (writes_seen != writes || reads_seen != reads || u_dut.bottom[M] != bottom - 1)
+      fail($sformatf("single below case: bump pointer %0d after the word at its top, expected %0d",
+                     u_dut.bottom[M], bottom - 1));
+    empty_memory(M);
+    check_occupancy("single below case");
+  endtask
+
   // every live block of a memory freed from the top down, so that each release returns to the gap
   task automatic empty_memory(input int unsigned m);
     int list[$];
@@ -1856,6 +1926,7 @@ module tb #(
       case_short_holder();
       case_deletes_back_to_back();
       case_drawn_single();
+      case_single_below();
       reset_in_traffic();
       latency_span  = 40;
       ready_percent = 40;
