@@ -62,6 +62,8 @@ module pnj_update
   logic [7:0] acl_detail;
   logic ecmp_cmd_valid;
   logic cleanup_busy;
+  logic trie_update_parity;
+  logic acl_update_parity;
   logic ecmp_cmd_ready;
   ecmp_cmd_t ecmp_cmd;
   logic ecmp_done;
@@ -89,6 +91,7 @@ module pnj_update
   logic slots_start;
   logic slots_done;
   logic counting_q;
+  logic decode_busy;
 
   // slot requests
   logic [NumRequesters-1:0] req_valid;
@@ -196,6 +199,7 @@ module pnj_update
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .sweep_done_i      (sweep_done_i),
+      .hold_i            (cleanup_busy),
       .cmd_tvalid_i      (cmd_tvalid_i),
       .cmd_tready_o      (cmd_tready_o),
       .cmd_tdata_i       (cmd_tdata_i),
@@ -230,8 +234,10 @@ module pnj_update
       .ecmp_detail_i     (ecmp_detail_q),
       .cpl_event_o       (cpl_event_o),
       .cpl_event_status_o(cpl_event_status_o),
-      .busy_o            (engine_busy_o)
+      .busy_o            (decode_busy)
   );
+
+  assign engine_busy_o = decode_busy || cleanup_busy;
 
   pnj_update_trie u_update_trie (
       .clk_i            (clk_i),
@@ -264,8 +270,9 @@ module pnj_update
       .cmd_abort_o      (trie_cmd_abort),
       .ride_o           (ride),
       .alloc_busy_i     (alloc_busy),
-      .cleanup_allow_i  (!engine_busy_o),
-      .cleanup_busy_o   (cleanup_busy)
+      .cleanup_allow_i  (!decode_busy),
+      .cleanup_busy_o   (cleanup_busy),
+      .update_parity_o  (trie_update_parity)
   );
 
   pnj_update_host #(
@@ -300,7 +307,7 @@ module pnj_update
       .acl_done_o     (acl_done),
       .acl_status_o   (acl_status),
       .acl_detail_o   (acl_detail),
-      .update_parity_o(update_parity_o),
+      .update_parity_o(acl_update_parity),
       .req_valid_o    (req_valid[ReqAcl]),
       .req_ready_i    (req_ready[ReqAcl]),
       .req_op_o       (req_op[ReqAcl]),
@@ -402,8 +409,10 @@ module pnj_update
       .lost_words_o     (lost_words_o)
   );
 
-  // A cleanup of the trie updater starts only while no command is in the engine, and commands
-  // for the other updaters wait for it, because it shares the allocator and the slot count.
+  assign update_parity_o = trie_update_parity || acl_update_parity;
+
+  // A cleanup of the trie updater runs while the port holds off the next command, and commands
+  // for the other updaters wait for it too, because it shares the allocator and the slot count.
   assign host_accept = host_cmd_valid && host_cmd_ready && !cleanup_busy;
   assign acl_accept  = acl_cmd_valid && acl_cmd_ready && !cleanup_busy;
   assign ecmp_accept = ecmp_cmd_valid && ecmp_cmd_ready && !cleanup_busy;
@@ -426,7 +435,7 @@ module pnj_update
 
   // the count starts with the first beat, not with the updater, which may first wait for the
   // allocator to finish a deferred release. that release belongs to the command waiting on it
-  assign slots_start = cmd_tvalid_i && cmd_tready_o && !engine_busy_o;
+  assign slots_start = cmd_tvalid_i && cmd_tready_o && !decode_busy;
   assign slots_done = route_done || host_done || acl_done || ecmp_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

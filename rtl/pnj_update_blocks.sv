@@ -9,6 +9,7 @@ module pnj_update_blocks
     input  logic                      start_i,
     input  logic                      abort_i,
     input  logic                      route_delete_i,
+    input  logic                      reverse_i,
     input  logic                      move_i,
     output logic                      drawn_o,
     input  level_t     [NumDepth-1:0] level_i,
@@ -55,6 +56,15 @@ module pnj_update_blocks
   logic                drawn_q;
   logic                other_q;
 
+  // in place the deepest levels go first, so that the block a trim gives back comes last and can
+  // take in a word freed beside it
+  logic                reverse_q;
+  depth_t              first_depth;
+  depth_t              last_depth;
+
+  assign first_depth = (start_i ? reverse_i : reverse_q) ? depth_t'(NumDepth - 1) : '0;
+  assign last_depth  = reverse_q ? '0 : depth_t'(NumDepth - 1);
+
   // current entry
   arr_op_t             op;
   entry_t              entry;
@@ -76,6 +86,11 @@ module pnj_update_blocks
     free_o.mem = root_q ? alloc_id_t'(AllocRoot) : arr_alloc(depth_q, 32'(arr_q));
     free_o.addr = op.old_base;
     free_o.size = size_t'(root_q ? rank_t'(1) : arr_words(32'(arr_q), op.old_n));
+    // a trimmed array gives back the words past its new end
+    if (op.kind == OpTrim) begin
+      free_o.addr = op.old_base + ptr_t'(op.new_n);
+      free_o.size = size_t'(op.old_n - op.new_n);
+    end
     alloc_o.mem = free_o.mem;
     alloc_o.size = size_t'(root_q ? rank_t'(1) : arr_words(32'(arr_q), op.new_n));
     alloc_o.route_delete = route_delete_i;
@@ -127,18 +142,20 @@ module pnj_update_blocks
       late_size_q <= '0;
       drawn_q <= 1'b0;
       other_q <= 1'b0;
+      reverse_q <= 1'b0;
     end else if (abort_i) begin
       state_q <= BlocksIdle;
     end else begin
       case (state_q)
         BlocksIdle: begin
           if (start_i) begin
-            depth_q <= '0;
+            depth_q <= first_depth;
             arr_q   <= '0;
             root_q  <= 1'b0;
             late_q  <= 1'b0;
             drawn_q <= 1'b0;
             other_q <= 1'b0;
+            reverse_q <= reverse_i;
             state_q <= BlocksFree;
           end else if (move_i) begin
             state_q <= BlocksMoveNew;
@@ -166,13 +183,14 @@ module pnj_update_blocks
             if ((state_q != BlocksFree) && replaced) drawn_q <= alloc_rsp_i.drawn;
             if ((state_q != BlocksFree) && needs_alloc && !replaced) other_q <= 1'b1;
             if (last_entry) begin
-              depth_q <= '0;
+              depth_q <= first_depth;
               arr_q   <= '0;
               root_q  <= 1'b0;
               state_q <= (state_q == BlocksFree) ? BlocksAlloc : BlocksLate;
             end else if (32'(arr_q) == NumArr - 1) begin
               arr_q <= '0;
-              if (32'(depth_q) == NumDepth - 1) root_q <= 1'b1;
+              if (depth_q == last_depth) root_q <= 1'b1;
+              else if (reverse_q) depth_q <= depth_q - 1'b1;
               else depth_q <= depth_q + 1'b1;
             end else begin
               arr_q <= arr_q + 1'b1;
@@ -224,6 +242,8 @@ module pnj_update_blocks
   `PNJ_ASSERT(move_fits_a, late_q && drawn_q |-> late_size_q <= late_free_q.size)
   `PNJ_ASSERT(move_alone_a, (state_q == BlocksLate) && drawn_q |-> !other_q)
   `PNJ_ASSERT(move_after_drawn_a, move_i |-> drawn_q && late_q && (state_q == BlocksIdle))
+  `PNJ_ASSERT(trim_shorter_a, (state_q == BlocksFree) && (op.kind == OpTrim) |-> (op.new_n != '0) &&
+                               (op.new_n < op.old_n) && !root_q && (32'(arr_q) != ArrResult))
   `PNJ_ASSERT(block_size_a,
               alloc_valid_o |-> (alloc_o.size != '0) && (32'(alloc_o.size) <= MaxBlock))
 

@@ -6,6 +6,7 @@ module pnj_update_decode
     input  logic              clk_i,
     input  logic              rst_ni,
     input  logic              sweep_done_i,
+    input  logic              hold_i,
     input  logic              cmd_tvalid_i,
     output logic              cmd_tready_o,
     input  logic       [63:0] cmd_tdata_i,
@@ -384,7 +385,8 @@ module pnj_update_decode
   end
 
   assign collecting = (state_q == StHeader) || (state_q == StBody) || (state_q == StDrop);
-  assign cmd_tready_o = sweep_done_i && collecting && !cpl_valid_q;
+  // a held port takes no first beat, and the beats of a command already begun
+  assign cmd_tready_o = sweep_done_i && collecting && !cpl_valid_q && !(hold_i && (state_q == StHeader));
   assign beat = cmd_tvalid_i && cmd_tready_o;
 
   // sequencing

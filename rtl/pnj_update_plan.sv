@@ -30,6 +30,7 @@ module pnj_update_plan
     input  logic                                slots_idle_i,
     input  logic                                rdata_valid_i,
     input  mem_id_t                             rdata_mem_i,
+    input  logic                                rdata_perr_i,
     input  node_word_t                          rdata_i,
     input  logic                                result_valid_i,
     input  ptr_t                                result_addr_i,
@@ -38,7 +39,10 @@ module pnj_update_plan
     output arr_op_t                             root_block_o,
     output commit_t                             commit_o,
     output result_t       [     MaxResults-1:0] results_o,
-    output compact_word_t                       sibling_o
+    output compact_word_t                       sibling_o,
+    output logic                                trim_reads_o,
+    output logic                                trim_perr_o,
+    output logic                                left_empty_o
 );
 
   plan_state_e                 state_q;
@@ -68,6 +72,12 @@ module pnj_update_plan
   step_t                       step_q;
   logic                        edit_insert_q;
   logic                        replace_q;
+
+  // the step at the parent of an emptied stop node, which trims it when it is the end of its
+  // array, and whether the stop node's own word commits when nothing is trimmed
+  logic                        trim_place_q;
+  logic                        fallback_q;
+  logic                        left_empty_q;
 
   // new nodes along the key: spine and tail pair
   depth_t                      walk_q;
@@ -198,6 +208,11 @@ module pnj_update_plan
   node_fmt_e                        view_fmt;
   logic       [                1:0] view_chunk;
   logic                             need_read;
+  logic                             trim_go;
+  logic                             trim_done;
+  logic                             trim_cut;
+  logic                             emptied;
+  logic                             step_left_empty;
   logic                             is_root;
   kind_e                            final_kind;
   arr_op_t    [         NumArr-1:0] final_ops;
@@ -217,7 +232,9 @@ module pnj_update_plan
       .step_i              (step_q),
       .xbit_i              (xbit_q),
       .insert_i            (edit_insert_q),
+      .delete_i            (!add_q),
       .in_place_i          (in_place_q),
+      .trim_place_i        (trim_place_q),
       .stop_i              (step_stop),
       .replace_i           (replace_q),
       .result_i            (result_q),
@@ -234,13 +251,20 @@ module pnj_update_plan
       .rd_more_o           (rd_more),
       .rdata_valid_i       (rdata_valid_i),
       .rdata_mem_i         (rdata_mem_i),
-      .rdata_i             (rdata_i[CompactWordWidth-1:0]),
+      .rdata_perr_i        (rdata_perr_i),
+      .rdata_i             (rdata_i),
       .result_valid_i      (result_valid_i),
       .result_addr_i       (result_addr_i),
       .result_word_i       (result_i),
       .view_fmt_o          (view_fmt),
       .view_chunk_o        (view_chunk),
       .need_read_o         (need_read),
+      .trim_go_o           (trim_go),
+      .trim_done_o         (trim_done),
+      .trim_cut_o          (trim_cut),
+      .trim_perr_o         (trim_perr_o),
+      .emptied_o           (emptied),
+      .left_empty_o        (step_left_empty),
       .is_root_o           (is_root),
       .final_kind_o        (final_kind),
       .final_ops_o         (final_ops),
@@ -274,8 +298,7 @@ module pnj_update_plan
 
   // command id, the vrf entry's own flags and the upper bits of a return are not needed here
   logic unused_inputs;
-  assign unused_inputs = ^{k_tail.kind, k_tail.pad, cmd_i.cmd_id, vrf_i.root_valid, vrf_i.pad,
-                           rdata_i[WideWordWidth-1:CompactWordWidth]};
+  assign unused_inputs = ^{k_tail.kind, k_tail.pad, cmd_i.cmd_id, vrf_i.root_valid, vrf_i.pad};
 
   // reads: the vrf entry of a default, or those of the step
   logic rd_fire;
@@ -308,8 +331,8 @@ module pnj_update_plan
         node_write_o = 1'b1;
       end
       PlanFinal: begin
-        root_write_o = is_root && !replace_q && !absorb_failed;
-        node_write_o = !is_root && !replace_q && !absorb_failed;
+        root_write_o = is_root && !replace_q && !absorb_failed && (!trim_place_q || trim_cut);
+        node_write_o = !is_root && !replace_q && !absorb_failed && (!trim_place_q || trim_cut);
       end
       default: ;
     endcase
@@ -357,6 +380,9 @@ module pnj_update_plan
       step_q <= '0;
       edit_insert_q <= 1'b0;
       replace_q <= 1'b0;
+      trim_place_q <= 1'b0;
+      fallback_q <= 1'b0;
+      left_empty_q <= 1'b0;
       walk_q <= '0;
       spine_parent_q <= '0;
       after_pair_q <= 1'b0;
@@ -386,6 +412,9 @@ module pnj_update_plan
             dx_q <= cmd_dx;
             status_q <= PlanOk;
             replace_q <= 1'b0;
+            trim_place_q <= 1'b0;
+            fallback_q <= 1'b0;
+            left_empty_q <= 1'b0;
             root_block_q <= '0;
             commit_q <= '0;
             for (int unsigned d = 0; d < NumDepth; d++) begin
@@ -406,8 +435,10 @@ module pnj_update_plan
         PlanClassify: begin
           edit_insert_q <= add_q;
           if (cleanup_q && k_valid_q && !k_present && k_empty) begin
-            // a cleanup removes the empty word that an in-place delete left on the prefix's path
-            step_q  <= step_up(k_q - 1'b1, k_is_wide ? FmtWide : FmtCompact, FmtNone, 1'b0, '0);
+            // a cleanup removes the empty word that an in-place delete left on the prefix's path,
+            // and in place it can only trim it
+            step_q <= step_up(k_q - 1'b1, k_is_wide ? FmtWide : FmtCompact, FmtNone, 1'b0, '0);
+            trim_place_q <= in_place_q && k_stop;
             state_q <= PlanLoad;
           end else if (cleanup_q || (!add_q && (!k_valid_q || !k_present))) begin
             // a cleanup never removes a route, which an add may have put back since
@@ -428,7 +459,10 @@ module pnj_update_plan
             level_q[k_q].kind <= KindLeaf;
             commit_q.kind <= CommitLevel;
             commit_q.depth <= k_q;
-            state_q <= PlanDone;
+            step_q <= step_up(k_q - 1'b1, FmtCompact, FmtNone, 1'b0, '0);
+            trim_place_q <= 1'b1;
+            fallback_q <= 1'b1;
+            state_q <= PlanLoad;
           end else if (add_q && k_present) begin
             if (k_is_root || k_is_wide) begin
               step_q <= result_step(k_q);
@@ -552,7 +586,7 @@ module pnj_update_plan
         end
 
         PlanDecide: begin
-          state_q <= need_read ? PlanRead : PlanEdit;
+          state_q <= trim_go ? PlanTrim : need_read ? PlanRead : PlanEdit;
         end
 
         PlanRead: begin
@@ -565,12 +599,25 @@ module pnj_update_plan
           end
         end
 
+        PlanTrim: begin
+          if (trim_done) state_q <= PlanTrimWait;
+        end
+
+        PlanTrimWait: begin
+          if (slots_idle_i) state_q <= PlanEdit;
+        end
+
         PlanEdit: begin
           state_q <= PlanFinal;
         end
 
         PlanFinal: begin
-          if (absorb_failed) begin
+          left_empty_q <= step_left_empty;
+          if (trim_place_q && !trim_cut) begin
+            // nothing to trim: the stop node's own word is the commit, if it has one
+            if (!fallback_q) status_q <= PlanNotFound;
+            state_q <= PlanDone;
+          end else if (absorb_failed) begin
             // the parent keeps its shape, so the child is written in place
             commit_q.kind  <= CommitLevel;
             commit_q.depth <= step_q.depth + 1'b1;
@@ -625,6 +672,12 @@ module pnj_update_plan
               commit_q.kind <= CommitLevel;
               commit_q.depth <= step_q.depth;
               state_q <= PlanDone;
+              if (emptied) begin
+                step_q <= step_up(step_q.depth - 1'b1, view_fmt, FmtNone, 1'b0, '0);
+                trim_place_q <= 1'b1;
+                fallback_q <= 1'b1;
+                state_q <= PlanLoad;
+              end
             end else begin
               step_q <= step_up(
                   step_q.depth - 1'b1,
@@ -655,6 +708,8 @@ module pnj_update_plan
   end
 
   assign done_o = (state_q == PlanDone);
+  assign trim_reads_o = (state_q == PlanTrim) || (state_q == PlanTrimWait);
+  assign left_empty_o = left_empty_q;
   assign status_o = status_q;
   assign root_block_o = root_block_q;
   assign commit_o = commit_q;
@@ -665,12 +720,14 @@ module pnj_update_plan
 
   `PNJ_ASSERT(spine_in_range_a, (state_q == PlanSpine) |-> (32'(walk_q) < NumDepth))
   `PNJ_ASSERT(in_place_delete_only_a, (state_q == PlanClassify) && in_place_q |-> !add_q)
-  `PNJ_ASSERT(cleanup_canonical_a, (state_q == PlanClassify) && cleanup_q |-> !add_q && !in_place_q)
+  `PNJ_ASSERT(cleanup_is_delete_a, (state_q == PlanClassify) && cleanup_q |-> !add_q)
   `PNJ_ASSERT(
       in_place_wide_kept_a,
-      (state_q == PlanFinal) && in_place_q && (view_fmt == FmtWide) |-> (final_kind == KindWide) || is_root)
+      (state_q == PlanFinal) && in_place_q && step_stop && (view_fmt == FmtWide) |-> (final_kind == KindWide) || is_root)
   `PNJ_ASSERT(
       in_place_below_wide_a,
-      (state_q == PlanFinal) && in_place_q && step_q.child |-> (view_fmt == FmtCompact) && !is_root)
+      (state_q == PlanFinal) && in_place_q && !trim_place_q && step_q.child |-> (view_fmt == FmtCompact) && !is_root)
+  `PNJ_ASSERT(trim_place_at_parent_a,
+              (state_q == PlanFinal) && trim_place_q |-> step_q.child && (is_root || (view_fmt == FmtWide)))
 
 endmodule

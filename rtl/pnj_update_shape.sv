@@ -12,6 +12,8 @@ module pnj_update_shape
     input  counts_t                    counts_i,
     input  logic                       in_place_i,
     input  logic                       stop_i,
+    input  logic                       trim_place_i,
+    input  trim_t                      trim_i,
     input  logic                       claimed_i,
     input  logic                       replace_i,
     input  kind_e                      decided_kind_i,
@@ -31,22 +33,31 @@ module pnj_update_shape
     output node_word_t                 final_word_o,
     output root_node_t                 final_root_o,
     output logic                       final_raise_o,
-    output logic                       absorb_failed_o
+    output logic                       absorb_failed_o,
+    output logic                       emptied_o,
+    output logic                       left_empty_o
 );
 
-  logic result_real;
+  logic                 result_real;
+  rank_t                children;
+  logic [ChunkSize-1:0] trim_cut;
+
+  assign trim_cut = trim_i.active ? trim_i.cut : '0;
 
   // the edited maps come in the counts; the view gives the bases and the old format
   logic unused_view;
   assign unused_view = ^{view_i.child, view_i.compact, view_i.internal, view_i.result0,
                          view_i.result1};
 
+  function automatic logic kept(input op_kind_e kind);
+    return (kind == OpKeep) || (kind == OpTrim);
+  endfunction
+
   // a tail word is read only in its length, bits and result
   /* verilator lint_off UNUSEDSIGNAL */
   // canonical kind before any read
 
   always_comb begin
-    rank_t children;
     is_root_o = (step_i.depth == '0);
     children = counts_i.new_count_c + counts_i.new_count_w;
     candidate_o = !is_root_o && (children == rank_t'(1)) && (counts_i.new_count_r == '0);
@@ -62,8 +73,10 @@ module pnj_update_shape
     end else begin
       decide_kind_o = KindWide;
     end
-    // an in-place delete keeps the node's word and format, empty or not
-    if (in_place_i && (is_root_o || (view_i.fmt == FmtWide))) begin
+    // An in-place delete keeps the word and format of a wide node or root, except a wide node
+    // left with nothing below a chain, which goes as a compact node would.
+    if (in_place_i && (is_root_o || ((view_i.fmt == FmtWide) && (stop_i || trim_place_i ||
+        (children != '0) || (counts_i.new_count_r != '0))))) begin
       decide_kind_o = is_root_o ? KindRoot : KindWide;
     end
     result_real = (view_i.fmt == FmtWide) && (counts_i.count_r != '0);
@@ -106,13 +119,18 @@ module pnj_update_shape
     sibling_empty = candidate_o && !(step_i.child && (q == step_i.pos[ChunkWidth-1:0])) &&
         counts_i.compact[q] && (sibling_i == '0);
     final_kind_o = decided_kind_i;
+    // a root that a trim leaves with nothing goes
+    if (is_root_o && trim_i.active && ((counts_i.child & ~trim_cut) == '0) &&
+        (counts_i.new_count_r == '0) && view_i.others_empty) begin
+      final_kind_o = KindNone;
+    end
     if (candidate_o && (decided_kind_i == KindChain) && sibling_empty) begin
       final_kind_o = KindNone;
     end else if (candidate_o && (decided_kind_i == KindChain) && raisable) begin
       final_kind_o = KindTail;
     end
     // in place, a node that may not leave its parent's array becomes the empty leaf
-    empty_leaf = stop_i && (final_kind_o == KindNone);
+    empty_leaf = stop_i && !is_root_o && (final_kind_o == KindNone);
     if (empty_leaf) final_kind_o = KindLeaf;
 
     // child arrays
@@ -146,6 +164,11 @@ module pnj_update_shape
       end else begin
         final_ops_o[a].kind = (old_n != '0) ? OpKeep : OpNone;
       end
+      if (trim_i.active && (trim_i.wide == (a == ArrWide)) && (final_kind_o != KindNone)) begin
+        final_ops_o[a].new_n = trim_i.keep;
+        final_ops_o[a].edit  = EditNone;
+        final_ops_o[a].kind  = (trim_i.keep == '0) ? OpDrop : OpTrim;
+      end
     end
 
     // result array; compact words keep their results inline
@@ -172,11 +195,11 @@ module pnj_update_shape
         (counts_i.compact[q] ? view_i.cbase : view_i.wbase) : '0;
     internal = counts_i.internal;
     wide = '0;
-    wide.child_map = counts_i.child;
-    wide.compact_map = counts_i.compact;
+    wide.child_map = counts_i.child & ~trim_cut;
+    wide.compact_map = counts_i.compact & ~trim_cut;
     wide.internal_map = internal[ChunkSize-2:0];
-    wide.compact_base = (final_ops_o[ArrCompact].kind == OpKeep) ? view_i.cbase : '0;
-    wide.wide_base = (final_ops_o[ArrWide].kind == OpKeep) ? view_i.wbase : '0;
+    wide.compact_base = kept(final_ops_o[ArrCompact].kind) ? view_i.cbase : '0;
+    wide.wide_base = kept(final_ops_o[ArrWide].kind) ? view_i.wbase : '0;
     wide.result_base = (final_ops_o[ArrResult].kind == OpKeep) ? {view_i.rbase, 1'b0} : '0;
     final_word_o = node_word_t'(wide);
     case (final_kind_o)
@@ -218,18 +241,25 @@ module pnj_update_shape
     // root word: only the edited chunk and its bases change
     root = root_valid_i ? root_i : '0;
     root_internal = {1'b0, root.internal_map};
-    root.child_map[ChunkSize*view_i.chunk+:ChunkSize] = counts_i.child;
-    root.compact_map[ChunkSize*view_i.chunk+:ChunkSize] = counts_i.compact;
+    root.child_map[ChunkSize*view_i.chunk+:ChunkSize] = counts_i.child & ~trim_cut;
+    root.compact_map[ChunkSize*view_i.chunk+:ChunkSize] = counts_i.compact & ~trim_cut;
     root_internal[ChunkSize*view_i.chunk+:ChunkSize] = counts_i.internal;
     root.internal_map = root_internal[4*ChunkSize-2:0];
-    if (final_ops_o[ArrCompact].kind != OpKeep) root.compact_base[view_i.chunk] = '0;
-    if (final_ops_o[ArrWide].kind != OpKeep) root.wide_base[view_i.chunk] = '0;
+    if (!kept(final_ops_o[ArrCompact].kind)) root.compact_base[view_i.chunk] = '0;
+    if (!kept(final_ops_o[ArrWide].kind)) root.wide_base[view_i.chunk] = '0;
     if (final_ops_o[ArrResult].kind != OpKeep) root.result_base[view_i.chunk] = '0;
     final_root_o = root;
+
+    // a stop node left with nothing, and a wide node that a trim leaves so
+    emptied_o = !is_root_o && stop_i && in_place_i && !trim_place_i && (empty_leaf ||
+        ((final_kind_o == KindWide) && (children == '0) && (counts_i.new_count_r == '0)));
+    left_empty_o = !is_root_o && trim_i.active && (final_kind_o == KindWide) &&
+        ((counts_i.child & ~trim_cut) == '0) && (counts_i.new_count_r == '0);
   end
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  `PNJ_ASSERT(trim_at_wide_a, valid_i && trim_i.active |-> is_root_o || (final_kind_o == KindWide))
   `PNJ_ASSERT(root_stays_root_a,
               valid_i && is_root_o |-> (final_kind_o == KindRoot) || (final_kind_o == KindNone))
   `PNJ_ASSERT(

@@ -40,7 +40,8 @@ module pnj_update_trie
     output logic                        ride_o,
     input  logic                        alloc_busy_i,
     input  logic                        cleanup_allow_i,
-    output logic                        cleanup_busy_o
+    output logic                        cleanup_busy_o,
+    output logic                        update_parity_o
 );
 
   typedef enum logic [3:0] {
@@ -72,13 +73,14 @@ module pnj_update_trie
   logic              retired_q;
   logic              moved_q;
 
-  // keys of deletes run in place, deleted again in canonical shape when the engine is idle, so
-  // that the empty words they left go once there is room
+  // Keys of deletes run in place, and of those that leave a wide node with nothing, deleted again
+  // ahead of the next command. The command port takes no new command while a key waits, so the
+  // queue holds a few keys at most, and one that finds it full is dropped.
   localparam int unsigned CleanupDepth = 4;
   route_cmd_t                  cleanup_key_q   [CleanupDepth];
   logic       [           2:0] cleanup_count_q;
   logic                        cleanup_q;
-  logic                        cleanup_hold_q;
+  logic                        cleanup_drain_q;
   logic                        cleanup_start;
   logic                        cleanup_push;
   logic                        cleanup_store;
@@ -104,6 +106,9 @@ module pnj_update_trie
   mem_id_t                          perr_mem;
   logic                             rdata_valid;
   mem_id_t                          rdata_mem;
+  logic                             rdata_perr;
+  logic                             trim_reads;
+  logic                             left_empty;
   node_word_t                       rdata;
   logic                             result_valid;
   ptr_t                             result_addr;
@@ -136,12 +141,14 @@ module pnj_update_trie
       .family_i      (cmd_q.family),
       .walk_busy_o   (walk_busy),
       .read_issued_i (out_fire && out_op_q.rd_en),
+      .lenient_i     (trim_reads),
       .reads_idle_o  (reads_idle),
       .perr_o        (perr),
       .perr_mem_o    (perr_mem),
       .ret_i         (ret_i),
       .rdata_valid_o (rdata_valid),
       .rdata_mem_o   (rdata_mem),
+      .rdata_perr_o  (rdata_perr),
       .rdata_o       (rdata),
       .result_valid_o(result_valid),
       .result_addr_o (result_addr),
@@ -205,6 +212,7 @@ module pnj_update_trie
       .slots_idle_i  (slots_idle),
       .rdata_valid_i (rdata_valid),
       .rdata_mem_i   (rdata_mem),
+      .rdata_perr_i  (rdata_perr),
       .rdata_i       (rdata),
       .result_valid_i(result_valid),
       .result_addr_i (result_addr),
@@ -213,7 +221,10 @@ module pnj_update_trie
       .root_block_o  (root_block),
       .commit_o      (commit),
       .results_o     (results),
-      .sibling_o     (sibling)
+      .sibling_o     (sibling),
+      .trim_reads_o  (trim_reads),
+      .trim_perr_o   (update_parity_o),
+      .left_empty_o  (left_empty)
   );
 
   // blocks
@@ -234,6 +245,7 @@ module pnj_update_trie
       .start_i          (blocks_start),
       .abort_i          (1'b0),
       .route_delete_i   (cmd_q.opcode == OpRouteDelete),
+      .reverse_i        (in_place_q),
       .move_i           (blocks_move),
       .drawn_o          (blocks_drawn),
       .level_i          (levels),
@@ -331,13 +343,13 @@ module pnj_update_trie
   assign req_key_o = out_key_q;
   assign req_wdata_o = out_wdata_q;
 
-  // cleanups: one starts when no command waits, and one that was refused waits for a command to
-  // complete, which may have freed room
+  // cleanups: one starts once no command waits, and its frees are released before the port
+  // takes the next command, so that they count in none
   assign cleanup_start = (state_q == TrieIdle) && !route_valid_i && cleanup_allow_i &&
-      (cleanup_count_q != '0) && !cleanup_hold_q;
-  assign cleanup_busy_o = cleanup_q && (state_q != TrieIdle);
-  assign cleanup_push = (state_q == TrieDone) && (cleanup_q ? (status_q == StatusNoMemory) :
-      (in_place_q && (status_q == StatusOk)));
+      (cleanup_count_q != '0);
+  assign cleanup_busy_o = (cleanup_count_q != '0) || (cleanup_q && (state_q != TrieIdle)) ||
+      cleanup_drain_q;
+  assign cleanup_push = (state_q == TrieDone) && (status_q == StatusOk) && (in_place_q || left_empty);
   assign cleanup_store = cleanup_push && (32'(cleanup_count_q) < CleanupDepth);
   assign cleanup_key = cleanup_q ? cmd_q : '{
           opcode: OpRouteDelete,
@@ -352,15 +364,15 @@ module pnj_update_trie
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cleanup_count_q <= '0;
-      cleanup_hold_q  <= 1'b0;
+      cleanup_drain_q <= 1'b0;
     end else begin
       if (cleanup_start) begin
         cleanup_count_q <= cleanup_count_q - 1'b1;
       end else if (cleanup_store) begin
         cleanup_count_q <= cleanup_count_q + 1'b1;
       end
-      if (route_done_o) cleanup_hold_q <= 1'b0;
-      else if (cleanup_push && cleanup_q) cleanup_hold_q <= 1'b1;
+      if ((state_q == TrieDone) && cleanup_q) cleanup_drain_q <= 1'b1;
+      else if (!alloc_busy_i) cleanup_drain_q <= 1'b0;
     end
   end
 
@@ -451,8 +463,8 @@ module pnj_update_trie
         end
         TrieBlocks: begin
           if (blocks_fail) begin
-            // a delete that cannot get its canonical shape runs again in place
-            retry_q <= (cmd_q.opcode == OpRouteDelete) && !in_place_q && !cleanup_q;
+            // a delete or cleanup that cannot get its canonical shape runs again in place
+            retry_q <= (cmd_q.opcode == OpRouteDelete) && !in_place_q;
             finish(StatusNoMemory, 8'(blocks_fail_mem));
           end else if (blocks_done) begin
             state_q <= TrieBuild;
@@ -518,7 +530,8 @@ module pnj_update_trie
   `PNJ_ASSERT(one_source_a, $onehot0({walk_valid, plan_rd_valid, build_valid}))
   `PNJ_ASSERT(done_once_a, route_done_o |=> !route_done_o)
   `PNJ_ASSERT(in_place_served_a, !(in_place_q && blocks_fail))
-  `PNJ_ASSERT(cleanup_is_delete_a, cleanup_q |-> (cmd_q.opcode == OpRouteDelete) && !in_place_q)
+  `PNJ_ASSERT(cleanup_after_completion_a, cleanup_start |-> !route_done_o)
+  `PNJ_ASSERT(cleanup_is_delete_a, cleanup_q |-> (cmd_q.opcode == OpRouteDelete))
   `PNJ_ASSERT(cleanup_count_a, 32'(cleanup_count_q) <= CleanupDepth)
   `PNJ_ASSERT(in_place_result_only_a,
               in_place_q && alloc_valid_o |-> (alloc_o.mem == alloc_id_t'(AllocResult)))

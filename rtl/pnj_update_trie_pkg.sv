@@ -39,12 +39,14 @@ package pnj_update_trie_pkg;
   typedef logic [CompactWordWidth-1:0] compact_word_t;
   typedef logic [WideWordWidth-1:0] node_word_t;
 
+  // a trimmed array keeps its block and base, and gives back the words past its new end
   typedef enum logic [2:0] {
     OpNone  = 3'd0,
     OpKeep  = 3'd1,
     OpDrop  = 3'd2,
     OpCopy  = 3'd3,
-    OpFresh = 3'd4
+    OpFresh = 3'd4,
+    OpTrim  = 3'd5
   } op_kind_e;
 
   typedef enum logic [1:0] {
@@ -147,6 +149,15 @@ package pnj_update_trie_pkg;
     logic [ChunkWidth-1:0] second_bit;
   } counts_t;
 
+  // the child positions cut from the end of one array of a wide node or root chunk, and the
+  // words of the array that stay
+  typedef struct packed {
+    logic                 active;
+    logic                 wide;
+    rank_t                keep;
+    logic [ChunkSize-1:0] cut;
+  } trim_t;
+
   typedef enum logic [1:0] {
     PlanOk       = 2'd0,
     PlanNotFound = 2'd1
@@ -166,6 +177,8 @@ package pnj_update_trie_pkg;
     PlanDecide,
     PlanRead,
     PlanReadWait,
+    PlanTrim,
+    PlanTrimWait,
     PlanEdit,
     PlanFinal,
     PlanReplace,
@@ -267,6 +280,16 @@ package pnj_update_trie_pkg;
 
   function automatic logic [ChunkSize-1:0] without_lowest(input logic [ChunkSize-1:0] bits);
     return bits & (bits - 64'd1);
+  endfunction
+
+  // highest set bit; the caller checks that one is set
+  function automatic logic [ChunkWidth-1:0] highest_bit(input logic [ChunkSize-1:0] bits);
+    logic [ChunkWidth-1:0] index;
+    index = '0;
+    for (int unsigned i = 0; i < ChunkSize; i++) begin
+      if (bits[i]) index = ChunkWidth'(i);
+    end
+    return index;
   endfunction
 
   // stride-6 heap index back to its length and value

@@ -13,12 +13,14 @@ module pnj_update_walk
     input  family_e                          family_i,
     output logic                             walk_busy_o,
     input  logic                             read_issued_i,
+    input  logic                             lenient_i,
     output logic                             reads_idle_o,
     output logic                             perr_o,
     output mem_id_t                          perr_mem_o,
     input  mret_t      [         NumRet-1:0] ret_i,
     output logic                             rdata_valid_o,
     output mem_id_t                          rdata_mem_o,
+    output logic                             rdata_perr_o,
     output node_word_t                       rdata_o,
     output logic                             result_valid_o,
     output ptr_t                             result_addr_o,
@@ -87,7 +89,8 @@ module pnj_update_walk
         read_hit = 1'b1;
         read_ret = ret_i[i];
       end
-      if ((walk_match[i] || read_match[i]) && ret_i[i].perr) begin
+      // the reads of a trim judge their own parity, and a bad word there fails no command
+      if ((walk_match[i] || (read_match[i] && !lenient_i)) && ret_i[i].perr) begin
         perr_hit = 1'b1;
         perr_hit_mem = ret_i[i].mem;
       end
@@ -284,6 +287,7 @@ module pnj_update_walk
   assign perr_mem_o = perr_mem_q;
   assign rdata_valid_o = read_hit;
   assign rdata_mem_o = read_ret.mem;
+  assign rdata_perr_o = read_ret.perr;
   assign rdata_o = read_ret.data[WideWordWidth-1:0];
 
   // result words come on their own return, so a result read and a node read may land together

@@ -42,6 +42,8 @@ module tb;
   mtag_t                 commit_mtag;
   logic                  cmd_abort;
   logic                  alloc_busy;
+  logic                  cleanup_busy;
+  logic                  update_parity;
 
   pnj_update_trie #(
       .Reduced(1'b1)
@@ -77,7 +79,8 @@ module tb;
       .ride_o           (),
       .alloc_busy_i     (alloc_busy),
       .cleanup_allow_i  (!route_valid),
-      .cleanup_busy_o   ()
+      .cleanup_busy_o   (cleanup_busy),
+      .update_parity_o  (update_parity)
   );
 
   `include "pnj_unit_clock.svh"
@@ -412,6 +415,7 @@ module tb;
   } slot_record_t;
 
   slot_record_t slot_log[$];
+  slot_record_t cleanup_log[$];
   bit           committed_in_cmd;
   mtag_t        unowned_write_mtag;
   bit           unowned_write;
@@ -437,7 +441,8 @@ module tb;
     int unsigned   reads_before = reads_in_flight;
     record.op = op;
     record.cycle = cycle;
-    slot_log.push_back(record);
+    if (dut.cleanup_q) cleanup_log.push_back(record);
+    else slot_log.push_back(record);
     admit_slot();
     if (op.walk) begin
       if (op.rd_en || op.wr_en) fail("walk slot with a read or write");
@@ -509,8 +514,16 @@ module tb;
     end
   end
 
+  int unsigned update_parity_events;
+
+  always @(posedge clk) begin
+    if (rst_n && update_parity) update_parity_events++;
+    if (rst_n && dut.cleanup_q && dut.cmd_start_o && dut.in_place_q) cleanups_in_place++;
+  end
+
   always @(posedge clk) begin
     if (rst_n && dut.cleanup_start) begin
+      check_cleanup_slots();
       cleanups_seen++;
       if (verbose) begin
         $display("%0d: cleanup of /%0d %h", cycle, dut.cleanup_key_q[0].length,
@@ -543,6 +556,9 @@ module tb;
     mem_id_t     mem;
     int unsigned addr;
     int unsigned size;
+    // the end of an allocated block, cut off by a trim, and the block's start
+    bit          cut;
+    int unsigned base;
   } block_t;
 
   bit          used        [NumAlloc][];
@@ -553,6 +569,7 @@ module tb;
   bit          cmd_allocated;
   int          refuse_at;
   bit          refuse_node;
+  bit          refuse_cleanup;
   int unsigned in_place_percent;
   int unsigned alloc_count;
   bit          rsp_pending;
@@ -594,7 +611,8 @@ module tb;
   endfunction
 
   function automatic void release_block(int unsigned alloc, block_t block);
-    allocated[block.mem].delete(block.addr);
+    if (block.cut) allocated[block.mem][block.base] = block.addr - block.base;
+    else allocated[block.mem].delete(block.addr);
     for (int unsigned i = 0; i < block.size; i++) used[alloc][block.addr+i] = 0;
   endfunction
 
@@ -639,6 +657,8 @@ module tb;
     if ((size == 0) || (size > MaxBlock)) fail($sformatf("allocation of %0d words", size));
     cmd_allocated = 1;
     alloc_count++;
+    // a cleanup refused in its canonical shape runs again in place
+    if (refuse_cleanup && dut.cleanup_q && (alloc_count == 1)) return rsp;
     // a random delete refused in a node memory runs again in place
     if (refuse_node && (a != AllocResult)) begin
       refuse_node = 0;
@@ -685,7 +705,18 @@ module tb;
         end
       end
     end
-    if (!allocated.exists(block.mem) || !allocated[block.mem].exists(block.addr)) begin
+    // a trim gives back the end of a block
+    if (allocated.exists(block.mem) && !allocated[block.mem].exists(block.addr)) begin
+      foreach (allocated[block.mem][base]) begin
+        if ((base < block.addr) && (base + allocated[block.mem][base] == block.addr + block.size)) begin
+          block.cut = 1;
+          block.base = base;
+        end
+      end
+    end
+    if (block.cut) begin
+      if (block.mem == MemResult) fail("trim of a result array");
+    end else if (!allocated.exists(block.mem) || !allocated[block.mem].exists(block.addr)) begin
       fail($sformatf("free of a block not allocated: memory %0d address %0d", block.mem, block.addr));
     end else if (allocated[block.mem][block.addr] != block.size) begin
       fail($sformatf("free of %0d words of a %0d-word block", block.size,
@@ -1279,8 +1310,8 @@ module tb;
     return !op.walk && !op.rd_en && !op.wr_en;
   endfunction
 
-  function automatic void check_slots(string name);
-    int unsigned slots = slot_log.size();
+  function automatic void check_slots(string name, ref slot_record_t log[$]);
+    int unsigned slots = log.size();
     int unsigned i = 0;
     if (slots > max_slots) begin
       max_slots = slots;
@@ -1289,20 +1320,20 @@ module tb;
     if (slots > SlotLimit) fail($sformatf("%s used %0d slots", name, slots));
     // a copy is a run of slots on one memory that starts with a copy read
     while (i < slots) begin
-      maint_op_t op = slot_log[i].op;
+      maint_op_t op = log[i].op;
       if (op.rd_en && op.rd_copy) begin
         mem_id_t mem = op.rd_mem;
         int unsigned last = i;
         int unsigned writes = 0;
         bit copied = 0;
-        while ((last + 1 < slots) && (touches(slot_log[last+1].op, mem) ||
-                                      empty_slot(slot_log[last+1].op))) begin
+        while ((last + 1 < slots) && (touches(log[last+1].op, mem) ||
+                                      empty_slot(log[last+1].op))) begin
           last++;
         end
-        while (empty_slot(slot_log[last].op)) last--;
+        while (empty_slot(log[last].op)) last--;
         for (int unsigned j = i; j <= last; j++) begin
-          if (slot_log[j].op.wr_en && (slot_log[j].op.wr_mem == mem)) writes++;
-          if (slot_log[j].op.wr_en && (slot_log[j].op.wr_src != WsrcFifo)) copied = 1;
+          if (log[j].op.wr_en && (log[j].op.wr_mem == mem)) writes++;
+          if (log[j].op.wr_en && (log[j].op.wr_src != WsrcFifo)) copied = 1;
         end
         if (!copied) fail($sformatf("%s: copy reads in memory %0d with no copy write", name, mem));
         copies_checked++;
@@ -1315,6 +1346,12 @@ module tb;
         i++;
       end
     end
+  endfunction
+
+  // each cleanup's slots, by the same rules as a command's
+  function automatic void check_cleanup_slots();
+    if (cleanup_log.size() != 0) check_slots($sformatf("cleanup after command %0d", commands_run), cleanup_log);
+    cleanup_log.delete();
   endfunction
 
   // The copy order for every array of 1 to 65 new words, every rank, plain copies, and both
@@ -1404,8 +1441,23 @@ module tb;
     ItemRefuse,
     ItemParity,
     ItemInPlace,
-    ItemReset
+    ItemReset,
+    ItemProbe
   } item_kind_e;
+
+  // checks and settings between the commands of the trim cases
+  typedef enum int unsigned {
+    ProbeMaps,
+    ProbeRootGone,
+    ProbePoison,
+    ProbeHeal,
+    ProbeParityMark,
+    ProbeParityCount,
+    ProbeRange,
+    ProbeReads,
+    ProbeRefuseCleanups,
+    ProbeCleanupsInPlace
+  } probe_e;
 
   typedef struct {
     item_kind_e   kind;
@@ -1418,6 +1470,9 @@ module tb;
     bit           full_check;
     int unsigned  param;
     bit           ipv6;
+    probe_e       probe;
+    logic [63:0]  want_compact;
+    logic [63:0]  want_wide;
   } item_t;
 
   item_t       items[$];
@@ -1426,6 +1481,8 @@ module tb;
   int unsigned resets_done;
   int unsigned retried_deletes;
   int unsigned cleanups_seen;
+  int unsigned cleanups_in_place;
+  int unsigned trims_checked;
 
   function automatic route_cmd_t make_cmd(opcode_e opcode, vrf_t vrf, family_e family,
                                           int unsigned len, logic [127:0] bits, result_t result);
@@ -1453,6 +1510,9 @@ module tb;
     item.full_check = full_check;
     item.param = 0;
     item.ipv6 = 0;
+    item.probe = ProbeMaps;
+    item.want_compact = '0;
+    item.want_wide = '0;
     return item;
   endfunction
 
@@ -1518,6 +1578,10 @@ module tb;
         return 1;
       end
       ItemCheck: return 0;
+      ItemProbe: begin
+        run_probe(item);
+        return 0;
+      end
       default: return 1;
     endcase
   endfunction
@@ -1609,10 +1673,9 @@ module tb;
     if (cycle - start_cycle > max_cycles) max_cycles = cycle - start_cycle;
     repeat (2) @(posedge clk);
     // the cleanups that the command leaves run before the tables are checked
-    while (!route_ready || ((dut.cleanup_count_q != '0) && !dut.cleanup_hold_q)) begin
-      @(posedge clk);
-    end
+    while (!route_ready || cleanup_busy) @(posedge clk);
     repeat (2) @(posedge clk);
+    check_cleanup_slots();
   endtask
 
   function automatic void reset_models();
@@ -1624,6 +1687,7 @@ module tb;
     routes.delete();
     in_place_seen.delete();
     slot_log.delete();
+    cleanup_log.delete();
   endfunction
 
   // outcome of a command: reference, status and checks
@@ -1646,7 +1710,7 @@ module tb;
     end
     if (cmd_open) fail($sformatf("%s left its command open", name));
     if (reads_in_flight != 0) fail($sformatf("%s completed with reads in flight", name));
-    check_slots(name);
+    check_slots(name, slot_log);
     case (item.kind)
       ItemRefuse: begin
         if ((status == StatusNoMemory) && (detail == 0)) fail("NO_MEMORY without a memory id");
@@ -1698,8 +1762,10 @@ module tb;
       int unsigned reset_after = 0;
       bit random_item = item.kind == ItemRandom;
       if (!resolve(item)) begin
-        check_tables("check");
-        check_lookups(200);
+        if (item.kind != ItemProbe) begin
+          check_tables("check");
+          check_lookups(200);
+        end
         continue;
       end
       case (item.kind)
@@ -1727,6 +1793,272 @@ module tb;
       if (!was_reset) finish(item, cmd, status, detail, starts);
     end
   endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // probes of the trim cases
+
+  // the node at a depth of a path, as a lookup reaches it
+  function automatic bit node_at(vrf_t vrf, family_e family, int unsigned depth, logic [127:0] bits,
+                                 output bit compact, output int unsigned addr);
+    vrf_entry_t entry = vrf_mem[{vrf, family}];
+    root_node_t root;
+    int unsigned position;
+    compact = 0;
+    addr = entry.root_ptr;
+    if (!entry.root_valid) return 0;
+    if (depth == 0) return 1;
+    root = root_mem[entry.root_ptr];
+    position = field(bits, 0, 8);
+    if (!root.child_map[position]) return 0;
+    child_of_wide(root.child_map, root.compact_map, 64 * (position >> 6), position,
+                  root.compact_base[position>>6], root.wide_base[position>>6], compact, addr);
+    for (int unsigned d = 1; d < depth; d++) begin
+      int unsigned stage = stage_of(d);
+      int unsigned chunk_value = field(bits, offset_of(d), 6);
+      if (compact) begin
+        compact_chain_t chain = compact_m[stage-1][addr];
+        if ((chain.kind != CompactChain) || (chain.child_pos != chunk_value)) return 0;
+        compact = chain.child_compact;
+        addr = chain.child_ptr;
+      end else begin
+        wide_node_t wide = wide_m[stage-1][addr];
+        if (!wide.child_map[chunk_value]) return 0;
+        child_of_wide(256'(wide.child_map), 256'(wide.compact_map), 0, chunk_value,
+                      wide.compact_base, wide.wide_base, compact, addr);
+      end
+    end
+    return 1;
+  endfunction
+
+  // child maps and array bases of a wide node, or of the root chunk of the path
+  function automatic void node_arrays(item_t item, output logic [63:0] compact_children,
+                                      output logic [63:0] wide_children, output int unsigned compact_base,
+                                      output int unsigned wide_base, output bit found);
+    bit compact;
+    int unsigned addr;
+    compact_children = '0;
+    wide_children = '0;
+    compact_base = 0;
+    wide_base = 0;
+    found = node_at(item.vrf, item.family, item.len, item.bits, compact, addr) && !compact;
+    if (!found) return;
+    if (item.len == 0) begin
+      root_node_t root = root_mem[addr];
+      int unsigned c = field(item.bits, 0, 8) >> 6;
+      compact_children = root.child_map[64*c+:64] & root.compact_map[64*c+:64];
+      wide_children = root.child_map[64*c+:64] & ~root.compact_map[64*c+:64];
+      compact_base = root.compact_base[c];
+      wide_base = root.wide_base[c];
+    end else begin
+      wide_node_t wide = wide_m[stage_of(item.len)-1][addr];
+      compact_children = wide.child_map & wide.compact_map;
+      wide_children = wide.child_map & ~wide.compact_map;
+      compact_base = wide.compact_base;
+      wide_base = wide.wide_base;
+    end
+  endfunction
+
+  int unsigned parity_mark;
+  int unsigned range_first;
+  int unsigned range_words;
+  int unsigned cleanups_mark;
+
+  function automatic void run_probe(item_t item);
+    logic [63:0] compact_children;
+    logic [63:0] wide_children;
+    int unsigned compact_base;
+    int unsigned wide_base;
+    bit found;
+    bit compact;
+    int unsigned addr;
+    string where = $sformatf("probe %s of vrf %0d family %0d depth %0d %h", item.probe.name(),
+                             item.vrf, item.family, item.len, item.bits);
+    case (item.probe)
+      ProbeMaps: begin
+        node_arrays(item, compact_children, wide_children, compact_base, wide_base, found);
+        if (!found) fail($sformatf("%s: no wide node or root there", where));
+        else if ((compact_children != item.want_compact) || (wide_children != item.want_wide))
+          fail($sformatf("%s: compact children %h and wide children %h, expected %h and %h", where,
+                         compact_children, wide_children, item.want_compact, item.want_wide));
+        else if (((compact_children == '0) && (compact_base != 0)) ||
+                 ((wide_children == '0) && (wide_base != 0)))
+          fail($sformatf("%s: the base of an empty array is not 0", where));
+        else trims_checked++;
+      end
+      ProbeRootGone: begin
+        vrf_entry_t entry = vrf_mem[{item.vrf, item.family}];
+        if (entry.root_valid) fail($sformatf("%s: the root word is still valid", where));
+        else trims_checked++;
+      end
+      // bad parity in the compact child of a node at a position given in param
+      ProbePoison, ProbeHeal: begin
+        item_t child = item;
+        child.len = item.len + 1;
+        child.bits = item.bits | ((128'(item.param) << 122) >> offset_of(item.len));
+        if (!node_at(child.vrf, child.family, child.len, child.bits, compact, addr) || !compact)
+          fail($sformatf("%s: no compact child at %0d", where, item.param));
+        else compact_bad[stage_of(child.len)-1][addr] = (item.probe == ProbePoison);
+      end
+      ProbeParityMark: parity_mark = update_parity_events;
+      ProbeParityCount: begin
+        if (update_parity_events - parity_mark != item.param)
+          fail($sformatf("%s: %0d update parity events, expected %0d", where,
+                         update_parity_events - parity_mark, item.param));
+        else trims_checked++;
+      end
+      // the words of the root chunk's compact array, which a trim may read and no other word
+      ProbeRange: begin
+        node_arrays(item, compact_children, wide_children, compact_base, wide_base, found);
+        range_first = compact_base;
+        range_words = popcount(256'(compact_children));
+      end
+      ProbeReads: begin
+        int unsigned reads = 0;
+        foreach (slot_log[i]) begin
+          if (slot_log[i].op.rd_en && (slot_log[i].op.rd_mem == compact_mem(1))) begin
+            reads++;
+            if ((slot_log[i].op.rd_addr < range_first) ||
+                (slot_log[i].op.rd_addr >= range_first + range_words))
+              fail($sformatf("%s: read of word %0d outside the chunk's array at %0d of %0d words",
+                             where, slot_log[i].op.rd_addr, range_first, range_words));
+          end
+        end
+        if (reads != item.param)
+          fail($sformatf("%s: %0d reads of the chunk's array, expected %0d", where, reads, item.param));
+        else trims_checked++;
+      end
+      ProbeRefuseCleanups: begin
+        refuse_cleanup = (item.param != 0);
+        cleanups_mark = cleanups_in_place;
+      end
+      ProbeCleanupsInPlace: begin
+        if (cleanups_in_place - cleanups_mark != item.param)
+          fail($sformatf("%s: %0d cleanups ran again in place, expected %0d", where,
+                         cleanups_in_place - cleanups_mark, item.param));
+        else trims_checked++;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void probe(probe_e kind, vrf_t vrf, family_e family, int unsigned depth,
+                                logic [127:0] bits, int unsigned param = 0,
+                                logic [63:0] want_compact = '0, logic [63:0] want_wide = '0);
+    item_t item = route_item(OpRouteAdd, vrf, family, 0, bits, '0, 1);
+    item.kind = ItemProbe;
+    item.probe = kind;
+    item.bits = bits;
+    item.len = depth;
+    item.param = param;
+    item.want_compact = want_compact;
+    item.want_wide = want_wide;
+    items.push_back(item);
+  endfunction
+
+  function automatic void delete_in_place(vrf_t vrf, family_e family, int unsigned len,
+                                          logic [127:0] bits, bit full_check = 1);
+    item_t item = route_item(OpRouteDelete, vrf, family, len, bits, '0, full_check);
+    item.kind = ItemInPlace;
+    items.push_back(item);
+  endfunction
+
+  function automatic logic [127:0] v4(int unsigned a, int unsigned b);
+    return {8'(a), 8'(b), 112'b0};
+  endfunction
+
+  // Trims of emptied end children. An in-place delete leaves empty leaves below a word that holds
+  // something, and an add that makes the top child wide moves it out of the compact array, so that
+  // the empty leaves are left at its end for the next delete to trim.
+  function automatic void directed_trims();
+    logic [127:0] six;
+    // cleanups are refused in canonical shape throughout, as in a full memory
+    probe(ProbeRefuseCleanups, 0, FamIpv4, 0, '0, 1);
+    // under a wide node: stopped by a word above, then a trim that reads above and below
+    add(0, FamIpv4, 8, v4(10, 0), 15'h100);
+    for (int unsigned q = 1; q <= 4; q++) add(0, FamIpv4, 16, v4(10, q << 2), 15'(q), 0);
+    add(0, FamIpv4, 16, v4(10, 20), 15'h105, 0);
+    add(0, FamIpv4, 17, v4(10, 20), 15'h106);
+    delete_in_place(0, FamIpv4, 16, v4(10, 8));
+    probe(ProbeMaps, 0, FamIpv4, 1, v4(10, 0), 0, 64'h3E, 64'h00);
+    delete_in_place(0, FamIpv4, 16, v4(10, 16));
+    add(0, FamIpv4, 18, v4(10, 20), 15'h107);
+    probe(ProbeMaps, 0, FamIpv4, 1, v4(10, 0), 0, 64'h1E, 64'h20);
+    delete_in_place(0, FamIpv4, 16, v4(10, 12));
+    probe(ProbeMaps, 0, FamIpv4, 1, v4(10, 0), 0, 64'h02, 64'h20);
+
+    // a canonical delete of the top child trims the empty leaves below it, with no allocation
+    add(0, FamIpv4, 8, v4(11, 0), 15'h110);
+    for (int unsigned q = 1; q <= 4; q++) add(0, FamIpv4, 16, v4(11, q << 2), 15'(q), 0);
+    delete_in_place(0, FamIpv4, 16, v4(11, 8));
+    delete_in_place(0, FamIpv4, 16, v4(11, 12));
+    delete_route(0, FamIpv4, 16, v4(11, 16));
+    probe(ProbeMaps, 0, FamIpv4, 1, v4(11, 0), 0, 64'h02, 64'h00);
+
+    // a bad word met by a trim holds something: the delete completes and the error is reported
+    add(0, FamIpv4, 8, v4(12, 0), 15'h120);
+    for (int unsigned q = 1; q <= 4; q++) add(0, FamIpv4, 16, v4(12, q << 2), 15'(q), 0);
+    add(0, FamIpv4, 16, v4(12, 20), 15'h125, 0);
+    add(0, FamIpv4, 17, v4(12, 20), 15'h126);
+    delete_in_place(0, FamIpv4, 16, v4(12, 8));
+    delete_in_place(0, FamIpv4, 16, v4(12, 16));
+    add(0, FamIpv4, 18, v4(12, 20), 15'h127);
+    probe(ProbePoison, 0, FamIpv4, 1, v4(12, 0), 2);
+    probe(ProbeParityMark, 0, FamIpv4, 1, v4(12, 0));
+    delete_in_place(0, FamIpv4, 16, v4(12, 12), 0);
+    probe(ProbeParityCount, 0, FamIpv4, 1, v4(12, 0), 1);
+    probe(ProbeHeal, 0, FamIpv4, 1, v4(12, 0), 2);
+    probe(ProbeMaps, 0, FamIpv4, 1, v4(12, 0), 0, 64'h06, 64'h20);
+
+    // under a root chunk: the reads stay in the array of the chunk, between its neighbours
+    add(0, FamIpv6, 16, 128'h3F00 << 112, 15'h13F);
+    add(0, FamIpv6, 16, 128'h8000 << 112, 15'h180);
+    for (int unsigned p = 65; p <= 67; p++) add(0, FamIpv6, 16, 128'(p) << 120, 15'(p), 0);
+    add(0, FamIpv6, 8, 128'h44 << 120, 15'h144, 0);
+    add(0, FamIpv6, 9, 128'h44 << 120, 15'h145);
+    delete_in_place(0, FamIpv6, 16, 128'h42 << 120);
+    delete_in_place(0, FamIpv6, 16, 128'h43 << 120);
+    add(0, FamIpv6, 10, 128'h44 << 120, 15'h146);
+    probe(ProbeMaps, 0, FamIpv6, 0, 128'h41 << 120, 0, 64'h0E, 64'h10);
+    probe(ProbeRange, 0, FamIpv6, 0, 128'h41 << 120);
+    delete_in_place(0, FamIpv6, 16, 128'h41 << 120);
+    probe(ProbeReads, 0, FamIpv6, 0, 128'h41 << 120, 2);
+    probe(ProbeMaps, 0, FamIpv6, 0, 128'h41 << 120, 0, 64'h00, 64'h10);
+    probe(ProbeMaps, 0, FamIpv6, 0, 128'h3F << 120, 0, 64'h8000_0000_0000_0000, 64'h00);
+    probe(ProbeMaps, 0, FamIpv6, 0, 128'h80 << 120, 0, 64'h01, 64'h00);
+
+    // a cleanup refused in its canonical shape runs in place: first with nothing to trim, then
+    // trimming the wide node that the delete before it left with nothing
+    six = 128'h06 << 120;
+    add(0, FamIpv6, 16, 128'h0504 << 112, 15'h154, 0);
+    add(0, FamIpv6, 16, 128'h0508 << 112, 15'h158, 0);
+    add(0, FamIpv6, 16, 128'h0604 << 112, 15'h164, 0);
+    add(0, FamIpv6, 16, 128'h0608 << 112, 15'h168);
+    probe(ProbeMaps, 0, FamIpv6, 0, six, 0, 64'h8000_0000_0000_0000, 64'h60);
+    probe(ProbeRefuseCleanups, 0, FamIpv6, 0, six, 1);
+    delete_in_place(0, FamIpv6, 16, 128'h0604 << 112);
+    probe(ProbeCleanupsInPlace, 0, FamIpv6, 0, six, 1);
+    probe(ProbeMaps, 0, FamIpv6, 1, six, 0, 64'h06, 64'h00);
+    probe(ProbeRefuseCleanups, 0, FamIpv6, 0, six, 1);
+    delete_in_place(0, FamIpv6, 16, 128'h0608 << 112);
+    probe(ProbeCleanupsInPlace, 0, FamIpv6, 0, six, 1);
+    probe(ProbeMaps, 0, FamIpv6, 0, six, 0, 64'h8000_0000_0000_0000, 64'h20);
+
+    // a root that a trim in place leaves with nothing goes, and its vrf entry is the commit
+    add(3, FamIpv4, 16, v4(20, 0), 15'h200, 0);
+    add(3, FamIpv4, 16, v4(21, 0), 15'h210, 0);
+    add(3, FamIpv4, 8, v4(22, 0), 15'h220, 0);
+    add(3, FamIpv4, 9, v4(22, 0), 15'h221);
+    delete_in_place(3, FamIpv4, 16, v4(21, 0));
+    add(3, FamIpv4, 10, v4(22, 0), 15'h222);
+    delete_in_place(3, FamIpv4, 8, v4(22, 0));
+    delete_in_place(3, FamIpv4, 9, v4(22, 0));
+    delete_route(3, FamIpv4, 10, v4(22, 0));
+    probe(ProbeMaps, 3, FamIpv4, 0, v4(20, 0), 0, 64'h30_0000, 64'h00);
+    delete_in_place(3, FamIpv4, 16, v4(20, 0));
+    probe(ProbeRootGone, 3, FamIpv4, 0, v4(20, 0));
+    probe(ProbeRefuseCleanups, 0, FamIpv4, 0, '0, 0);
+    delete_all();
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // stimulus
@@ -1904,6 +2236,7 @@ module tb;
     alloc_percent = 80;
     in_place_percent = 25;
     refuse_node = 0;
+    refuse_cleanup = 0;
     req_ready = 1'b0;
     alloc_ready = 1'b0;
     free_ready = 1'b0;
@@ -1931,6 +2264,7 @@ module tb;
     directed_arrays();
     directed_worst();
     directed_errors();
+    directed_trims();
     random_ops(400, 65, 0);
     delete_all();
     random_ops(400, 65, 1);
@@ -1942,8 +2276,10 @@ module tb;
 
     $display("commands %0d, slots at most %0d (%s), copies checked %0d, deletes run in place %0d",
              commands_run, max_slots, max_slots_cmd, copies_checked, retried_deletes);
-    $display("result arrays moved back: %0d, cleanups %0d", moves_seen, cleanups_seen);
-    $display("resets in the middle of a command: %0d", resets_done);
+    $display("result arrays moved back: %0d, cleanups %0d (%0d run again in place)", moves_seen,
+             cleanups_seen, cleanups_in_place);
+    $display("resets in the middle of a command: %0d, trim probes passed %0d", resets_done,
+             trims_checked);
     $display("cycles per command: at most %0d, %0d on average", max_cycles,
              total_cycles / longint'(commands_run));
     foreach (status_counts[s]) $display("  status %s: %0d", s.name(), status_counts[s]);
