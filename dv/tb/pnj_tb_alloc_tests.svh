@@ -149,7 +149,12 @@
         issue(route_add(id(), r.family, r.vrf, r.len, r.prefix, order[i].result), status);
       end
       if (i % 4 == 0) look_around(r.vrf, r.family, r.len, r.prefix);
-      if (i == first_count - 1) env.note($sformatf("%s: every other route deleted, %s", name, free_space(index)));
+      if (i == first_count - 1) begin
+        env.note($sformatf("%s: every other route deleted, %s", name, free_space(index)));
+        env.auto_lookups = 0;
+        walk_check($sformatf("%s with every other route deleted", name));
+        env.auto_lookups = 1 << 30;
+      end
     end
     foreach (retry[i]) begin
       route_t r = retry[i].key;

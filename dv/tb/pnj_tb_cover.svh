@@ -140,7 +140,7 @@
           list = '{"reset_in_traffic", "reset_during_ecmp_write", "reset_during_acl_write", "reset_during_acl_delete"};
         "fill_delete_root": list = '{"status_NO_MEMORY", "ordered_in_flight", "full_delete_root"};
         "fill_delete_wide":
-          list = '{"status_NO_MEMORY", "ordered_in_flight", "full_delete_wide_node", "in_place_words"};
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "full_delete_wide_node", "wide_for_compact"};
         "fill_delete_compact":
           list = '{"status_NO_MEMORY", "ordered_in_flight", "full_delete_compact_node", "in_place_words"};
         "fill_delete_result": list = '{"status_NO_MEMORY", "ordered_in_flight", "full_delete_result", "reserve_drawn_result"};

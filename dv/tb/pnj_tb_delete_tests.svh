@@ -349,7 +349,7 @@
       foreach (fill_held[i])
         if (fill_held[i].key.vrf == MoveWideVrf && fill_held[i].key.family == 1'(family)) routes.push_back(fill_held[i]);
       array.kind = family == 0 ? "wide_node" : "wide_node_pass2";
-      array.limit = 121;
+      array.limit = 111;
       array.routes = routes;
       arrays.push_back(array);
     end
