@@ -346,9 +346,10 @@ otherwise                                    wide
 
 A VRF and family with any prefix of length 1 or more has a root word. Every
 update leaves the nodes it rebuilds in canonical shape, except a route delete
-run in the in-place form (see `Route delete`_). That form leaves words that
-hold fewer prefixes than their format needs, and the empty leaf, a leaf word
-with both heap indices 0 (the all-zero compact word), which holds nothing.
+run in the in-place form (see `Route delete`_) and a wide node whose children
+a trim cuts (see `Trims`_). These leave words that hold fewer prefixes than
+their format needs, and the empty leaf, a leaf word with both heap indices 0
+(the all-zero compact word), which holds nothing.
 
 Result, VRF, group and member words
 -----------------------------------
@@ -1037,18 +1038,20 @@ A route delete runs in canonical shape first. A parity error met by its reads
 completes it PARITY as for any command. When one of its allocations is
 refused, its blocks go back as for any failed command (see `Commit and
 deferred free`_), and it runs once more, from the walk, in the in-place form,
-which allocates nothing in a wide or compact RAM and never changes an array's
-length:
+which allocates nothing in a wide or compact RAM and never makes an array
+longer:
 
 * A wide node that holds the prefix keeps its word and format. The prefix's
   bit of ``internal_map`` is cleared, with a new array of the other results,
-  or ``result_base`` 0 when none is left. Nothing else changes.
+  or ``result_base`` 0 when none is left. A wide node left so with no result
+  and no child below a chain is the exception, and goes as a compact node
+  would.
 * A compact node that holds the prefix is planned as in canonical shape, and
   the steps go up through compact parents (chains) as they would, raising a
   tail or removing a node left with nothing. They stop below a wide node or
-  the root. The node where they stop is rewritten in place and is the
-  commit: as its canonical word when it keeps a prefix, or as the empty leaf
-  when it holds nothing. The words below it are released.
+  the root. The node where they stop, the stop node ``S``, is rewritten in
+  place and is the commit: as its canonical word when it keeps a prefix, or
+  as the empty leaf when it holds nothing. The words below it are released.
 
 A prefix held in the root, and the default, never take this form, because
 their canonical deletes allocate only in the result RAM, where a delete is
@@ -1064,11 +1067,11 @@ matches only what it still holds. A wide node may be left with no result and
 no child. A lookup that reaches the empty leaf below depth 10 still
 recirculates.
 
-The plan inspects only the words of the walk and the one sibling that a step
-reads when its node is left with no prefix and a single compact child off
-the path, to see whether that child is a tail that rises. Every other child
-counts as a real node. Later updates take the words of the walk by what they
-hold:
+The plan inspects only the words of the walk, the words read by a trim
+(below) and the one sibling that a step reads when its node is left with no
+prefix and a single compact child off the path, to see whether that child is
+a tail that rises. Every other child counts as a real node. Later updates
+take the words of the walk by what they hold:
 
 * An add into the empty leaf, or into a one-prefix leaf, rewrites it in place
   as a tail, leaf or chain, and a resulting tail rises as after any change of
@@ -1082,30 +1085,92 @@ hold:
   absent. An emptied wide node, or a chain above the empty leaf, counts as a
   node.
 
-The trie updater keeps the keys of up to four deletes that ran in place, and a key
-that finds the queue full is dropped.
-While no command is in the engine it takes the oldest and runs it again as a
-cleanup, a canonical delete of the same prefix with no completion. When the
-deepest node on its path holds nothing (the empty leaf, or a wide node with
-neither child nor result), the cleanup removes that word from its parent as a
-delete removes a tail, and the parent is rebuilt as in any delete. A key whose
-prefix has been added again, or whose path ends in a word that holds
-something, is dropped, as is one whose reads meet a parity error. A cleanup
-whose allocation is refused goes back into the queue and waits until a command
-has completed, and keys that find the queue full are dropped. Commands for the
-other updaters wait while a cleanup runs, because it shares the allocator, and
-a cleanup's slots count in no command.
+Trims
+~~~~~
+
+A word holds nothing when it is the all-zero compact word, or a wide word
+with ``child_map`` and ``internal_map`` both 0, which then has all three
+bases 0. Such a word at the end of its parent's array is cut off the array
+instead of being kept. The parent ``P`` is a wide node or a root chunk, and a
+trim never reads past the array of ``P``'s chunk. The positions cut are
+cleared in ``child_map`` (and ``compact_map`` for compact children), the
+array's base is written 0 when nothing is left of it, and the words from the
+first one cut to the end of the old array are released as one block. No
+other child moves, because every count runs over lower positions only.
+
+A trim reads the words of the array from its top down, past the step's own
+child, to the first word that holds something, which decides the trim. The
+first read goes alone and up to 16 follow once it has found an empty word.
+Returns after the deciding word are ignored, but every read counts in the
+command's slots, and there are at most 63. A word read with bad parity
+counts as holding something. Its error raises ``IRQ_STATUS.UPDATE_PARITY`` and
+fails the delete only when the delete then copies the word.
+
+A canonical delete that takes the top child out of an array of a wide node
+that stays wide, or of a root chunk, runs this scan over the array's other
+words. When the word below the child holds something, the array is copied
+without the child as before. Otherwise nothing is copied or allocated for
+that array: ``P``'s word is rewritten with the child and the run of empty
+words below it cut, and the block keeps its place.
+
+In the in-place form a trim follows whenever the stop node is left holding
+nothing, the empty leaf or a wide node with neither result nor child. Its
+scan goes from the top of ``P``'s array down to the first word that holds
+something:
+
+* When that word is above ``S``, nothing is trimmed and ``S`` is rewritten
+  as above.
+* Otherwise ``S``, every word above it and the run of empty words below it
+  down to that word are cut, and ``P``'s word, rewritten in place, is the
+  commit. When ``P`` is the root and is left with no child in any chunk and
+  no prefix, the commit is instead the VRF entry with ``root_valid`` 0 and
+  the default kept, and the root word is released.
+
+The deferred frees of an in-place delete go deepest level first: the words
+below ``S``, then ``S``'s old result array when ``S`` is a wide node that held
+the prefix, then the trimmed block, so that the block can take in a word
+released beside it.
+
+Cleanups
+~~~~~~~~
+
+The trie updater keeps the keys of route deletes to run again as cleanups,
+in a queue of four. A delete that ran in place and completed OK leaves its
+key, and so does one that leaves a wide node holding nothing after a trim,
+and a cleanup that did either leaves its key again. Each command or cleanup
+leaves at most one key and the next command waits for the queue to empty, so
+the queue never holds more than one key. A key that finds it full is
+dropped.
+
+A cleanup is a delete of the same prefix with no completion. When the deepest
+node on its path holds nothing, the cleanup removes that word from its parent
+as a delete removes a tail, in canonical shape. When that is refused it runs
+in the in-place form, which can only trim the word, so a cleanup never goes
+back into the queue for lack of room. A key whose prefix has been added
+again, whose path ends in a word that holds something, or whose in-place form
+trims and rewrites nothing is dropped, as is one whose reads meet a parity
+error.
+
+Cleanups run whenever the queue is not empty, ahead of the next command. The
+command port takes no first beat of a command while a key waits, while a
+cleanup runs and until the frees of the last cleanup are released, and the
+host, ACL and ECMP updaters take no command then either, because a cleanup
+shares the allocator. A cleanup starts, as a command does, once the allocator
+is idle and every deferred free has been released, after the completion of
+the command before it has been transferred. Its slots count in no command,
+and ``STATUS.ENGINE_BUSY`` stays set. Reset empties the queue.
 
 Any other word that the in-place form leaves stays until an update reaches it
-as above, and a later copy of its parent's array copies it. The nodes that an
-update rebuilds are therefore canonical except where they hold such a word,
-and a wide node left in place whose canonical shape would take its results
-inline stays wide when the result buffer already holds an array built below
-it. A root keeps its word while its child map is not empty, in-place words
-included. The walker in the testbench accepts, in place of the canonical
-format, a wide node, a leaf with fewer than two prefixes, a chain without a
-prefix of its own and every node above one of these, and counts the nodes it
-accepts so.
+as above, or a trim removes it from the end of its array, and a later copy of
+its parent's array copies it. The nodes that an update rebuilds are therefore
+canonical except where they hold such a word, and a wide node left in place
+whose canonical shape would take its results inline stays wide when the
+result buffer already holds an array built below it. A wide node keeps its
+format when a trim cuts its children, and the root keeps its word while its
+child map is not empty. The walker in the testbench accepts, in place of the
+canonical format, a wide node, a leaf with fewer than two prefixes, a chain
+without a prefix of its own and every node above one of these, and counts the
+nodes it accepts so.
 
 Slot cost of a route update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1230,26 +1295,64 @@ worst shape served that way the update could cost up to
 
 A route delete that moves its result array back (see `Reserve and move`_)
 writes the new array a second time, one slot a word, then the second commit.
-Its old block is not released. Its deferred frees are the new block and,
-when the array lost a word, the old block's last word, released in that
-order at up to 11 slots each. The worst is the removal of one of 63 results
-of a wide node in pass 2: 2 walk slots, 32 reads, 31 writes, the commit and a
-lead word, then 31 writes, the commit and two releases,
-2 + 32 + 31 + 1 + 1 + 31 + 1 + 11 + 11 = 121 slots. A root chunk of 64
-results keeps 32 words and costs 1 + 32 + 32 + 1 + 1 + 32 + 1 + 11 = 111. As
-in the rest of this section, a command's figure includes its own deferred
-releases, although ``MAX_UPDATE_SLOTS`` counts them in the command during
-which they run.
+Its old block is not released. Its deferred frees are the new block, at up to
+11 slots, and, when the array lost a word, the old block's last word, a
+one-word block below the multi-word bump pointer at 1 slot. The worst is the
+removal of one of 63 results of a wide node in pass 2: 2 walk slots, 32
+reads, 31 writes, the commit and a lead word, then 31 writes, the commit and
+two releases, 2 + 32 + 31 + 1 + 1 + 31 + 1 + 11 + 1 = 111 slots. A root chunk
+of 64 results keeps 32 words and costs 1 + 32 + 32 + 1 + 1 + 32 + 1 + 11 =
+111. As in the rest of this section, a command's figure includes its own
+deferred releases, although ``MAX_UPDATE_SLOTS`` counts them in the command
+during which they run.
+
+A canonical delete that takes the top child out of an array (see `Trims`_)
+reads one word more than the shapes above count when the word below the child
+holds something. When it trims, its reads, at most one for each other word
+of the array, take the place of the array's copy and allocation, and the
+release of the cut words costs no more than that of the whole block.
 
 A delete that runs in place first spends its canonical attempt: up to 2 walk
 slots, at most 3 plan reads (two result words and a sibling), and one served
 allocation with its undo, up to 6 and 4 slots, before the other array is
-refused, 15 in all. In place, a wide node then takes up to 2 walk slots, 2
-result reads, 1 result word, its allocation (up to 6), the commit and the
-release of the old result array (11), 23 slots, or 7 plus the move's 24 when
-its one-word array is moved back. A compact node takes 2 walk slots, at most
-one sibling read, the commit and the release of the single words below it,
-as a chain that collapses to a tail (24). The worst is 15 + 7 + 24 = 46.
+refused, 15 in all. In place, a wide node that keeps a result then takes up
+to 2 walk slots, 2 result reads, 1 result word, its allocation (up to 6), the
+commit and the release of the old result array (11), 23 slots, or 7 plus the
+move's 24 when its one-word array is moved back. A compact stop node that
+keeps a prefix takes 2 walk slots, at most one sibling read, the commit and
+the release of the single words below it, as a chain that collapses to a tail
+(24). Without a trim the worst is 15 + 7 + 24 = 46.
+
+A trim in place happens only when the stop node holds nothing, and then these
+costs exclude each other:
+
+* A wide stop node keeps no result, so it allocates no result word and has no
+  move. Its only result release is its old one-word array, 1 slot.
+* A compact stop node has no result array. The words below it are single
+  words, at most 19 (depths 2 to 20 below a depth-1 node of an IPv6 VRF), at
+  1 slot each wherever they lie (see `Release`_), against the allowance of 24
+  above.
+* The canonical attempt spends a served allocation and its undo only when it
+  plans two allocations. Removing the stop node from ``P`` while ``P`` keeps
+  its format plans one, ``P``'s array one word shorter, and that is the one
+  refused. When the stop node is ``P``'s top child, the canonical delete trims
+  and allocates nothing for that array. A root chunk never changes format, and
+  a wide ``P`` changes format only with at most two children, when the trim
+  reads at most one word. Beside a long trim the attempt therefore costs at
+  most 2 walk slots and 3 plan reads, 5 in all.
+
+The worst with a compact stop node is a depth-1 chain of an IPv6 VRF in a
+root chunk's compact array of 64 words, the 63 other words empty, with 19
+single words below it: 5 (canonical attempt) + 2 (walk) + 1 (sibling read) +
+63 (trim reads) + 1 (commit of the root word) + 19 (single releases) + 11
+(trimmed block) = 102 slots, or 107 with the allowance of 24 for the words
+below. With a wide stop node it is 5 + 2 + 1 (its result word read) + 63 +
+1 + 11 + 1 = 84 slots. When ``P`` changes format the delete costs at most
+15 + 2 + 1 + 1 + 1 + 19 + 11 = 50. A canonical attempt that trims one array
+of ``P`` and is refused for the other, into which the child moves, costs up
+to 2 + 3 + 63 = 68 slots, and its in-place form then keeps the child's word
+and costs at most 31, 99 in all. A cleanup costs no more than a delete in
+place.
 
 Host updates use at most 71 slots (see `Host table`_). An ECMP write of ``m``
 members uses ``ceil(m/2)`` member words, one group read, the commit, one
@@ -1332,8 +1435,8 @@ member words included, has room for these 26 bits.
 Release
 ~~~~~~~
 
-A release in the multi-word region reads the word below the block and the
-word above it. A neighbour whose word has the free mark set and good parity is
+A release of two words or more in the multi-word region reads the word below
+the block and the word above it. A neighbour whose word has the free mark set and good parity is
 free. The release reads the far end of each free neighbour of a size list for
 its other link and unlinks it, then writes the merged block's tags and pushes
 it on its list. A merged block of more than 64 words goes on the large list,
@@ -1358,6 +1461,13 @@ by its registers. Such a neighbour stays listed, and the released block alone
 returns to the gap. A release in the single region returns the word to the
 gap when it is at the top pointer, and pushes it on the single list
 otherwise.
+
+A one-word block below the multi-word bump pointer, the end of an array cut by
+a trim or a single word that split a multi-word block, never goes on the
+single list. Its release is one write that marks it free with size 1, off
+every list, as a lead word is kept, so that the next release beside it absorbs
+it. When it ends at the bump pointer it returns to the gap with no slot. A
+single-word release therefore costs 1 slot wherever the word lies.
 
 Two rules keep a block from being handed out twice:
 

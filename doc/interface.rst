@@ -274,7 +274,8 @@ ECMP write     0x07   1 + ceil(count / 4)
 
 Commands are executed one at a time in arrival order. The block may hold
 ``cmd_tready_o`` low between beats for any time, for instance while a
-previous command completes.
+previous command completes or while the engine removes words that a route
+delete left holding no route (see Command outcomes).
 
 Route and host commands
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -445,11 +446,16 @@ Route add
 Route delete
     Removes the route and completes OK, or completes NOT_FOUND. Length 0
     removes the default. A delete never fails NO_MEMORY. A delete for whose
-    rebuilt nodes the node memories have no room rewrites one node word in
-    place and may leave a word that holds no route. Such a word stays in use,
-    and counts in OCCUPANCY, until the engine removes it between commands,
-    once there is room, or an update on its path reuses it. A command that
-    arrives while the engine removes such a word waits for it.
+    rebuilt nodes the node memories have no room rewrites the node words on
+    its path in place and may leave a word that holds no route. Such a word
+    stays in use, and counts in OCCUPANCY, until a later delete cuts it from
+    the end of its array, the engine removes it, or an update on its path
+    reuses it. After such a delete, and after one that leaves a node holding
+    no route, the engine removes what it can before it takes the first beat
+    of the next command. A word with bad parity that a delete reads only to
+    find the words holding no route counts as holding one and raises
+    ``IRQ_STATUS.UPDATE_PARITY``, and the delete completes PARITY only when
+    it then copies that word.
 
 Host add
     Adds the host route or replaces its result, OK. A new key with the host
@@ -607,7 +613,8 @@ STATUS.SWEEP_DONE
 
 STATUS.ENGINE_BUSY
     Set from the acceptance of a command's first beat until its completion
-    beat has been transferred.
+    beat has been transferred, and while the engine removes words that a
+    route delete left holding no route, until their frees are released.
 
 IRQ_STATUS
     LOOKUP_PARITY is set by every lookup parity error, CMD_FAILED by every
@@ -629,7 +636,8 @@ MAX_UPDATE_SLOTS, LAST_UPDATE_SLOTS
     Maintenance slots used by a command, from its start to its completion,
     with the allocator's slots for it included. Deferred releases are counted
     in the command during which they run, and in none when no command is
-    running. A malformed command uses none.
+    running, as are the slots of the engine's removal of words that a route
+    delete left holding no route. A malformed command uses none.
 
 LOST_WORDS
     Words of free memory dropped because a free-list link read back with bad

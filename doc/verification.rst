@@ -162,7 +162,12 @@ RAM wrapper    flops and each macro kind against a model, with bits flipped
 trie updater   the copy order for every array of 1 to 65 words, every rank
                and both banks of a one-word block against the bank and
                register rules, and every copy of the route commands checked
-               for its slots, its spacing and the memory of its copy words
+               for its slots, its spacing and the memory of its copy words;
+               trims under a wide node and under a root chunk, whose reads
+               stay in the chunk's array, a trim stopped by a word above the
+               stop node, a trim read with bad parity, a root emptied in
+               place and committed by its VRF entry, and cleanups refused in
+               canonical shape that run in place
 next-hop       member choice against the C hash, empty and unwritten groups,
                group rewrite while lookups use it, parity, response
                backpressure, ``mretire_o`` order
@@ -180,7 +185,9 @@ allocator      pops and refills, bump pointers, splits and one-word
                a refused raise, two deletes back to back after an ordinary
                request was refused, a result array rebuilt at its own size at
                an odd bump pointer, a listed block too short to hold the
-               reserve, broken lists and LOST_WORDS, OCCUPANCY;
+               reserve, a one-word release below the multi-word bump pointer
+               with one write and at the bump pointer with none, broken
+               lists and LOST_WORDS, OCCUPANCY;
                random churn against a bitmap of owned words, with no word
                owned twice
 scheduler and  priority, admission from the port, owed idle slots, merge
@@ -765,7 +772,7 @@ delete_move_back           wide nodes of 63 results in pass 1 and pass 2,
                            wide node and from two 64-result root chunks,
                            with lookups in half the cycles. Every delete
                            must complete OK, with ``LAST_UPDATE_SLOTS`` at
-                           most 121 for a wide node and 111 for a root
+                           most 111 for a wide node and for a root
                            chunk, OCCUPANCY of the result RAM less by the
                            words the array lost, and the gap holding the
                            reserve once the block is idle. Then a word of a
@@ -781,8 +788,9 @@ cycles, and their order fragments the free space: every other route of the
 list comes first, and that first part takes a route of a big array and of a
 medium one in turn. In a wide or compact RAM the deletes of the first part
 find no block for their shorter arrays and run in place, and in the result
-RAM they draw on the reserve and move their arrays back. The rest of the
-routes follow, and the cleanups run between them. At the end ``OCCUPANCY``
+RAM they draw on the reserve and move their arrays back. The walker checks
+the tables once the first part is deleted. The rest of the routes follow, with
+the trims and cleanups that empty the arrays. At the end ``OCCUPANCY``
 reads 0 for every allocatable memory, the
 free words of each allocator equal its depth, ``LOST_WORDS`` is 0 and the
 walker finds no word in use. A delete that fails is added back and sent again
@@ -1324,8 +1332,8 @@ Cover points
 * release held by a build, allocation held by a release
 * result RAM reserve drawn by a delete and its array moved back
 * words left by an in-place delete (a wide node in place of a compact one,
-  the empty leaf, a one-prefix leaf, a chain without a prefix), and their
-  cleanup
+  the empty leaf, a one-prefix leaf, a chain without a prefix), their trim
+  and their cleanup
 * every status but UNSUPPORTED, and every malformed reason
 * parity error in every memory, by a lookup and by an update
 * ECMP member at index 0 and at count-1, count 1 and 64

@@ -44,10 +44,10 @@ The block is not released. What holds it back:
 - Under the insert and delete churn of `tb/alloc_churn` the first NO_MEMORY comes at 74.9% to 77.0%
   of compact S2, under the 85% target, although no node memory keeps a reserve now: the free space is
   in runs shorter than the growing arrays need. `tb/alloc_fill` misses the target in one of six seeds.
-- A route delete that finds no room in a node memory runs in place, and the words it leaves are
-  removed between commands only once that memory has room and only for up to four such deletes, so a
-  memory kept full keeps them. The 128-slot bound of a route update holds only while its single
-  words come from the single region.
+- A route delete that finds no room in a node memory runs in place, and a word it leaves inside an
+  array, below one that holds a route, stays until an update reaches it or a later delete trims it
+  from the end of the array. The 128-slot bound of a route update holds only while its single words
+  are allocated from the single region.
 - Every output now has a minimum delay of -20 ps. The units that passed before were laid out again
   with it and pass, and so do most of the allocator's units on the new allocator RTL, but four size
   classes, the trie updater's walk, plan, blocks and build and the ECMP updater, whose RTL changed,
@@ -72,9 +72,9 @@ Built and tested at the top level:
   register only, in a bank-paired order that keeps a copy at `n + 2` slots.
 - Route add and delete through the command port, IPv4 and IPv6, in a canonical trie shape, with
   copy-on-write commit, parity barrier, deferred free on retirement of the commit slot, and a coalescing
-  allocator per memory. A delete that finds no room in a node memory rewrites one word in place, and
-  the result RAM keeps a reserve for deletes in its gap. Allocator refill reads ride in the trie
-  updater's write-only slots.
+  allocator per memory. A delete that finds no room in a node memory rewrites its path in place and
+  trims the words left holding nothing from the ends of their arrays, and the result RAM keeps a
+  reserve for deletes in its gap. Allocator refill reads ride in the trie updater's write-only slots.
 - Host routes (/32 and /128) in a two-way cuckoo table with an eight-entry stash. A full pair of
   buckets starts a breadth-first search of up to four moves for a free entry, and every key stays
   findable during a move. A host hit wins over any trie match.
@@ -1032,14 +1032,13 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   free. Why the shipped depth lost one to two points was not found; a release that leaves a large
   neighbour in place (above it when that neighbour is not the head, or below a block that returns to
   the gap) keeps two free runs apart, which is one candidate.
-- A route delete no longer fails NO_MEMORY (design review DR-66): in `tb/fill_delete_compact` and
-  `tb/fill_delete_wide` every delete completed OK (seed 1, Verilator). Those deletes ran in place
-  while their memory was full, and the words they left stay in use once every route is deleted
-  (456 nodes in compact S2 and 11 in wide S1), because a cleanup needs room that a memory full of
-  such words does not free, and the queue keeps at most four keys (DR-70). Deleting every
-  route of a full compact S2 therefore frees none of it. Both cases fail on their end check and are
-  listed in `dv/known_failures.txt`. `tb/fill_delete_wide` passed before deletes ran in place, when its
-  deletes drew on the reserve of wide S1 instead.
+- A route delete no longer fails NO_MEMORY (design review DR-66). In `tb/fill_delete_compact` and
+  `tb/fill_delete_wide` every delete completes OK, and every memory is back at its depth once every
+  route is deleted, in both simulators: the deletes of the first part run in place while their
+  memory is full, and the words they leave are trimmed off the ends of their arrays, or taken out by
+  cleanups, as the rest of the routes are deleted. A canonical delete that leaves a word holding
+  nothing inside an array, below one that holds a route, keeps it until a trim or an update reaches
+  it.
   `tb/delete_full` completes all its 150 deletes OK in both simulators (commit b6d91fe), and
   `tb/fill_delete_result` (`make test-long`) passed in both simulators on the RTL of commit 47e0906,
   with all 7,647 deletes OK and 128 result arrays moved back. It was not run again after the member
@@ -1047,11 +1046,6 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 - A word that a delete run in place leaves below a depth-10 node keeps IPv6 lookups into it
   recirculating until a later update removes it (interface, Rate and no-stall envelope), so such words
   can take recirculating traffic past the envelope that the routes alone give (design review DR-69).
-- A cleanup of the trie updater runs only while no command is in the engine, but a command whose first
-  beat arrives during a cleanup counts the cleanup's remaining slots in its own, as it counts a deferred
-  release. A route delete that runs in place after a refused canonical attempt is derived at 46 slots,
-  but a command behind a cleanup can report up to the cleanup's slots more than its own. No case builds
-  that overlap.
 - The size class still holds the rule by which a listed block, or the large list's head and second
   block, holds an ordinary request's reserve. No memory uses it now: the node RAMs, the root pool and
   the member RAM keep no reserve, and the result RAM holds its reserve in the gap alone. The logic is
