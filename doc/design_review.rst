@@ -25,8 +25,9 @@ closes DR-44, and DR-62 to DR-64 of the change that owes an idle slot at the
 merge only when the idle slots on their way cannot empty the merge FIFO.
 DR-65 and DR-66 are faults shown by the allocator's churn and delete cases,
 and DR-67 to DR-73 come from a review, on the same terms, of their fix.
-DR-74 is a fault shown by the churn case once that fix was in, and DR-75 to
-DR-78 come from a review, on the same terms, of its fix.
+DR-74 is a fault shown by the churn case once that fix was in, and DR-79 a
+fault shown by the full-memory delete cases. DR-75 to DR-78 and DR-80 to DR-91
+come from a review, on the same terms, of their fixes.
 Each fault was fixed in the plan as stated, except where the table says
 otherwise.
 
@@ -730,17 +731,12 @@ otherwise.
        Deleting the 64 tails of a node in a full compact S2 leaves 64 empty
        leaves, which every later copy of the array keeps.
      - medium
-     - Partly fixed. The in-place form releases every word below the node it
-       rewrites, and the trie updater queues the keys of the last four
-       in-place deletes and deletes them again in canonical shape between
-       commands, removing the empty word on the path once there is room.
-       Keys that find the queue full are dropped. A memory that only deletes
-       have filled with such words never has room for a cleanup, so deleting
-       every route of a full compact S2 frees none of it. Moving node arrays
-       back as the result RAM does would avoid the in-place form, but costs
-       up to 77 slots more than the 128 of a route update, and is not built.
-     - ``tb/fill_delete_wide``, ``tb/fill_delete_compact`` (fail on OCCUPANCY
-       0 once every route is deleted, listed in ``dv/known_failures.txt``),
+     - The in-place form releases every word below the node it rewrites,
+       and the trims and cleanups of DR-79 to DR-85 remove the words it
+       leaves at the end of an array, so deleting every route of a full
+       memory frees all of it. An empty word left inside an array, below one
+       that holds a route, stays until a trim or an update reaches it.
+     - ``tb/fill_delete_wide``, ``tb/fill_delete_compact``,
        ``unit/update_trie`` (cleanups)
    * - DR-71
      - The architecture said that updates through in-place words come out
@@ -822,3 +818,112 @@ otherwise.
        S1 to its first NO_MEMORY. ``tb/alloc_fill`` (six seeds) and ``make
        alloc-fill`` were run again on the change.
      - ``tb/alloc_churn_wide``, ``make figures`` (``alloc_fill``)
+   * - DR-79
+     - The in-place form left empty words in the arrays of wide nodes and root
+       chunks that only a cleanup with room could remove, so a memory filled
+       by deletes kept them: ``tb/fill_delete_compact`` ended with 1,950 empty
+       leaves in compact S2 once every route was deleted (DR-70).
+     - high
+     - A word that holds nothing at the end of its parent's array is trimmed:
+       the parent is rewritten in place with its bit cleared, and the words
+       cut are released as one block (architecture, Trims).
+     - ``tb/fill_delete_compact``, ``tb/fill_delete_wide``,
+       ``unit/update_trie``
+   * - DR-80
+     - A wide node that a trim empties was never trimmed from its own parent,
+       because the stop node was its child, so ``tb/fill_delete_wide`` kept
+       its depth-1 wide words.
+     - medium
+     - The delete leaves its key, and a cleanup whose canonical shape is
+       refused runs in the in-place form, which trims the emptied wide node
+       and allocates nothing.
+     - ``tb/fill_delete_wide``, ``unit/update_trie`` (cleanup run in place)
+   * - DR-81
+     - A wide node emptied in place below a chain was left with the chain
+       above it, which blocked every later trim of its root chunk.
+     - medium
+     - Such a wide node goes as a compact node would, and the steps go on up
+       through the chains to the stop node.
+     - ``unit/update_trie`` (in-place deletes)
+   * - DR-82
+     - Canonical deletes, format changes and cleanups can leave an empty word
+       at the end of an array, so a rule that trims only below the deleted
+       child keeps it for ever.
+     - medium
+     - A trim reads the array from its top down, past the deleted child, to
+       the first word that holds something. A canonical delete that takes
+       the top child out of an array scans the words below it too. An empty
+       word left inside an array, below one that holds a route, stays until
+       a trim or an update reaches it (README, Known issues).
+     - ``tb/fill_delete_compact``, ``unit/update_trie``
+   * - DR-83
+     - A trim can release a one-word block below the multi-word bump pointer,
+       which fits no size list. On the single list a later release could
+       absorb it while still listed, and released as a multi-word block it
+       would cost 11 slots where the worst route update counts 1 (138 slots).
+     - high
+     - A one-word block below the multi-word bump pointer is released with
+       one write, free with size 1 and off every list, and one that ends at
+       the bump pointer returns to the gap.
+     - ``unit/alloc`` (one-word release)
+   * - DR-84
+     - A cleanup started at the completion of a delete could run ahead of that
+       delete's deferred frees and take the result RAM's reserve.
+     - medium
+     - A cleanup starts, as a command does, once the allocator is idle and
+       every deferred free has been released.
+     - ``tb/delete_move_back``, ``cleanup_after_completion_a``
+   * - DR-85
+     - Keys that found the queue full were dropped, and refused cleanups went
+       back into the queue, so in a full memory the queue could not drain.
+     - medium
+     - Cleanups run ahead of the next command, whose first beat the port does
+       not take while a key waits or a cleanup runs, and a refused cleanup
+       runs in place instead of going back. The queue then holds one key.
+     - ``tb/fill_delete_wide``, ``tb/slots_release_count``
+   * - DR-86
+     - Trim reads issued one at a time would take about 1,700 cycles for 63
+       words, over the 1,150 cycles of an update at 500,000 a second.
+     - medium
+     - The first trim read goes alone and up to 16 follow once it has found
+       an empty word. Reads past the deciding word count in the slots.
+     - ``unit/update_trie`` (trims)
+   * - DR-87
+     - A trim read with bad parity had no rule, and completing the delete
+       PARITY would make the route impossible to delete in a full memory.
+     - medium
+     - A word read with bad parity counts as holding something. The error
+       raises ``IRQ_STATUS.UPDATE_PARITY`` and fails the delete only when the
+       delete then copies the word.
+     - ``unit/update_trie`` (bad trim read)
+   * - DR-88
+     - A trim could leave the root word with no child and no prefix, in use
+       with ``root_valid`` set.
+     - low
+     - The commit is then the VRF entry with ``root_valid`` 0 and the default
+       kept, and the root word is released.
+     - ``unit/update_trie`` (root emptied), ``tb/fill_delete_compact``
+   * - DR-89
+     - The change released the result array of every trimmed wide word,
+       although only the stop node's old result array exists, and a release
+       from a trimmed word's ``result_base`` of 0 would free a live word.
+     - low
+     - Only the stop node's old result array is released. Trimmed words hold
+       nothing and are released only as part of the trimmed block.
+     - ``unit/update_trie``
+   * - DR-90
+     - Trimmed tails that start on the odd bank stand at the head of their
+       size list, where a request of that size skips them.
+     - low
+     - Not fixed. Releases after merges already list such blocks, and the
+       churn cases meet their figures in compact S2 with it.
+     - ``tb/alloc_churn``
+   * - DR-91
+     - The change derived the in-place form with a trim at 130 slots, from
+       costs that cannot occur together, and counted 62 trim reads where a
+       64-word array needs 63.
+     - low
+     - The architecture derives the worst in-place delete with a trim at 102
+       slots (107 with the allowance for the words below) and a canonical
+       attempt that trims and is then refused at 99.
+     - ``unit/update_trie``
