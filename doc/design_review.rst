@@ -733,8 +733,8 @@ otherwise.
      - medium
      - The in-place form releases every word below the node it rewrites,
        and the trims and cleanups of DR-79 to DR-85 remove the words it
-       leaves at the end of an array, so deleting every route of a full
-       memory frees all of it. An empty word left inside an array, below one
+       leaves at the end of an array. Deleting every route of the full
+       memories of the two fill-delete cases frees all of them. An empty word left inside an array, below one
        that holds a route, stays until a trim or an update reaches it.
      - ``tb/fill_delete_wide``, ``tb/fill_delete_compact``,
        ``unit/update_trie`` (cleanups)
