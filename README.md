@@ -1054,9 +1054,10 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   block, holds an ordinary request's reserve. No memory uses it now: the node RAMs, the root pool and
   the member RAM keep no reserve, and the result RAM holds its reserve in the gap alone. The logic is
   constant in every instance and was not removed, to keep the change small.
-- No mutation rows were drawn on the logic of the in-place delete, the move back, the cleanup queue or
-  the result RAM's gap reserve. Seventeen rows whose lines moved were realigned to the new lines of the
-  same text, and the row on the listed-block reserve test left the table, since its line is gone.
+- No mutation rows were drawn on the logic of the in-place delete, the trims, the move back, the
+  cleanup queue or the result RAM's gap reserve. One row puts back the old order of sources, taking the
+  gap before a listed block, and `tb/alloc_churn` kills it. Rows whose lines moved were realigned to
+  the new lines of the same text.
 - The capacity cases and the ten memory cases of `make figures-full` were not run again on the RTL
   without node reserves. Their figures in this README are those of commit ef1aad0.
 - The worst route update is derived at 128 slots only while its single words come from the single
