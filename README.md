@@ -1045,8 +1045,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   nothing inside an array, below one that holds a route, keeps it until a trim or an update reaches
   it.
   `tb/delete_full` completes all its 150 deletes OK in both simulators (commit b6d91fe), and
-  `tb/fill_delete_result` (`make test-long`) passed in the team simulator with seeds 1 and 2 on commit
-  ac736ef, before the trim.
+  `tb/fill_delete_result` (`make test-long`) passed in the team simulator with seeds 1 and 2 on commits
+  ac736ef, before the trim, and d867ab0, with it. It was not run in Verilator.
 - A word that a delete run in place leaves below a depth-10 node keeps IPv6 lookups into it
   recirculating until a later update removes it (interface, Rate and no-stall envelope), so such words
   can take recirculating traffic past the envelope that the routes alone give (design review DR-69).
