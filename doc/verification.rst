@@ -788,6 +788,22 @@ delete_move_back           wide nodes of 63 results in pass 1 and pass 2,
                            delete from it must complete PARITY (detail 22)
                            with OCCUPANCY and the gap unchanged, and after
                            the repair the same delete must complete OK
+delete_trim_end            a covering /2 and a root chunk of 64 IPv4 /16
+                           tails in VRF 40, then helper root chunks of
+                           tails in ten VRFs, grown in turn to the first
+                           NO_MEMORY of compact S1, which must leave no
+                           block of 63 words. The 63 tails below the top one
+                           are deleted in a random order, each completing
+                           OK in place with OCCUPANCY of compact S1
+                           unchanged, and the walker must then find 63
+                           empty leaves. The delete of the top tail must
+                           complete OK within ``1 + 63 + 1 + 11 = 76``
+                           slots (walk, trim reads, commit and the release
+                           of the block), clear the chunk's children and
+                           compact base, and lower OCCUPANCY by 64. During
+                           the deletes, lookups in a fifth of the cycles use
+                           only the chunk's addresses, and every removed
+                           prefix is looked up at its edges and inside
 ========================== ==================================================
 
 In the five fill cases every route delete and every empty must complete OK.

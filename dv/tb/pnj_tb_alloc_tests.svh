@@ -752,6 +752,7 @@
       "slots_release_count": test_slots_release_count();
       "delete_in_place_words": test_delete_in_place_words();
       "delete_move_back": test_delete_move_back();
+      "delete_trim_end": test_delete_trim_end();
       default: known = 1'b0;
     endcase
   endtask

@@ -160,6 +160,9 @@
           list = '{"status_NO_MEMORY", "status_PARITY", "ordered_in_flight", "move_back_root_chunk",
                    "move_back_root_chunk_ipv6", "move_back_wide_node", "move_back_wide_node_pass2", "lookup_during_move",
                    "update_parity_result", "move_parity_unchanged", "delete_after_parity"};
+        "delete_trim_end":
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "walk_empty_leaf", "trim_end_empty_run",
+                   "trim_end_whole_array"};
         "slots_release_count":
           list = '{"ecmp_count_64", "ordered_in_flight", "maintenance_slot_seen", "write_behind_completion"};
         "copy_back_to_back":

@@ -466,3 +466,143 @@
     else env.scenarios.hit("delete_after_parity");
     if (drawn) env.scenarios.hit("move_back_after_parity");
   endtask
+
+  // compact S1: a root chunk of 64 tails emptied in place from below its top, then its top child's delete
+  // cuts the whole array
+
+  localparam int TrimVrf = 40;
+  localparam int CompactS1 = 12;
+  localparam int CompactS1Index = 11;
+
+  function logic [127:0] trim_child(int p);
+    return ipv4(p, 4, 0, 0);
+  endfunction
+
+  // a request of 63 words finds no block in compact S1
+  function bit trim_no_room();
+    int gap = walker.port.alloc_value(CompactS1Index, 0);
+    int listed = walker.port.alloc_value(CompactS1Index, 10 + 62) + walker.port.alloc_value(CompactS1Index, 10 + 63);
+    return gap < 63 && listed == 0 && walker.port.alloc_value(CompactS1Index, 7) == 0;
+  endfunction
+
+  function bit trim_root_word(output logic [1023:0] word);
+    int root = vrf_entry_root(TrimVrf, 1'b0);
+    if (root < 0) return 1'b0;
+    return port.read_word(1, root, word);
+  endfunction
+
+  task test_delete_trim_end();
+    int order[$];
+    int held_count = 0;
+    int words;
+    int status;
+    int most = 0;
+    int limit = 1 + 63 + 1 + 11;
+    int empty_words = 0;
+    int base;
+    logic [31:0] slots;
+    logic [1023:0] word;
+    fill_setup();
+
+    // the chunk, its covering /2 in the root, then 40 helper chunks of tails in ten vrfs grown in turn
+    fill_plan.push_back(held(TrimVrf, 1'b0, 2, ipv4(64, 0, 0, 0), 1'b0, 0, 0, 1'b0));
+    for (int p = 64; p < 128; p++) fill_plan.push_back(held(TrimVrf, 1'b0, 16, trim_child(p), 1'b1, 1, p, 1'b0));
+    for (int slot = 0; slot < 64; slot++)
+      for (int chunk = 0; chunk < 40; chunk++)
+        fill_plan.push_back(held(TrimVrf + 1 + chunk / 4, 1'b0, 16, trim_child(64 * (chunk % 4) + slot), 1'b1,
+                                 2 + chunk, slot, 1'b1));
+    fill_to_no_memory(CompactS1, "trim");
+    if (env.abort) return;
+    foreach (fill_held[i]) if (fill_held[i].key.vrf == TrimVrf) held_count++;
+    if (held_count != 65) begin
+      env.fail($sformatf("trim: %0d of the 65 routes of vrf %0d held at the first NO_MEMORY", held_count, TrimVrf));
+      return;
+    end
+    if (!trim_no_room()) begin
+      env.fail($sformatf("trim: compact S1 can still serve 63 words: %s", free_space(CompactS1Index)));
+      return;
+    end
+
+    // traffic on the chunk's own addresses only
+    env.pool.delete();
+    pool_route(route(TrimVrf, 1'b0, 2, ipv4(64, 0, 0, 0)));
+    for (int p = 64; p < 128; p++) pool_route(route(TrimVrf, 1'b0, 16, trim_child(p)));
+    for (int p = 64; p < 127; p++) order.push_back(p);
+    for (int k = order.size() - 1; k > 0; k--) begin
+      int j = env.range(0, k);
+      int swap = order[k];
+      order[k] = order[j];
+      order[j] = swap;
+    end
+    env.rate = 0.2;
+    env.auto_lookups = 1 << 30;
+
+    // every child below the top, each left as an empty leaf
+    foreach (order[i]) begin
+      int ahead;
+      if (env.abort) break;
+      occupancy_of(CompactS1Index, ahead);
+      issue(route_delete(id(), 1'b0, TrimVrf, 16, trim_child(order[i])), status);
+      quiet();
+      env.read(RegLastUpdateSlots, slots);
+      if (int'(slots) > most) most = int'(slots);
+      if (status != StOk)
+        env.fail($sformatf("trim: delete of %0d.4.0.0/16 completed %s, detail %0d", order[i], status_name(status),
+                           int'(env.last_completion[47:40])));
+      else if (slots > 128) env.fail($sformatf("trim: delete of %0d.4.0.0/16 counts %0d slots", order[i], slots));
+      expect_words(CompactS1Index, ahead, $sformatf("after the delete of %0d.4.0.0/16", order[i]));
+      if (!trim_no_room())
+        env.fail($sformatf("trim: compact S1 can serve 63 words after the delete of %0d.4.0.0/16: %s", order[i],
+                           free_space(CompactS1Index)));
+      look_around(TrimVrf, 1'b0, 16, trim_child(order[i]));
+
+      // earlier children again, a few at a time
+      if (i % 8 == 0)
+        foreach (order[k]) if (k < i && k % 7 == i % 7) look_around(TrimVrf, 1'b0, 16, trim_child(order[k]));
+    end
+    figure("delete_trim_end_in_place_slots", $sformatf("%0d", most), "128");
+    if (env.abort) return;
+
+    // 63 empty leaves below the top tail, and the walker sees them
+    env.auto_lookups = 0;
+    settle();
+    if (!trim_root_word(word)) begin
+      env.fail($sformatf("backdoor: no root word for vrf %0d ipv4", TrimVrf));
+      return;
+    end
+    base = int'(word[80 + 19 +: 19]);
+    for (int k = 0; k < 63; k++) begin
+      logic [1023:0] leaf;
+      if (port.read_word(CompactS1, base + k, leaf) && leaf[48:0] == '0) empty_words++;
+    end
+    if (!port.read_word(CompactS1, base + 63, word) || word[48:47] != 2'd2 || empty_words != 63)
+      env.fail($sformatf("trim: %0d of the 63 words below the top are empty leaves, the top word is of kind %0d",
+                         empty_words, word[48:47]));
+    else env.scenarios.hit("trim_end_empty_run");
+    walk_check("with 63 empty leaves below the top child");
+    if (walker.walk_empty_leaves != 63)
+      env.fail($sformatf("trim: the walker finds %0d empty leaves, 63 expected", walker.walk_empty_leaves));
+
+    // the top child takes the whole run with it
+    env.auto_lookups = 1 << 30;
+    occupancy_of(CompactS1Index, words);
+    issue(route_delete(id(), 1'b0, TrimVrf, 16, trim_child(127)), status);
+    quiet();
+    env.read(RegLastUpdateSlots, slots);
+    figure("delete_trim_end_slots", $sformatf("%0d", slots), "128");
+    if (status != StOk)
+      env.fail($sformatf("trim: delete of the top child completed %s, detail %0d", status_name(status),
+                         int'(env.last_completion[47:40])));
+    if (slots > 128 || int'(slots) > limit)
+      env.fail($sformatf("trim: delete of the top child counts %0d slots, over %0d", slots, limit));
+    expect_words(CompactS1Index, words - 64, "after the delete of the top child");
+    for (int p = 64; p < 128; p++) look_around(TrimVrf, 1'b0, 16, trim_child(p));
+    env.auto_lookups = 0;
+    settle();
+    occupancy_of(CompactS1Index, base);
+    if (!trim_root_word(word) || word[743 + 64 +: 64] != '0 || word[487 + 64 +: 64] != '0 || word[80 + 19 +: 19] != '0)
+      env.fail("trim: chunk 1 of the root word keeps children or a compact base after the top child's delete");
+    else if (status == StOk && int'(slots) <= limit && base == words - 64) env.scenarios.hit("trim_end_whole_array");
+    walk_check("after the trim");
+    fill_report("trim");
+  endtask
