@@ -801,15 +801,16 @@ on the commit below.
 - Every unit that passed before, but those named below: laid out again with the minimum output delay
   of -20 ps on commits b763eed to 08027cb, which hold their RTL as it stands, and proven again. Most figures are the same
   to the last digit as with +20 ps. The ACL first-match encoders lost 40 ps of hold slack, still met.
-- The allocator's sub-modules but the reports of lost words: laid out on commit 1065cbe, which has
-  their RTL as it stands, with the minimum output delay of -20 ps, and proven.
+- The allocator's sub-modules but the reports of lost words and the release: laid out on commit
+  1065cbe, which has their RTL as it stands, with the minimum output delay of -20 ps, and proven. The
+  release, the command decoder and the trie updater's walk, plan, blocks and build: commit d867ab0,
+  with the trims. All proven.
 - The allocator's lone size class and its thirteen classes, on the RTL that splits a listed block
   before the gap: commit 8ff4f8a, and the classes of compact S5 and of the member RAM on commit
   6101f3b at a placement density of 0.40 (at the default they left one short on M4 and some 3,500
   violations). All proven. Under the budgets of their parent the class of compact S4 has -8.7 ps of
   setup slack at WC and the others +1.2 ps to +38.3 ps.
-- The ECMP updater: commit c085ce0. The trie updater's walk, plan, blocks and build: commit 6101f3b,
-  which has their RTL as it stands. All proven.
+- The ECMP updater: commit c085ce0, proven.
 - S1 and its four tiles: the tiles were laid out again on commit 6101f3b and pass. The stage itself
   left 264 violations after detailed routing (mostly end-of-line spacing on M2) and its final report
   stopped on 32 nets that touch another net, so it has no figures of its own. Its setup slack after
@@ -900,10 +901,10 @@ placement, so its minutes count the second part alone.
 | `pnj_acl_first` | 199 | 0 | 52 | +580.0 | +84.6 | +821.3 | +40.5 | 0 | 0 | proven | `make pnr` |
 | `pnj_reorder` | 39,260 | 2 | 11,144 | +294.8 | +53.1 | +894.0 | +27.0 | 0 | 1 | proven | `make pnr` |
 | `pnj_nexthop` | 10,172 | 6 | 114,000 | +206.1 | +49.2 | +859.5 | +24.2 | 0 | 1 | proven | `make pnr` |
-| `pnj_update_decode` | 7,490 | 0 | 2,099 | +419.1 | +40.3 | +931.2 | +17.7 | 0 | 1 | proven | `make pnr` |
-| `pnj_update_walk` | 90,077 | 0 | 45,936 | +203.6 | +44.6 | +634.2 | +22.5 | 0 | 6 | proven | `make pnr` |
-| `pnj_update_plan` | 48,821 | 0 | 11,485 | +93.8 | +66.6 | +660.1 | +21.6 | 0 | 3 | proven | `make pnr` |
-| `pnj_update_blocks` | 10,500 | 0 | 2,463 | +314.2 | +26.4 | +759.0 | +14.1 | 0 | 1 | proven | `make pnr` |
+| `pnj_update_decode` | 7,601 | 0 | 2,100 | +403.8 | +49.3 | +935.6 | +18.3 | 0 | 1 | proven | `make pnr` |
+| `pnj_update_walk` | 94,653 | 0 | 45,936 | +224.5 | +42.9 | +596.2 | +21.8 | 0 | 7 | proven | `make pnr` |
+| `pnj_update_plan` | 50,825 | 0 | 12,294 | +114.8 | +66.9 | +641.9 | +20.7 | 0 | 3 | proven | `make pnr` |
+| `pnj_update_blocks` | 10,691 | 0 | 2,496 | +183.9 | +26.5 | +667.5 | +14.1 | 0 | 1 | proven | `make pnr` |
 | `pnj_update_build` | 24,683 | 0 | 12,909 | +35.3 | +33.0 | +541.5 | +23.7 | 0 | 2 | proven | `make pnr` |
 | `pnj_update_host` | 29,508 | 0 | 24,591 | +435.3 | +64.5 | +945.4 | +17.1 | 0 | 1 | proven | `make pnr` |
 | `pnj_update_acl_scan` | 32,710 | 0 | 13,865 | +240.2 | +73.8 | +1020.3 | +33.4 | 0 | 2 | proven | `make pnr` |
@@ -914,7 +915,7 @@ placement, so its minutes count the second part alone.
 | `pnj_alloc_serve` | 5,944 | 0 | 2,664 | +390.1 | +93.5 | +1093.4 | +44.1 | 0 | 2 | proven | `make pnr` |
 | `pnj_alloc_relist` | 9,050 | 0 | 3,984 | +709.6 | +91.0 | +1250.0 | +41.9 | 0 | 1 | proven | `make pnr` |
 | `pnj_alloc_defer` | 8,261 | 0 | 3,986 | +803.6 | +90.2 | +1293.9 | +41.3 | 0 | 1 | proven | `make pnr` |
-| `pnj_alloc_release` | 4,113 | 0 | 1,644 | +230.6 | +83.7 | +1010.6 | +38.7 | 0 | 1 | proven | `make pnr` |
+| `pnj_alloc_release` | 4,081 | 0 | 1,589 | +182.8 | +89.0 | +995.6 | +41.0 | 0 | 1 | proven | `make pnr` |
 | `pnj_alloc_issue` | 6,374 | 0 | 2,356 | +695.2 | +103.7 | +1239.5 | +48.3 | 0 | 2 | proven | `make pnr` |
 | `pnj_alloc_lost` | 876 | 0 | 162 | +492.8 | +29.9 | +778.4 | +25.3 | 0 | 2 | proven | `make pnr` |
 | `pnj_alloc_class__9728_0_0_0_0` | 23,847 | 0 | 10,444 | +153.4 | +67.3 | +958.7 | +30.5 | 0 | 12 | proven | `make pnr` |
@@ -1001,7 +1002,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 | routed netlists of the allocator's 19 blocks, each alone, commits 6279d9e and 209c0c2 | 886 to 35,899 | proven | 4 to 79 s | `make equiv UNITS="..."` |
 | routed netlists of the 39 units laid out again with the minimum output delay of -20 ps, each alone, commits b763eed to 08027cb, blocks and macros compared at their pins | 10 to 65,860 | proven, all 39 | 1 to 14 s | `make equiv UNITS="..."` |
 | routed netlists of the allocator's lone size class, five of its sub-modules and the classes of the root pool and wide S1 to S10, each alone, commit 1065cbe | 4,113 to 32,263 | proven, all 11 | 6 to 141 s | `make equiv UNITS="..."` |
-| routed netlists of the allocator's lone size class and its thirteen classes (commits 8ff4f8a and 6101f3b), the ECMP updater (c085ce0) and the trie updater's walk, plan, blocks and build (6101f3b), each alone | 10,500 to 90,077 | proven, all 19 | 2 to 102 s | `make equiv UNITS="..."` |
+| routed netlists of the allocator's lone size class and its thirteen classes (commits 8ff4f8a and 6101f3b) and the ECMP updater (c085ce0), each alone | 13,024 to 34,628 | proven, all 15 | 2 to 139 s | `make equiv UNITS="..."` |
+| routed netlists of the trie updater's walk, plan, blocks and build, the command decoder and the allocator's release, each alone, commit d867ab0 | 4,081 to 94,653 | proven, all 6 | 5 to 98 s | `make equiv UNITS="..."` |
 
 ## Known issues
 
