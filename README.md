@@ -39,8 +39,8 @@ The block is not released. What holds it back:
   misses 575 MHz by 325.5 ps with its searches as blocks, the trie updater's walk and plan do not
   route as blocks, the allocator with its blocks misses by 3.7 ns and does not route, and the
   updater, the ACL block and the top level have not been laid out.
-- Capacity case A loses one of its 327,680 adds (NO_MEMORY in wide S3 at 81.7%), and both capacity
-  cases leave several memories a little over the occupancy of the capacity derivation.
+- Both capacity cases complete every add and answer every lookup, but leave several memories a little
+  over the occupancy of the capacity derivation.
 - Under the churn of `tb/alloc_churn_wide` the first NO_MEMORY, in wide S1, comes at 71.5% to 75.0%,
   under the 85% target, in every run: the arrays there reach an eighth of the memory, and only moving
   live arrays, which is not built, would join the free runs. `tb/alloc_fill` misses the target by
@@ -210,7 +210,7 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Occupancy of compact S2 at the first NO_MEMORY under the churn of IPv6 /127s and IPv4 /14s below 24 /8s, four runs | at least 85% | 89.7%, 89.4%, 89.6% and 89.3% on commit 59e04c1, team simulator, seed 2; 89.1% to 89.9% in the eight runs of seeds 1 and 2 in both simulators on commit 269a546 | `make test` (tb/alloc_churn) |
 | Occupancy of wide S1 at the first NO_MEMORY under the churn of IPv4 /14s at random /8s of four VRFs, four runs | at least 85% | 71.9%, 74.4%, 71.7% and 73.6% (seed 1) and 72.7%, 72.3%, 75.0% and 71.5% (seed 2) on commit 269a546, both simulators alike (missed) | `make test` (tb/alloc_churn_wide) |
 | Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 96.0%, 95.1%, 95.7% and 96.1% on commit 8ff4f8a | `make alloc-fill` |
-| Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator, after the IPv4 half of capacity case A on commit ef1aad0 (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=capacity_single_vrf VERILATOR_OPT=-O2 FULL_THREADS=1` |
+| Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator, after the IPv4 half of capacity case A on commit 8ff4f8a (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=capacity_single_vrf VERILATOR_OPT=-O2 FULL_THREADS=1` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
 | Maintenance slots of one host update, most seen at full size | none set (derived: 71) | 71 | `make host-fill` |
@@ -1060,8 +1060,9 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   cleanup queue or the result RAM's gap reserve. One row puts back the old order of sources, taking the
   gap before a listed block, and `tb/alloc_churn` kills it. Rows whose lines moved were realigned to
   the new lines of the same text.
-- The capacity cases and the ten memory cases of `make figures-full` were not run again on the RTL
-  without node reserves. Their figures in this README are those of commit ef1aad0.
+- The ten memory cases of `make figures-full` were not run again on the RTL without node reserves or
+  with the new order of sources. Their figures in this README are those of commit ef1aad0. The
+  capacity cases were run on commit 8ff4f8a, before the trims, which change only deletes.
 - The worst route update is derived at 128 slots only while its single words come from the single
   list or the top pointer. A single that splits a multi-word block costs up to 5 slots (2 for a
   two-word block), and with every single of the shape served that way the update could take up to 189
@@ -1236,29 +1237,22 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 - A class-vector word that goes bad makes every later ACL write and delete complete PARITY at its scan
   until reset, because only a column pass would rewrite the word and no command reaches one (design
   review DR-26).
-- Capacity case A loses one of its 327,680 adds, and both capacity cases leave several memories a
-  little over the occupancy of the capacity derivation. Both ran at full count on commit ef1aad0 in
-  the shipped configuration (`make figures-full JOBS=4 FULL_SIMULATOR=verilator VERILATOR_OPT=-O2
-  FULL_THREADS=1` with both capacity cases in `FULL_RUNS`, one thread each, beside the memory runs of
-  Measured results), each loading 262,144 IPv4 prefixes and then 65,536 IPv6 prefixes through the
+- Both capacity cases leave several memories a little over the occupancy of the capacity derivation,
+  so both end with TEST FAILED. Both ran at full count on commit 8ff4f8a in the shipped configuration (`make figures-full JOBS=4 FULL_SIMULATOR=verilator VERILATOR_OPT=-O2
+  FULL_THREADS=1 FULL_RUNS="capacity_single_vrf capacity_spread_vrf"`, one thread each), each loading 262,144 IPv4 prefixes and then 65,536 IPv6 prefixes through the
   command port and then offering three lookups a prefix (the prefix's own address, a random address
   and an address one bit past an edge of the prefix), 983,040 in all, each checked against the model.
 
   | Figure | Case A, one VRF | Case B, 4,096 VRFs |
   |---|---|---|
-  | Adds completed OK | 327,679 of 327,680 | 327,680 of 327,680 |
-  | Cycles of the load, cycles an add | 101,850,123, 311 | 99,812,708, 305 |
+  | Adds completed OK | 327,680 of 327,680 | 327,680 of 327,680 |
+  | Cycles of the load, cycles an add | 101,024,222, 308 | 98,862,386, 302 |
   | Trie and result bits per IPv4 prefix after the IPv4 prefixes (target at most 96 for case A) | 62.5 | 82.5 |
-  | Lookups answered as the model gives | 983,039 of 983,040 | 983,040 of 983,040 |
-  | Run time, CPU | 7,088 s, 6,823 s | 7,219 s, 6,950 s |
+  | Lookups answered as the model gives | 983,040 of 983,040 | 983,040 of 983,040 |
+  | Run time, wall and CPU | 7,446 s, 6,154 s | 7,785 s, 6,404 s |
 
-  In case A the IPv6 add of command 325,884 (a /64) completed NO_MEMORY in wide S3, which then held
-  7,877 of its 9,728 words, 81.7% with its reserve, where the derivation gives 7,915 words (82.0%) for
-  the whole case, so the request was refused with 1,851 words free, below the allocator's 85% target
-  for the first NO_MEMORY. The one wrong lookup answer is the /64's own address, which the model
-  still held, and the table walk found the same single route missing. Why the allocation was
-  refused (which block size, the free space of the memory then) was not captured, because the case
-  prints no allocator state at a failed add. Case B completed every add and every lookup.
+  On commit ef1aad0, with the gap taken before a listed block, the IPv6 add of command 325,884 of
+  case A (a /64) completed NO_MEMORY in wide S3 at 81.7%, and its lookup was the one wrong answer.
 
   The end occupancy of every memory that holds more than the reserve, with its reserve, against the
   occupancy that the derivation gives for the same case (rounded to 0.1, over which a memory fails):
