@@ -1062,7 +1062,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   the new lines of the same text.
 - The ten memory cases of `make figures-full` were not run again on the RTL without node reserves or
   with the new order of sources. Their figures in this README are those of commit ef1aad0. The
-  capacity cases were run on commit 8ff4f8a, before the trims, which change only deletes.
+  capacity cases were run on commit 8ff4f8a, before the trims, which change deletes and the
+  release of a single word below the multi-word bump pointer.
 - The worst route update is derived at 128 slots only while its single words come from the single
   list or the top pointer. A single that splits a multi-word block costs up to 5 slots (2 for a
   two-word block), and with every single of the shape served that way the update could take up to 189
@@ -1251,7 +1252,7 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   | Lookups answered as the model gives | 983,040 of 983,040 | 983,040 of 983,040 |
   | Run time, wall and CPU | 7,446 s, 6,154 s | 7,785 s, 6,404 s |
 
-  On commit ef1aad0, with the gap taken before a listed block, the IPv6 add of command 325,884 of
+  On commit ef1aad0, when the gap was taken before a listed block was split, the IPv6 add of command 325,884 of
   case A (a /64) completed NO_MEMORY in wide S3 at 81.7%, and its lookup was the one wrong answer.
 
   The end occupancy of every memory that holds more than the reserve, with its reserve, against the
