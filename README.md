@@ -41,7 +41,7 @@ The block is not released. What holds it back:
   updater, the ACL block and the top level have not been laid out.
 - Both capacity cases complete every add and answer every lookup, but leave several memories a little
   over the occupancy of the capacity derivation.
-- Under the churn of `tb/alloc_churn_wide` the first NO_MEMORY, in wide S1, comes at 71.5% to 75.0%,
+- Under the churn of `tb/alloc_churn_wide` the first NO_MEMORY, in wide S1, comes at 72.7% to 79.3%,
   under the 85% target, in every run: the arrays there reach an eighth of the memory, and only moving
   live arrays, which is not built, would join the free runs. `tb/alloc_fill` misses the target by
   two words in one of six seeds (84.9%). The churn of compact S2 in `tb/alloc_churn` meets it.
@@ -208,7 +208,7 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Cycles to load the random rules of tb/acl_random_scan | none set | 630,948 for 256 rules; 2,576,392 for 1,024 rules (539 s in Verilator, 538 s CPU) | `make test`, `make test-long` (tb/acl_random_scan) |
 | Occupancy of the failing memory (compact S2) at the first NO_MEMORY under insert and delete churn, reduced configuration, seeds 1 to 6 | at least 85% | 84.9%, 89.5%, 87.8%, 88.6%, 85.2% and 89.6% on commit 8ff4f8a (seed 1 missed) | `make figures` (alloc_fill) |
 | Occupancy of compact S2 at the first NO_MEMORY under the churn of IPv6 /127s and IPv4 /14s below 24 /8s, four runs | at least 85% | 89.7%, 89.4%, 89.6% and 89.3% on commit 59e04c1, team simulator, seed 2; 89.1% to 89.9% in the eight runs of seeds 1 and 2 in both simulators on commit 269a546 | `make test` (tb/alloc_churn) |
-| Occupancy of wide S1 at the first NO_MEMORY under the churn of IPv4 /14s at random /8s of four VRFs, four runs | at least 85% | 71.9%, 74.4%, 71.7% and 73.6% (seed 1) and 72.7%, 72.3%, 75.0% and 71.5% (seed 2) on commit 269a546, both simulators alike (missed) | `make test` (tb/alloc_churn_wide) |
+| Occupancy of wide S1 at the first NO_MEMORY under the churn of IPv4 /14s at random /8s of four VRFs, four runs | at least 85% | 72.7%, 75.2%, 74.6% and 75.0% (Verilator, seed 1) and 74.8%, 75.0%, 79.3% and 77.1% (team simulator, seed 2) on commit d867ab0 (missed); 71.5% to 75.0% on commit 269a546, before the trims | `make test` (tb/alloc_churn_wide) |
 | Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 96.0%, 95.1%, 95.7% and 96.1% on commit 8ff4f8a | `make alloc-fill` |
 | Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator, after the IPv4 half of capacity case A on commit 8ff4f8a (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=capacity_single_vrf VERILATOR_OPT=-O2 FULL_THREADS=1` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
@@ -1020,13 +1020,13 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 - `tb/alloc_churn_wide` adds IPv4 /14s at random /8s of VRFs 3 to 6 to 70% of wide S1, then adds
   and deletes them at random until the first NO_MEMORY, four times a run. A /8 becomes a wide node
   with its second /14, so each of the 16 root chunks keeps a wide array in S1 of up to 64 words that
-  grows and shrinks a word at a time. The first NO_MEMORY names wide S1 in every run, but at 71.5% to
-  75.0% of its 512 words, and every delete completes OK. The refused request is a chunk's array of
-  24 to 30 words, with 131 to 157 words free, of which the gap holds 3 to 26, and no listed block is
-  as long as the request. Sixteen arrays of some 25 words each that grow by copy leave free runs
+  grows and shrinks a word at a time. The first NO_MEMORY names wide S1 in every run, but at 72.7% to
+  79.3% of its 512 words (commit d867ab0), and every delete completes OK. On commit 269a546 the
+  refused request was a chunk's array of 24 to 30 words, with 131 to 157 words free, of which the
+  gap held 3 to 26, and no listed block was as long as the request. Sixteen arrays of some 25 words each that grow by copy leave free runs
   shorter than the next growth, and no order of sources joins them. Meeting the target there needs
   live arrays to be moved together, which needs the parent of each block and is not built. The runs
-  of seeds 1 and 2 in both simulators are listed in `dv/known_failures.txt`. The wide RAMs of S4 to
+  of `make test` (Verilator seed 1, team simulator seed 2) are listed in `dv/known_failures.txt`. The wide RAMs of S4 to
   S10 of the shipped configuration have the same 512 words.
 - The shipped figure is measured on the allocator alone, not through the command port, because a
   top-level fill of a shipped memory would take days of simulation. `make alloc-fill` runs the
