@@ -198,8 +198,8 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Latency of a lookup not recirculated, worst case inside the envelope found by the cycle model's search | at most 64 cycles | 64 (13.4 million patterns on commit c14a98f, see Known issues) | `make queue-model` |
 | Latency of a lookup not recirculated, the requests of that worst case and of the longest burst after a pause, with ECMP member writes as maintenance | at most 64 cycles | 62 and 59 on commit c66bd0a, both simulators, as the cycle model gives them (65 for the second before the merge's rule for owed idle slots) | `make test` (tb/worst_queueing) |
 | Maintenance slots of one route update, most seen in the rate runs | at most 128 | 43 (54 under the burst) on commit aecb211, both simulators | `make figures-full FULL_RUNS="rate_share rate_burst"` (rate_share, rate_burst) |
-| Maintenance slots of the worst route update shape (128 derived with its single words from the single region, with size-list blocks or the large list; up to 189 with every single split from a multi-word block) | at most 128 | 90 on commit aecb211 (94 before the singly linked large list and the bank-paired copy order) | `make figures` (slots_worst_shape) |
-| Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites (46 derived for a pop, 50 for a split of the large head) | at most 46 | 42 on commit aecb211 | `make figures` (ecmp_groups) |
+| Maintenance slots of the worst route update shape (128 derived with its single words from the single region, with size-list blocks or the large list; up to 189 with every single split from a multi-word block) | at most 128 | 92 on commit 59e04c1, with a listed block split before the gap (90 on commit aecb211; 94 before the singly linked large list and the bank-paired copy order) | `make figures` (slots_worst_shape) |
+| Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites (46 derived for a pop, 49 for a split of a size-list block, 50 for a split of the large head) | none set (derived: 46 to 50) | 41 on commit 59e04c1 (42 on commit aecb211) | `make figures` (ecmp_groups) |
 | Maintenance slots of the worst route update shape with its splits and releases on the large list, most over eight rounds | at most 128 | 107 on commit 4ce3a30, both simulators, seeds 1 and 2 | `make test` (tb/slots_large_list), also printed by `make figures` |
 | Maintenance slots of one ECMP write of 64 members that pops the large head, beside a release between two large free blocks | at most 46 | 43 on commit 4ce3a30, both simulators, seeds 1 and 2 | `make test` (tb/slots_large_list), also printed by `make figures` |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
