@@ -201,7 +201,7 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of the worst route update shape (128 derived with its single words from the single region, with size-list blocks or the large list; up to 189 with every single split from a multi-word block) | at most 128 | 92 on commit 59e04c1, with a listed block split before the gap (90 on commit aecb211; 94 before the singly linked large list and the bank-paired copy order) | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites (46 derived for a pop, 49 for a split of a size-list block, 50 for a split of the large head) | none set (derived: 46 to 50) | 41 on commit 59e04c1 (42 on commit aecb211) | `make figures` (ecmp_groups) |
 | Maintenance slots of the worst route update shape with its splits and releases on the large list, most over eight rounds | at most 128 | 107 on commit 4ce3a30, both simulators, seeds 1 and 2 | `make test` (tb/slots_large_list), also printed by `make figures` |
-| Maintenance slots of one ECMP write of 64 members that pops the large head, beside a release between two large free blocks | at most 46 | 43 on commit 4ce3a30, both simulators, seeds 1 and 2 | `make test` (tb/slots_large_list), also printed by `make figures` |
+| Maintenance slots of one ECMP write of 64 members that pops the large head, beside a release between two large free blocks | none set (derived: 50) | 43 on commit 4ce3a30, both simulators, seeds 1 and 2 | `make test` (tb/slots_large_list), also printed by `make figures` |
 | Maintenance slots of one ACL rule write and delete at 508 boundaries per field | none set (derived: 17,311 and 17,294) | 17,279 and 17,262 | `make test-long` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 128 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 10,838 and 10,733 (2.12 and 2.10 a slot), with 5,419 and 5,366 lookups accepted. The 5,119 and 5,102 slots took 94.5% and 95.1% of the other cycles | `make test` (tb/acl_update_slots) |
 | Cycles of one ACL rule write and delete at 508 boundaries per field, lookups offered at 60% of cycles | a slot in every cycle the scheduler gives the updater | 35,176 and 35,005 (2.04 and 2.03 a slot), with 17,588 and 17,502 lookups accepted. The slots took 98.2% and 98.6% of the other cycles | `make test-long` (tb/acl_update_slots, Verilator) |
