@@ -1026,7 +1026,7 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   gap held 3 to 26, and no listed block was as long as the request. Sixteen arrays of some 25 words each that grow by copy leave free runs
   shorter than the next growth, and no order of sources joins them. Meeting the target there needs
   live arrays to be moved together, which needs the parent of each block and is not built. The runs
-  of `make test` (Verilator seed 1, team simulator seed 2) are listed in `dv/known_failures.txt`. The wide RAMs of S4 to
+  of seeds 1 and 2 in both simulators, alike in each, are listed in `dv/known_failures.txt`. The wide RAMs of S4 to
   S10 of the shipped configuration have the same 512 words.
 - The shipped figure is measured on the allocator alone, not through the command port, because a
   top-level fill of a shipped memory would take days of simulation. `make alloc-fill` runs the
