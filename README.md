@@ -142,15 +142,14 @@ quotes it after `last line`. Every other failure of a listed test counts, includ
 last line, a time-out, an exit on a signal (code 128 or more) and a failed build. A listed run that
 passes is counted as passed and marked as listed.
 
-`.ci/run` on a fresh clone of commit b6d91fe with an empty HOME and eight jobs took 21.8 minutes and
-150.6 CPU minutes, user time, on an eight-core machine that also ran layouts on two threads. By target,
-from `make times`: lint 9 tops clean, test 136.1 CPU minutes (294 jobs, 268 passed, 0 failed, the six
+`.ci/run` on a fresh clone of commit 9e6b520 with an empty HOME and eight jobs took 25.6 minutes and
+171.9 CPU minutes, user time, on an eight-core machine that also ran other simulations. By target,
+from `make times`: lint 9 tops clean, test 152.3 CPU minutes (298 jobs, 275 passed, 0 failed, the three
 runs of `dv/known_failures.txt` that CI makes reported as known failures), elab 0.1 (2 tops clean),
-formal 3.4 (10 proofs passed), mutants 10.5 and coverage 0.1. Mutants failed on one row whose line had
-moved, and coverage on four waivers whose lines are gone. Both were mended (commits 7c503a6 and
-400b455), and `make mutants` and `make coverage` on the same clone then passed: 94 rows killed and 2
-waived, 98.9% of lines and 98.0% of branches after exclusions, 186 of 186 cover points. At the CPU
-time of the whole run a two-core machine needs about 80 minutes, inside CI's limit of 120 minutes, but
+formal 4.1 (10 proofs passed), mutants 14.7 (95 rows killed and 2 waived) and coverage 0.1 (98.9% of
+lines and 97.8% of branches after exclusions, 189 of 189 cover points). The commits after it change
+only the README and the known-failure lines of seeds that CI does not run. At the CPU time of the whole
+run a two-core machine needs about 90 minutes, inside CI's limit of 120 minutes, but
 no run on two cores has been made. The largest jobs are
 the two Verilator builds of the top-level testbench (about 6 CPU minutes each).
 
