@@ -352,8 +352,8 @@ A unit passes with every net routed, no DRC violation left by the router, and no
 slack at the WC and BC corners, at a period of 1,739 ps. Every input and output has a maximum delay of 20% of the period. Every input
 has a minimum delay of 20 ps and every output one of -20 ps, so an output is held to change no earlier
 than 20 ps after the clock edge, which is what every input of a neighbouring unit assumes. Block budgets
-keep both minimum delays of `syn/pnj.sdc`. Every layout in this README was made with a minimum output
-delay of +20 ps, which asks no hold of an output, and none has been made again since. The false path on `rst_ni` is lifted before clock tree
+keep both minimum delays of `syn/pnj.sdc`.
+The false path on `rst_ni` is lifted before clock tree
 synthesis (`syn/reset_timing.tcl`), once placement has buffered the reset net, so the recovery and
 removal of the reset are timed in every routed unit but the reset synchronizer.
 
