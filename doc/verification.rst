@@ -804,6 +804,20 @@ delete_trim_end            a covering /2 and a root chunk of 64 IPv4 /16
                            the deletes, lookups in a fifth of the cycles use
                            only the chunk's addresses, and every removed
                            prefix is looked up at its edges and inside
+delete_depth11_recirc      two random IPv6 /62s in VRF 9, each with a /70, a
+                           /71 and a /72 at random in 30 of its 64 /68s, so
+                           that each /62 is a wide depth-10 node over 30
+                           wide depth-11 nodes. Then the /14s of
+                           ``alloc_churn_wide``, one at a time, to the sixth
+                           NO_MEMORY, and the three routes of the 6th, 13th,
+                           20th and 27th /68 of each /62 deleted, all OK.
+                           With the block idle, one lookup below an emptied
+                           /68 every 80 cycles, 32 in all, must take 34
+                           cycles, and the same lookups in 776 of every
+                           1,000 cycles for 20,000 cycles must leave
+                           ``STALL_CYCLES`` unchanged. The add count and
+                           OCCUPANCY of wide S1 at the sixth NO_MEMORY are
+                           printed as figures
 ========================== ==================================================
 
 In the five fill cases every route delete and every empty must complete OK.
@@ -1446,6 +1460,8 @@ add_below_empty_leaf,        tail or as a chain, in a full compact S2
 add_chain_below_empty_leaf
 sibling_empty_leaf           a delete whose sibling read finds the empty leaf
                              and that removes the node
+depth11_emptied              every route below the /68 of a depth-11 node
+                             deleted OK
 move_back_K                  a route delete from an array of kind K
                              (``root_chunk``, ``root_chunk_ipv6``,
                              ``wide_node``, ``wide_node_pass2``) that draws

@@ -753,6 +753,7 @@
       "delete_in_place_words": test_delete_in_place_words();
       "delete_move_back": test_delete_move_back();
       "delete_trim_end": test_delete_trim_end();
+      "delete_depth11_recirc": test_delete_depth11_recirc();
       default: known = 1'b0;
     endcase
   endtask

@@ -163,6 +163,8 @@
         "delete_trim_end":
           list = '{"status_NO_MEMORY", "ordered_in_flight", "walk_empty_leaf", "trim_end_empty_run",
                    "trim_end_whole_array"};
+        "delete_depth11_recirc":
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "churn_add_ipv4", "delete_removes_node", "depth11_emptied"};
         "slots_release_count":
           list = '{"ecmp_count_64", "ordered_in_flight", "maintenance_slot_seen", "write_behind_completion"};
         "copy_back_to_back":

@@ -606,3 +606,183 @@
     walk_check("after the trim");
     fill_report("trim");
   endtask
+
+  // vrf 9: two ipv6 /62s, each a wide depth-10 node over 30 wide depth-11 nodes of a /70, a /71 and a /72.
+  // Wide S1 is then filled with the /14s of alloc_churn_wide to the sixth NO_MEMORY, and four depth-11
+  // nodes of each /62 are emptied. Lookups below them must neither recirculate nor stall.
+
+  localparam int DeepVrf = 9;
+  localparam int DeepPicked = 30;
+  localparam int WideS1 = 2;
+
+  // wide words of vrf 9 ipv6 at depths 10 and 11 in the last walk
+  function void deep_words(output int depth10, output int depth11);
+    depth10 = 0;
+    depth11 = 0;
+    foreach (walker.walk_seen[i]) begin
+      if (walker.walk_seen[i].vrf != DeepVrf || !walker.walk_seen[i].family) continue;
+      if (walker.walk_seen[i].depth == 10 && walker.walk_seen[i].mem == walker.wide_mem(10)) depth10++;
+      if (walker.walk_seen[i].depth == 11 && walker.walk_seen[i].mem == walker.wide_mem(1)) depth11++;
+    end
+  endfunction
+
+  // an ipv6 lookup of vrf 9 at a random address below one of the emptied /68s
+  function lookup_item_t deep_item(logic [127:0] emptied[$]);
+    logic [127:0] child = emptied[env.range(0, emptied.size() - 1)];
+    return item_at(DeepVrf, 1'b1, child | (env.random128() & ~prefix_mask('1, 68, 1'b1)));
+  endfunction
+
+  task deep_engine_idle();
+    logic [31:0] data;
+    longint first = env.cycle;
+    do env.read(RegStatus, data); while (data[1] && !env.abort && env.cycle - first < 100000);
+    if (data[1]) env.fail($sformatf("STATUS.ENGINE_BUSY still set %0d cycles after the deletes", env.cycle - first));
+  endtask
+
+  task test_delete_depth11_recirc();
+    route_t routes[$];
+    logic [127:0] parents[2];
+    logic [127:0] emptied[$];
+    lookup_item_t items[$];
+    bit plan[$];
+    int expected[$];
+    int index = walker.alloc_index(WideS1);
+    int depth10;
+    int depth11;
+    int words;
+    int status;
+    int most = 0;
+    int left;
+    bit ready;
+    logic [31:0] value;
+    logic [31:0] stalls_before;
+    logic [31:0] stalls_after;
+    longint counted;
+    churn_setup(0);
+
+    // 30 of the 64 /68s below each /62, each with a /70, a /71 and a /72, in increasing order
+    for (int k = 0; k < 2; k++) begin
+      int positions[$];
+      do parents[k] = random_prefix(1'b1, 62); while (k == 1 && parents[1] == parents[0]);
+      for (int p = 0; p < 64; p++) positions.push_back(p);
+      for (int i = 63; i > 0; i--) begin
+        int j = env.range(0, i);
+        int swap = positions[i];
+        positions[i] = positions[j];
+        positions[j] = swap;
+      end
+      while (positions.size() > DeepPicked) void'(positions.pop_back());
+      positions.sort();
+      foreach (positions[i]) begin
+        logic [127:0] child = parents[k] | (128'(positions[i]) << 60);
+        for (int len = 70; len <= 72; len++) begin
+          routes.push_back(route(DeepVrf, 1'b1, len, child | (env.random128() & ~prefix_mask('1, 68, 1'b1))));
+          place_add(DeepVrf, 1'b1, len, routes[$].prefix);
+        end
+      end
+    end
+    quiet();
+    place_walk("with the depth-11 nodes");
+    deep_words(depth10, depth11);
+    if (depth10 != 2 || depth11 != 2 * DeepPicked) begin
+      env.fail($sformatf("cannot run: vrf %0d holds %0d wide depth-10 and %0d wide depth-11 words, 2 and %0d expected",
+                         DeepVrf, depth10, depth11, 2 * DeepPicked));
+      return;
+    end
+
+    // /14s one at a time to the sixth NO_MEMORY
+    churn_base = env.cpl_checked;
+    while (churn_no_memory < 6 && !env.abort) begin
+      churn_next(ready);
+      if (ready && churn_pending.size() == 0 && churn_no_memory < 6) churn_send_add(churn_draw(1'b1));
+    end
+    if (env.abort) return;
+    occupancy_of(index, words);
+    figure("delete_depth11_recirc_adds", $sformatf("%0d", churn_sent), "none");
+    figure("delete_depth11_recirc_wide_s1", $sformatf("%0d of %0d words (%0.1f%%)", words, alloc_depth(index),
+                                                      0.1 * real'(occupancy_percent(words, index))), "none");
+    env.note($sformatf("first NO_MEMORY in memory %0d after %0d adds, %0d adds OK; wide S1 %s", churn_first_memory,
+                       churn_first_commands, churn_adds_ok, free_space(index)));
+
+    // the 6th, 13th, 20th and 27th depth-11 node of each /62 emptied
+    walker.port.clear_refusals();
+    for (int k = 0; k < 2; k++)
+      for (int n = 5; n < DeepPicked; n += 7) begin
+        int first = 3 * (DeepPicked * k + n);
+        logic [127:0] child = prefix_mask(routes[first].prefix, 68, 1'b1);
+        bit all_ok = 1'b1;
+        for (int r = first; r < first + 3; r++) begin
+          place_step(route_delete(id(), 1'b1, DeepVrf, routes[r].len, routes[r].prefix), StOk, "", status);
+          if (status != StOk) all_ok = 1'b0;
+          look_around(DeepVrf, 1'b1, routes[r].len, routes[r].prefix);
+        end
+        if (all_ok && pnj_model_routes_under(DeepVrf, 1, 68, longint'(child[127:64]), longint'(child[63:0])) == 0)
+          env.scenarios.hit("depth11_emptied");
+        emptied.push_back(child);
+      end
+    env.note($sformatf("deletes: %0d allocations refused, %0d in wide S1; wide S1 %s", walker.port.refusal_value(-1),
+                       walker.port.refusal_value(-100 - index), free_space(index)));
+    place_walk("after the deletes");
+    deep_words(depth10, depth11);
+    env.note($sformatf("after the deletes: %0d wide depth-11 words in vrf %0d, %0d in canonical shape", depth11,
+                       DeepVrf, 2 * DeepPicked - emptied.size()));
+
+    // one lookup every 80 cycles on an idle block
+    env.auto_lookups = 0;
+    settle();
+    deep_engine_idle();
+    env.write(RegRecirculations, 0);
+    env.rate = 0.0;
+    for (int i = 0; i < 32; i++) begin
+      items.push_back(deep_item(emptied));
+      expected.push_back(34);
+      if (items[$].recirc) begin
+        env.fail("cannot run: an address below an emptied depth-11 node recirculates by the table");
+        return;
+      end
+    end
+    for (int t = 0; t < 80 * 32; t++) plan.push_back(t % 80 == 0);
+    env.latency_log.delete();
+    env.keep_latency = 1'b1;
+    foreach (items[i]) env.lookup(items[i]);
+    env.req_plan = plan;
+    settle();
+    env.keep_latency = 1'b0;
+    foreach (env.latency_log[i]) if (env.latency_log[i] > most) most = env.latency_log[i];
+    figure("delete_depth11_recirc_latency", $sformatf("%0d", most), "34");
+    expect_latencies("lookups below the emptied depth-11 nodes", expected);
+    env.read(RegRecirculations, value);
+    env.note($sformatf("%0d of the 32 lookups recirculated", value));
+
+    // 776 lookups in every 1,000 cycles, evenly, for 20,000 cycles
+    items.delete();
+    plan.delete();
+    for (int t = 0; t < 20000; t++) begin
+      plan.push_back((776 * (t + 1)) / 1000 != (776 * t) / 1000);
+      if (plan[$]) items.push_back(deep_item(emptied));
+    end
+    env.write(RegRecirculations, 0);
+    env.latency_max = 0;
+    env.latency_max_recirc = 0;
+    env.read(RegStallCycles, stalls_before);
+    counted = env.stall_cycles;
+    foreach (items[i]) env.lookup(items[i]);
+    env.req_plan = plan;
+    while (env.req_plan.size() > 0 && !env.abort) env.wait_cycles(1);
+
+    // requests that stalls pushed past the plan are not offered
+    left = env.lookup_queue.size();
+    env.lookup_queue.delete();
+    env.tokens = 0;
+    settle();
+    env.read(RegStallCycles, stalls_after);
+    counted = env.stall_cycles - counted;
+    figure("delete_depth11_recirc_stall_cycles", $sformatf("%0d", stalls_after - stalls_before), "0");
+    env.read(RegRecirculations, value);
+    env.note($sformatf("%0d lookups offered, %0d recirculated, %0d left unoffered, latency at most %0d",
+                       items.size() - left, value, left, env.latency_max));
+    if (stalls_after - stalls_before != 0 || counted != 0)
+      env.fail($sformatf("%0d request stall cycles at 77.6%% of cycles below the emptied nodes (testbench count %0d)",
+                         stalls_after - stalls_before, counted));
+    check_counters();
+  endtask
