@@ -36,7 +36,7 @@ has_top = $(filter rtl/pnj_lpm.sv,$(call list_files,$(1)))
 list_tops = $(if $(call has_top,$(1)),pnj_lpm,$(call list_modules,$(call list_files,$(1))))
 macro_tops = $(if $(call has_top,rtl/lpm.f),pnj_lpm,pnj_ram_sp pnj_rf_1r1w)
 
-.PHONY: all check-tools lint test test-long elab formal model queue-model mutants figures figures-full host-fill \
+.PHONY: all check-tools lint test test-long elab formal model queue-model alloc-model mutants figures figures-full host-fill \
   alloc-fill \
   coverage times synth-stage synth-units synth pnr gate equiv equiv-synth FORCE
 all: lint test elab
@@ -415,6 +415,13 @@ times:
 # murphi models, outside CI; the models' own script checks each model and its variants
 model:
 	@sh dv/murphi/run.sh $(BUILD)/model
+
+# allocator model of one memory under the churn of tb/alloc_churn_wide, outside CI
+alloc-model:
+	@for options in "" "--compactor" "--vrfs 2 --compactor" "--depth 2048 --vrfs 16" \
+	  "--depth 2048 --vrfs 16 --compactor" "--depth 2048 --vrfs 8 --compactor"; do \
+	  python3 dv/model/pnj_alloc_churn.py $$options; \
+	done
 
 # queueing cycle model, outside CI: traces of tb/latency and tb/worst_queueing in Verilator replayed
 # exactly, the requests of tb/worst_queueing, then the search with two seeds, which fails over 64 cycles

@@ -28,6 +28,11 @@ and DR-67 to DR-73 come from a review, on the same terms, of their fix.
 DR-74 is a fault shown by the churn case once that fix was in, and DR-79 a
 fault shown by the full-memory delete cases. DR-75 to DR-78 and DR-80 to DR-91
 come from a review, on the same terms, of their fixes.
+DR-92 to DR-98 come from four reviews, on the same terms, of two proposed
+changes for the churn and delete faults that remain (a compactor that slides
+live arrays down over the free runs of a memory, in three revisions, and a
+reserve in the RAMs of S1 for the deletes of depth-11 children). Neither
+change was adopted, for the reasons that those rows give.
 Each fault was fixed in the plan as stated, except where the table says
 otherwise.
 
@@ -927,3 +932,89 @@ otherwise.
        slots (107 with the allowance for the words below) and a canonical
        attempt that trims and is then refused at 99.
      - ``unit/update_trie``
+   * - DR-92
+     - A compactor moves a live array only into a free run at least as long,
+       because the old array must stay readable until its parent's commit.
+       Wide S1 of the reduced configuration at 70% with 14 arrays of 24 words,
+       10-word runs between them and a 22-word gap moves nothing, and the next
+       growth to 25 words is refused.
+     - high
+     - Not adopted. ``make alloc-model`` models one two-bank memory under the
+       churn of ``tb/alloc_churn_wide``, over 16 seeds. A compactor that
+       empties the lists of a 512-word memory and slides its arrays down from
+       its lowest free run (even starts, staging into the gap, the top block
+       moved into a hole when nothing else moves) raised the first refusal
+       from 68.9%-77.3% to 84.4%-86.5%, two seeds under 85%, but with two
+       VRFs, whose arrays come near 64 words, reached only 62.7%-75.4%. In
+       2,048 words it gave 91.8%-94.4% with 16 VRFs and 76.3%-87.8% with 8.
+       The last revision, which takes free runs off their lists one at a
+       time and stops a pass after 1,024 slots, fared worse in the review's
+       own copy of the model (three and twelve seeds under 85%), which is
+       not kept.
+     - ``tb/alloc_churn_wide`` (known failure)
+   * - DR-93
+     - A pass of the compactor finds the parents of the blocks it moves by
+       reading every live word of the parent memories, once for every 16
+       blocks swept. In the shipped configuration one refill of its block list
+       reads 74,240 words for the result RAM and a pass of that RAM in
+       capacity case A some 70 million, about 0.5 s with lookups in 77.6% of
+       cycles, while no route command starts.
+     - high
+     - Not adopted. At 500,000 updates a second an update interval leaves
+       257 maintenance slots, 128 of them the update's own. Keeping the
+       parent of every block instead needs a pointer per block start in every
+       allocatable memory, written again at every copy of a parent.
+     - none
+   * - DR-94
+     - The sweep as first proposed took a run's last tag for its start,
+       dropped listed runs below its start, slid blocks to odd starts, let
+       staging shrink the gap below a reserve, overwrote live arrays after a
+       free tag with bad parity, met unscanned single words and broken lists,
+       wrote into words that a recirculated lookup could still read, lost
+       blocks on an abandoned move, and could starve the memories of higher
+       index and leave the hole it carried behind at a stop.
+     - high
+     - Fixes were given for each in the reviews of the revisions. The
+       compactor was not adopted for DR-92 and DR-93.
+     - none
+   * - DR-95
+     - A reserve in S1 for deletes of depth-11 children is spent by the first
+       such delete. With two depth-10 nodes of 10 and 30 children and wide S1
+       full, a shrink of the 10-word array takes the only holder, and the
+       next shrink of the 30-word array is refused and runs in place.
+     - high
+     - Not adopted. Putting the reserve back by copying the shrunk array into
+       its old block and committing again costs up to 66 slots more, up to
+       166 for the delete, over the 128 of an update.
+     - ``tb/delete_depth11_recirc`` (known failure)
+   * - DR-96
+     - A depth-10 node that a delete leaves with one child and no prefix
+       becomes a tail in the canonical shape, which needs a longer compact
+       array in S10 or S9. When that is refused the in-place form keeps the
+       node wide over its last child, and lookups into that child recirculate
+       although no route of the canonical shape makes them.
+     - high
+     - Not fixed. A reserve for such growths would be needed in every
+       compact RAM. The interface counts such a node with the words that a
+       delete run in place leaves below depth 10.
+     - none
+   * - DR-97
+     - A reserve in S1 sized by a high-water mark of depth-11 arrays that
+       never falls lowers the first refusal of the reduced configuration's
+       wide S1. After one depth-10 node of 64 children it refuses 25-word
+       arrays from 82.6%, and a mark of 30 lowered the model's figure for
+       ``tb/alloc_churn_wide`` to 66.2% to 73.2%.
+     - high
+     - Not adopted. In 512 words the reserve that the deletes need and the
+       85% target cannot both be held. In the shipped configuration the
+       reserve would be at most 65 of 29,184 and 331,776 words.
+     - none
+   * - DR-98
+     - A delete whose depth-10 node is to change format, refused in S10,
+       runs in place and leaves its emptied depth-11 child as the empty
+       leaf in the middle of the node's array, whatever the room in S1.
+     - high
+     - Not fixed. The in-place form would have to take the child out of the
+       node's array with a privileged copy in S1, and so it depends on the
+       reserve of DR-95 and DR-97.
+     - none

@@ -110,6 +110,7 @@ make host-fill           # the host table filled at full size, four seeds (outsi
 make alloc-fill          # compact S2 churned to its first refusal at its shipped depth, four seeds (outside CI)
 make model               # Murphi models of the slot protocol (outside CI)
 make queue-model         # queueing cycle model: a trace of tb/latency replayed, the envelope searched (outside CI)
+make alloc-model         # allocator model of one memory under churn, with and without a compactor (outside CI)
 make synth-stage         # one trie stage and the root, alone, at 575 MHz
 make synth-units         # the scheduler and the next-hop resolver, each alone, at 575 MHz
 make synth               # the whole block at full size, with its macros per RAM and the register bits
@@ -1023,10 +1024,20 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   79.3% of its 512 words (commit d867ab0), and every delete completes OK. On commit 269a546 the
   refused request was a chunk's array of 24 to 30 words, with 131 to 157 words free, of which the
   gap held 3 to 26, and no listed block was as long as the request. Sixteen arrays of some 25 words each that grow by copy leave free runs
-  shorter than the next growth, and no order of sources joins them. Meeting the target there needs
-  live arrays to be moved together, which needs the parent of each block and is not built. The runs
+  shorter than the next growth, and no order of sources joins them. The runs
   of seeds 1 and 2 in both simulators, alike in each, are listed in `dv/known_failures.txt`. The wide RAMs of S4 to
   S10 of the shipped configuration have the same 512 words.
+  A compactor that slides live arrays down over the free runs was designed, reviewed four times in
+  three revisions, and not built (design review DR-92 to DR-94). A copy-on-write move needs a free run
+  as long as the array it moves, so a compactor stops where every run is shorter than the array above
+  it. `make alloc-model` models one two-bank memory under this churn over 16 seeds: without a
+  compactor the first refusal comes at 68.9% to 77.3% of 512 words, and with one that slides the
+  arrays down from the lowest free run at 84.4% to 86.5%, two seeds under 85%. With two VRFs, whose
+  arrays come near 64 words, it reaches only 62.7% to 75.4%. In 2,048 words it gives 91.8% to 94.4%
+  with 16 VRFs and 76.3% to 87.8% with 8. The compactor finds the parents of the arrays it moves by
+  reading every live word of the parent memories, which in the shipped result RAM would hold route
+  commands for some 0.5 s a pass. None of the designs reviewed meets 85% in a 512-word memory whose
+  arrays grow by copy to 40 words or more.
 - The shipped figure is measured on the allocator alone, not through the command port, because a
   top-level fill of a shipped memory would take days of simulation. `make alloc-fill` runs the
   allocator's unit testbench in the shipped configuration on compact S2, the memory that fails first
@@ -1051,6 +1062,14 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 - A word that a delete run in place leaves below a depth-10 node keeps IPv6 lookups into it
   recirculating until a later update removes it (interface, Rate and no-stall envelope), so such words
   can take recirculating traffic past the envelope that the routes alone give (design review DR-69).
+  The same holds below a depth-10 node that an in-place delete leaves wide where the canonical shape
+  has a tail (DR-96). `tb/delete_depth11_recirc` builds two depth-10 nodes over 30 wide depth-11
+  nodes each, fills wide S1 and empties eight of the 60: the lookups below them take 55 cycles instead
+  of 34, and 776 lookups in 1,000 cycles stall for 7,605 of 20,000 cycles (both simulators). It is
+  listed in `dv/known_failures.txt`. Keeping room in S1 for these deletes was reviewed and not
+  adopted (DR-95, DR-97, DR-98): the room is spent by the first such delete and putting it back
+  costs up to 166 slots for the delete, and in the reduced configuration's wide S1 of 512 words the
+  room cannot be kept together with the 85% target above.
 - The size class still holds the rule by which a listed block, or the large list's head and second
   block, holds an ordinary request's reserve. No memory uses it now: the node RAMs, the root pool and
   the member RAM keep no reserve, and the result RAM holds its reserve in the gap alone. The logic is
