@@ -98,7 +98,7 @@ c_sources = $(if $(wildcard dv/$(1)/c.f),$(call list_files,dv/$(1)/c.f))
 random_start = $(call list_modules,$(filter rtl/% dv/models/%,$(call list_files,dv/$(1)/tb.f)))
 
 # the slowest runs start first, so that the parallel make does not end on one of them
-LONG_FIRST := tb/acl_table_full tb/acl_random_scan tb/root_chunk_full tb/acl_rules tb/reset_random_point_tables \
+LONG_FIRST := tb/alloc_churn_16 tb/alloc_churn_wide_16 tb/acl_table_full tb/acl_random_scan tb/root_chunk_full tb/acl_rules tb/reset_random_point_tables \
   tb/fill_delete_compact tb/fill_delete_wide tb/alloc_churn tb/alloc_churn_wide \
   tb/exhaustion_delete_all tb/memstats tb/alloc_fill tb/exhaustion_mid_insert tb/acl_update_slots tb/full/full_size \
   unit/update_acl unit/acl

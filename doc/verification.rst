@@ -744,6 +744,9 @@ alloc_churn_wide           as ``alloc_churn`` for wide S1 (memory 2), with
                            S1, and one with two or more is a wide node, so
                            the wide arrays of the 16 root chunks grow and
                            shrink
+alloc_churn_16,            ``alloc_churn`` and ``alloc_churn_wide`` with 16
+alloc_churn_wide_16        runs (``+runs``, 4 by default), in ``make
+                           test-long`` only
 delete_full                the adds of ``alloc_churn`` below ten /8s to the
                            sixth NO_MEMORY, then 150 deletes of a /14 below
                            the /8 with the most /14s and below the second in
@@ -1545,16 +1548,20 @@ Within ``make test`` the longest random and load cases run with smaller
 counts. ``make test-long`` runs the same cases outside CI at the counts of
 ``dv/tb/long.txt``, in both simulators:
 
-================== ======================== ==============================
-Case               ``make test``            ``make test-long``
-================== ======================== ==============================
-acl_random_scan    256 rules, 20 updates    1,024 rules, 20 updates
-acl_update_slots   64 rules (130 boundaries 254 rules (508 boundaries per
-                   per field)               field), slots against the
-                                            derived worst case
-fill_delete_result not run                  the result RAM filled to its
-                                            first NO_MEMORY and emptied
-================== ======================== ==============================
+=================== ======================== ==============================
+Case                ``make test``            ``make test-long``
+=================== ======================== ==============================
+acl_random_scan     256 rules, 20 updates    1,024 rules, 20 updates
+acl_update_slots    64 rules (130 boundaries 254 rules (508 boundaries per
+                    per field)               field), slots against the
+                                             derived worst case
+fill_delete_result  not run                  the result RAM filled to its
+                                             first NO_MEMORY and emptied
+alloc_churn_16      not run (4 runs in       16 runs of ``alloc_churn``
+                    ``alloc_churn``)
+alloc_churn_wide_16 not run (4 runs in       16 runs of
+                    ``alloc_churn_wide``)    ``alloc_churn_wide``
+=================== ======================== ==============================
 
 Every run is a job of its own, and the slowest runs are started first, so
 that no long run is left alone at the end. Each testbench is built once for

@@ -746,8 +746,8 @@
       "fill_delete_result": test_fill_delete_result();
       "fill_delete_member": test_fill_delete_member();
       "slots_large_list": test_slots_large_list();
-      "alloc_churn": test_alloc_churn();
-      "alloc_churn_wide": test_alloc_churn_wide();
+      "alloc_churn", "alloc_churn_16": test_alloc_churn();
+      "alloc_churn_wide", "alloc_churn_wide_16": test_alloc_churn_wide();
       "delete_full": test_delete_full();
       "slots_release_count": test_slots_release_count();
       "delete_in_place_words": test_delete_in_place_words();

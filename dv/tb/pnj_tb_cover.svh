@@ -148,8 +148,10 @@
         "slots_large_list":
           list = '{"large_list_split_ecmp", "large_head_pop_ecmp", "large_list_release_ecmp", "large_list_split_route",
                    "large_head_pop_route", "large_list_release_route"};
-        "alloc_churn": list = '{"status_NO_MEMORY", "ordered_in_flight", "churn_add_ipv4", "churn_add_ipv6", "churn_delete"};
-        "alloc_churn_wide": list = '{"status_NO_MEMORY", "ordered_in_flight", "churn_add_ipv4", "churn_delete"};
+        "alloc_churn", "alloc_churn_16":
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "churn_add_ipv4", "churn_add_ipv6", "churn_delete"};
+        "alloc_churn_wide", "alloc_churn_wide_16":
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "churn_add_ipv4", "churn_delete"};
         "delete_full": list = '{"status_NO_MEMORY", "ordered_in_flight", "churn_add_ipv4", "churn_add_ipv6", "churn_delete"};
         "delete_in_place_words":
           list = '{"status_NO_MEMORY", "ordered_in_flight", "in_place_empty_leaf", "in_place_ipv6", "in_place_wide_kept",

@@ -103,7 +103,8 @@ make formal              # SymbiYosys proofs of dv/formal at small sizes, one li
 make mutants             # the mutation table in dv/mutants/mutants.tsv
 make coverage            # line and branch coverage of rtl/ and the cover points, from the runs of make test
 make times               # CPU and wall minutes per target of the last run, from the .time file of each job
-make test-long           # the long ACL cases at their full counts, both simulators (outside CI)
+make test-long           # the long ACL cases at their full counts, the result RAM fill and 16 runs of
+                         # each allocator churn, both simulators (outside CI)
 make figures             # the measurement cases of the top-level testbench, FIGURE lines
 make figures-full        # the 200,000-cycle rate runs, the memory runs and capacity cases A and B (outside CI)
 make host-fill           # the host table filled at full size, four seeds (outside CI)
@@ -1016,7 +1017,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   then adds and deletes them at random until the first NO_MEMORY, four times a run. The first
   NO_MEMORY comes at 89.1% to 89.9% of compact S2, since a request of two words or more splits a
   listed block before it takes the gap (design review DR-74). With the gap taken first it came at
-  74.9% to 77.0%.
+  74.9% to 77.0%. Its 16-run form in `make test-long` (`tb/alloc_churn_16`) gave 88.2% to 91.3% in
+  Verilator with seed 1 and passed in the team simulator with seed 2.
 - `tb/alloc_churn_wide` adds IPv4 /14s at random /8s of VRFs 3 to 6 to 70% of wide S1, then adds
   and deletes them at random until the first NO_MEMORY, four times a run. A /8 becomes a wide node
   with its second /14, so each of the 16 root chunks keeps a wide array in S1 of up to 64 words that
@@ -1025,7 +1027,9 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   refused request was a chunk's array of 24 to 30 words, with 131 to 157 words free, of which the
   gap held 3 to 26, and no listed block was as long as the request. Sixteen arrays of some 25 words each that grow by copy leave free runs
   shorter than the next growth, and no order of sources joins them. The runs
-  of seeds 1 and 2 in both simulators, alike in each, are listed in `dv/known_failures.txt`. The wide RAMs of S4 to
+  of seeds 1 and 2 in both simulators, alike in each, are listed in `dv/known_failures.txt`, as are
+  the 16-run form in `make test-long` (`tb/alloc_churn_wide_16`: 68.6% to 75.2% in Verilator, 70.7% to
+  79.3% in the team simulator). The wide RAMs of S4 to
   S10 of the shipped configuration have the same 512 words.
   A compactor that slides live arrays down over the free runs was designed, reviewed four times in
   three revisions, and not built (design review DR-92 to DR-94). A copy-on-write move needs a free run
