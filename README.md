@@ -192,13 +192,13 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Request stall cycles at 77.6% offered load with 500,000 route updates/s, largest recirculated share | 0 over 200,000 cycles | 0 over 200,000 cycles on commit 4b23c77 | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS="rate_share rate_burst"` (rate_share) |
-| Request stall cycles, longest recirculating burst | 0 over 200,000 cycles | 0 over 200,000 cycles on commit 4b23c77 | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS="rate_share rate_burst"` (rate_burst) |
-| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 57 over 50,000 cycles on commit 4b23c77 (`make figures`), 58 over 200,000 cycles on the same commit (`make figures-full`) | `make figures` (rate_share), `make figures-full` (rate_share) |
-| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 60 over 50,000 cycles and over 200,000 cycles on commit 4b23c77 | `make figures` (latency, rate_burst), `make figures-full` (rate_burst) |
+| Request stall cycles at 77.6% offered load with 500,000 route updates/s, largest recirculated share | 0 over 200,000 cycles | 0 over 200,000 cycles on commits 4b23c77 and bf0a209 | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS="rate_share rate_burst"` (rate_share) |
+| Request stall cycles, longest recirculating burst | 0 over 200,000 cycles | 0 over 200,000 cycles on commits 4b23c77 and bf0a209 | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS="rate_share rate_burst"` (rate_burst) |
+| Latency of a lookup not recirculated, largest recirculated share | at most 64 cycles | 57 over 50,000 cycles on commit 4b23c77 (`make figures`), 58 over 200,000 cycles on the same commit and 57 on commit bf0a209 (`make figures-full`) | `make figures` (rate_share), `make figures-full` (rate_share) |
+| Latency of a lookup not recirculated, longest recirculating burst | at most 64 cycles | 60 over 50,000 cycles and over 200,000 cycles on commit 4b23c77, and over 200,000 cycles on commit bf0a209 | `make figures` (latency, rate_burst), `make figures-full` (rate_burst) |
 | Latency of a lookup not recirculated, worst case inside the envelope found by the cycle model's search | at most 64 cycles | 64 (13.4 million patterns on commit c14a98f, see Known issues) | `make queue-model` |
 | Latency of a lookup not recirculated, the requests of that worst case and of the longest burst after a pause, with ECMP member writes as maintenance | at most 64 cycles | 62 and 59 on commit c66bd0a, both simulators, as the cycle model gives them (65 for the second before the merge's rule for owed idle slots) | `make test` (tb/worst_queueing) |
-| Maintenance slots of one route update, most seen in the rate runs | at most 128 | 43 (54 under the burst) on commit aecb211, both simulators | `make figures-full FULL_RUNS="rate_share rate_burst"` (rate_share, rate_burst) |
+| Maintenance slots of one route update, most seen in the rate runs | at most 128 | 43 (54 under the burst) on commit aecb211, both simulators; 45 (54) on commit bf0a209, Verilator | `make figures-full FULL_RUNS="rate_share rate_burst"` (rate_share, rate_burst) |
 | Maintenance slots of the worst route update shape (128 derived with its single words from the single region, with size-list blocks or the large list; up to 189 with every single split from a multi-word block) | at most 128 | 92 on commit 59e04c1, with a listed block split before the gap (90 on commit aecb211; 94 before the singly linked large list and the bank-paired copy order) | `make figures` (slots_worst_shape) |
 | Maintenance slots of one ECMP write of 64 members, most seen over 24 rewrites (46 derived for a pop, 49 for a split of a size-list block, 50 for a split of the large head) | none set (derived: 46 to 50) | 41 on commit 59e04c1 (42 on commit aecb211) | `make figures` (ecmp_groups) |
 | Maintenance slots of the worst route update shape with its splits and releases on the large list, most over eight rounds | at most 128 | 107 on commit 4ce3a30, both simulators, seeds 1 and 2 | `make test` (tb/slots_large_list), also printed by `make figures` |
@@ -243,23 +243,25 @@ configuration, with the adds that completed NO_MEMORY at 32,768 (see Known issue
 | /24-concentrated, one-sided | 44.7 | 44.7 | 0 |
 | /24-concentrated, constant step | 66.8 | 159.6 | 0 |
 | /24-concentrated, random step | 79.1 | 127.4 | 0 |
-| random, one-sided | 63.6 | 55.7 | 784 |
+| random, one-sided | 63.6 | 56.0 | 696 |
 | random, constant step | 59.2 | 83.8 | 0 |
 | random, random step | 63.7 | 87.4 | 0 |
 | IPv6 | | 149.3 | 0 |
 
-The column at 32,768 prefixes comes from one run of all ten cases on commit ef1aad0, seed 1, in
-Verilator, two at a time on one thread each (623 to 1,018 s of CPU a case):
+The column at 32,768 prefixes comes from one run of all ten cases on commit bf0a209, seed 1, in
+Verilator, four at a time on one thread each (631 to 739 s of CPU a case), with the two rate runs:
 
 ```
 make figures-full JOBS=4 FULL_SIMULATOR=verilator VERILATOR_OPT=-O2 FULL_THREADS=1 FULL_COUNT=32768 \
   FULL_RUNS="memstats_constant_one_sided memstats_constant_constant_step memstats_constant_random_step \
   memstats_concentrated_one_sided memstats_concentrated_constant_step memstats_concentrated_random_step \
-  memstats_random_one_sided memstats_random_constant_step memstats_random_random_step memstats_ipv6"
+  memstats_random_one_sided memstats_random_constant_step memstats_random_random_step memstats_ipv6 \
+  rate_share rate_burst"
 ```
 
-The same run held both capacity cases, which is why `JOBS` was 4. The random one-sided case is the
-only one that fails: its 784 refused adds end it with an error, because the case does not fit the
+Every figure but the random one-sided case's is the same to the last digit as on commit ef1aad0,
+before the node reserves were removed and the order of sources changed. The random one-sided case is the
+only one that fails: its 696 refused adds (784 on commit ef1aad0) end it with an error, because the case does not fit the
 configuration at 32,768 prefixes (see Known issues). The bits of that case are counted over the
 prefixes that it holds. The column at 4,096 prefixes comes from `make figures-full FULL_COUNT=4096`
 on older RTL, before the route update and ECMP merges, which do not change the trie shape of a table
@@ -1082,9 +1084,7 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   cleanup queue or the result RAM's gap reserve. One row puts back the old order of sources, taking the
   gap before a listed block, and `tb/alloc_churn` kills it. Rows whose lines moved were realigned to
   the new lines of the same text.
-- The ten memory cases of `make figures-full` were not run again on the RTL without node reserves or
-  with the new order of sources. Their figures in this README are those of commit ef1aad0. The
-  capacity cases were run on commit 8ff4f8a, before the trims, which change deletes and the
+- The capacity cases were run on commit 8ff4f8a, before the trims, which change deletes and the
   release of a single word below the multi-word bump pointer.
 - The worst route update is derived at 128 slots only while its single words come from the single
   list or the top pointer. A single that splits a multi-word block costs up to 5 slots (2 for a
@@ -1412,8 +1412,10 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   them, so the fault lay in those rules. Commit d989ea7 lets a second block of the large list hold the
   reserve (architecture, Reserve, failure and lost words; design review DR-44 to DR-47). Run again on
   it, the three random-step cases load all 32,768 prefixes.
-  The random one-sided case still loses 784 adds, now from add 14,323, in wide S4 with 369 of its 512
-  words in use and a reserve of 54: that memory is one macro row per bank, sized for the 113 words of
+  The random one-sided case still loses adds in wide S4: 784 from add 14,323 with 369 of its 512
+  words in use and a reserve of 54 on commit ef1aad0, and 696 from add 14,867 with 383 words in use
+  (74.8%) and no reserve on commit bf0a209, where a 42-word request was refused with 129 words free,
+  a gap of 30 and no listed block longer than 41: that memory is one macro row per bank, sized for the 113 words of
   capacity case A, and the case is not one that the memories are sized for. How many words the whole
   case needs there was not measured.
 - 465 register bits are constant in every configuration and are still in the RTL (Synthesis, Constant
