@@ -582,6 +582,12 @@ module tb;
   bit          cmd_drawn;
   bit          moving;
   int unsigned moves_seen;
+
+  // a delete whose allocation was refused runs once more in the in-place form, which allocates
+  // only in the result RAM
+  bit          try_refused;
+  bit          retry_in_place;
+  bit          run_in_place;
   typedef struct {
     longint unsigned due;
     mtag_t           mtag;
@@ -608,6 +614,9 @@ module tb;
     cmd_drawn = 0;
     moving = 0;
     retire_queue.delete();
+    try_refused = 0;
+    retry_in_place = 0;
+    run_in_place = 0;
   endfunction
 
   function automatic void release_block(int unsigned alloc, block_t block);
@@ -655,6 +664,10 @@ module tb;
     if (!cmd_open) fail("allocation outside a command");
     if (write_seen) fail("allocation after a build write");
     if ((size == 0) || (size > MaxBlock)) fail($sformatf("allocation of %0d words", size));
+    if (run_in_place && (a != AllocResult)) begin
+      fail($sformatf("allocation of %0d words in memory %0d by a delete run in place", size,
+                     alloc_mem(a)));
+    end
     cmd_allocated = 1;
     alloc_count++;
     // a cleanup refused in its canonical shape runs again in place
@@ -748,11 +761,16 @@ module tb;
         write_seen = 0;
         unowned_write = 0;
         starts_seen++;
+        run_in_place = retry_in_place;
+        retry_in_place = 0;
+        try_refused = 0;
       end
+      if (route_done) retry_in_place = 0;
       if (free_valid && free_ready) do_free(free_req);
       if (alloc_valid && alloc_ready) begin
         if (rsp_pending) fail("second allocation before the first response");
         rsp_next = do_alloc(alloc_req);
+        if (!rsp_next.ok) try_refused = 1;
         rsp_due = cycle + rng.pick(1, 3);
         rsp_pending = 1;
       end
@@ -763,6 +781,7 @@ module tb;
         cmd_frees.delete();
         cmd_open = 0;
         aborts_seen++;
+        retry_in_place = try_refused && !run_in_place;
       end
       if (cmd_commit) begin
         if (!cmd_open) fail("commit outside a command");
@@ -1456,7 +1475,8 @@ module tb;
     ProbeRange,
     ProbeReads,
     ProbeRefuseCleanups,
-    ProbeCleanupsInPlace
+    ProbeCleanupsInPlace,
+    ProbeHoldsNothing
   } probe_e;
 
   typedef struct {
@@ -1937,6 +1957,18 @@ module tb;
                          cleanups_in_place - cleanups_mark, item.param));
         else trims_checked++;
       end
+      // a wide word that holds nothing, left where the node was
+      ProbeHoldsNothing: begin
+        if (!node_at(item.vrf, item.family, item.len, item.bits, compact, addr) || compact) begin
+          fail($sformatf("%s: no wide node there", where));
+        end else begin
+          wide_node_t wide = wide_m[stage_of(item.len)-1][addr];
+          if ((wide.child_map != '0) || (wide.internal_map != '0) || (wide.compact_base != '0) ||
+              (wide.wide_base != '0) || (wide.result_base != '0))
+            fail($sformatf("%s: the wide word holds %h", where, wide));
+          else trims_checked++;
+        end
+      end
       default: ;
     endcase
   endfunction
@@ -2056,7 +2088,29 @@ module tb;
     probe(ProbeMaps, 3, FamIpv4, 0, v4(20, 0), 0, 64'h30_0000, 64'h00);
     delete_in_place(3, FamIpv4, 16, v4(20, 0));
     probe(ProbeRootGone, 3, FamIpv4, 0, v4(20, 0));
+
+    // A wide node below the top of its root chunk's array loses its three results in place. The
+    // last delete leaves it holding nothing, so it keeps its word and format, and the cleanup
+    // refused in canonical shape trims nothing.
+    for (int unsigned a = 29; a <= 31; a++) begin
+      for (int unsigned len = 8; len <= 10; len++) begin
+        add(2, FamIpv4, len, v4(a, 0), 15'(a * 4 + len), 0);
+      end
+    end
+    probe(ProbeMaps, 2, FamIpv4, 0, v4(30, 0), 0, 64'h00, 64'hE000_0000);
+    delete_in_place(2, FamIpv4, 8, v4(30, 0));
+    delete_in_place(2, FamIpv4, 10, v4(30, 0));
+    probe(ProbeRefuseCleanups, 2, FamIpv4, 0, v4(30, 0), 1);
+    delete_in_place(2, FamIpv4, 9, v4(30, 0));
+    probe(ProbeCleanupsInPlace, 2, FamIpv4, 0, v4(30, 0), 1);
+    probe(ProbeHoldsNothing, 2, FamIpv4, 1, v4(30, 0));
+    probe(ProbeMaps, 2, FamIpv4, 0, v4(30, 0), 0, 64'h00, 64'hE000_0000);
+    // with cleanups served, the cleanup removes the emptied node from the array
     probe(ProbeRefuseCleanups, 0, FamIpv4, 0, '0, 0);
+    delete_in_place(2, FamIpv4, 9, v4(29, 0));
+    delete_in_place(2, FamIpv4, 8, v4(29, 0));
+    delete_in_place(2, FamIpv4, 10, v4(29, 0));
+    probe(ProbeMaps, 2, FamIpv4, 0, v4(29, 0), 0, 64'h00, 64'hC000_0000);
     delete_all();
   endfunction
 
