@@ -166,8 +166,12 @@ trie updater   the copy order for every array of 1 to 65 words, every rank
                trims under a wide node and under a root chunk, whose reads
                stay in the chunk's array, a trim stopped by a word above the
                stop node, a trim read with bad parity, a root emptied in
-               place and committed by its VRF entry, and cleanups refused in
-               canonical shape that run in place
+               place and committed by its VRF entry, cleanups refused in
+               canonical shape that run in place, and a wide node below the
+               top of its root chunk's array emptied by three deletes in
+               place, left as a wide word that holds nothing and then
+               removed by its cleanup. Every delete run in place must
+               allocate in the result RAM alone
 next-hop       member choice against the C hash, empty and unwritten groups,
                group rewrite while lookups use it, parity, response
                backpressure, ``mretire_o`` order
@@ -1610,12 +1614,26 @@ which is then written from the specification. A survivor that is equivalent
 to the design is left out of the table. Both waivers are of equivalent
 mutants, with the reason in the row.
 
-``make mutants`` on commit b317259 ran the 80 rows of the table: 78 were
-killed and 2 waived, in 8.97 CPU minutes summed over the ``.time`` files of
-the rows. The 62 rows of commit 2f57196 took 6.30 CPU minutes in a run beside
-it, one job each, at a load average of 16 to 22 on eight cores, so the 18
-rows added since cost 2.7 CPU minutes, and the checks added to the unit
-testbenches for them cost no measurable time in the older rows.
+The table has 109 rows. ``make mutants`` on commit b317259 ran the 80 rows
+it had then: 78 were killed and 2 waived, in 8.97 CPU minutes summed over the
+``.time`` files of the rows. The 62 rows of commit 2f57196 took 6.30 CPU
+minutes in a run beside it, one job each, at a load average of 16 to 22 on
+eight cores, so the 18 rows added since cost 2.7 CPU minutes, and the checks
+added to the unit testbenches for them cost no measurable time in the older
+rows.
+
+Rows 98 to 109 are on the in-place delete, the trims, the move back of the
+result RAM, the cleanup queue and the result RAM's gap reserve. Nine were
+drawn by ``dv/mutants/draw`` from the lines of that logic alone, given as
+copies of the files with every other line blank, so that the rows keep the
+real line numbers. Three were written by hand, one of them in place of a
+drawn row that did not build. On commit c52a8d2 each was run alone as its
+target ``build/mutants/N.status``, with two jobs: all 12 were killed, in 1.68
+CPU minutes. The row that drops the stop node from the in-place decision of
+``pnj_update_shape`` survived the trie updater testbench until the testbench
+gained the emptied wide node and the check on the allocations of a delete run
+in place. The 13 older rows of that testbench were run again with it: 12
+are still killed, and the waived one survives as before.
 
 Gate-level test
 ---------------

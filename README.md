@@ -149,9 +149,12 @@ passes is counted as passed and marked as listed.
 from `make times`: lint 9 tops clean, test 152.3 CPU minutes (298 jobs, 275 passed, 0 failed, the three
 runs of `dv/known_failures.txt` that CI makes reported as known failures), elab 0.1 (2 tops clean),
 formal 4.1 (10 proofs passed), mutants 14.7 (95 rows killed and 2 waived) and coverage 0.1 (98.9% of
-lines and 97.8% of branches after exclusions, 189 of 189 cover points). The commits after it change
-only the README and the known-failure lines of seeds that CI does not run. At the CPU time of the whole
-run a two-core machine needs about 90 minutes, inside CI's limit of 120 minutes, but
+lines and 97.8% of branches after exclusions, 189 of 189 cover points). The commits after it add
+`tb/delete_depth11_recirc` to `make test`, the 16-run churns to `make test-long`, and mutation rows 98
+to 109 with a check in the trie updater testbench, so the table now has 109 rows. Those 12 rows were
+run alone on commit c52a8d2, two jobs, and all were killed in 1.7 CPU minutes (see
+`doc/verification.rst`). At the CPU
+time of the whole run a two-core machine needs about 90 minutes, inside CI's limit of 120 minutes, but
 no run on two cores has been made. The largest jobs are
 the two Verilator builds of the top-level testbench (about 6 CPU minutes each).
 
@@ -1080,10 +1083,11 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   block, holds an ordinary request's reserve. No memory uses it now: the node RAMs, the root pool and
   the member RAM keep no reserve, and the result RAM holds its reserve in the gap alone. The logic is
   constant in every instance and was not removed, to keep the change small.
-- No mutation rows were drawn on the logic of the in-place delete, the trims, the move back, the
-  cleanup queue or the result RAM's gap reserve. One row puts back the old order of sources, taking the
-  gap before a listed block, and `tb/alloc_churn` kills it. Rows whose lines moved were realigned to
-  the new lines of the same text.
+- The mutation rows on the in-place delete, the trims, the move back, the cleanup queue and the
+  result RAM's gap reserve (rows 98 to 109, and row 97, which puts back the old order of sources) are
+  all killed by unit testbenches or `tb/alloc_churn`, so no row shows what the top-level delete cases
+  catch on their own. The cleanup queue never holds more than one key, so no test reaches its bound
+  or the drop of a key that finds it full, and no row was written there.
 - The capacity cases were run on commit 8ff4f8a, before the trims, which change deletes and the
   release of a single word below the multi-word bump pointer.
 - The worst route update is derived at 128 slots only while its single words come from the single
