@@ -754,6 +754,8 @@
       "delete_move_back": test_delete_move_back();
       "delete_trim_end": test_delete_trim_end();
       "delete_depth11_recirc": test_delete_depth11_recirc();
+      "delete_tail_collapse_recirc": test_delete_tail_collapse_recirc();
+      "delete_refused_s10_recirc": test_delete_refused_s10_recirc();
       default: known = 1'b0;
     endcase
   endtask

@@ -167,6 +167,10 @@
                    "trim_end_whole_array"};
         "delete_depth11_recirc":
           list = '{"status_NO_MEMORY", "ordered_in_flight", "churn_add_ipv4", "delete_removes_node", "depth11_emptied"};
+        "delete_tail_collapse_recirc":
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "delete_removes_node", "depth10_tail_refused"};
+        "delete_refused_s10_recirc":
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "delete_removes_node", "depth10_chain_refused"};
         "slots_release_count":
           list = '{"ecmp_count_64", "ordered_in_flight", "maintenance_slot_seen", "write_behind_completion"};
         "copy_back_to_back":

@@ -639,25 +639,88 @@
     if (data[1]) env.fail($sformatf("STATUS.ENGINE_BUSY still set %0d cycles after the deletes", env.cycle - first));
   endtask
 
+  // lookups of vrf 9 below the given /68s: one every 80 cycles on an idle block, each judged at 34 cycles,
+  // then 776 in every 1,000 cycles for 20,000 cycles, which must leave STALL_CYCLES unchanged
+  task deep_lookups(string name, string where, logic [127:0] below[$]);
+    lookup_item_t items[$];
+    bit plan[$];
+    int expected[$];
+    int most = 0;
+    int left;
+    logic [31:0] value;
+    logic [31:0] stalls_before;
+    logic [31:0] stalls_after;
+    longint counted;
+
+    // one lookup every 80 cycles on an idle block
+    env.auto_lookups = 0;
+    settle();
+    deep_engine_idle();
+    env.write(RegRecirculations, 0);
+    env.rate = 0.0;
+    for (int i = 0; i < 32; i++) begin
+      items.push_back(deep_item(below));
+      expected.push_back(34);
+      if (items[$].recirc) begin
+        env.fail($sformatf("cannot run: an address below %s recirculates by the table", where));
+        return;
+      end
+    end
+    for (int t = 0; t < 80 * 32; t++) plan.push_back(t % 80 == 0);
+    env.latency_log.delete();
+    env.keep_latency = 1'b1;
+    foreach (items[i]) env.lookup(items[i]);
+    env.req_plan = plan;
+    settle();
+    env.keep_latency = 1'b0;
+    foreach (env.latency_log[i]) if (env.latency_log[i] > most) most = env.latency_log[i];
+    figure({name, "_latency"}, $sformatf("%0d", most), "34");
+    expect_latencies({"lookups below ", where}, expected);
+    env.read(RegRecirculations, value);
+    env.note($sformatf("%0d of the 32 lookups recirculated", value));
+
+    // 776 lookups in every 1,000 cycles, evenly, for 20,000 cycles
+    items.delete();
+    plan.delete();
+    for (int t = 0; t < 20000; t++) begin
+      plan.push_back((776 * (t + 1)) / 1000 != (776 * t) / 1000);
+      if (plan[$]) items.push_back(deep_item(below));
+    end
+    env.write(RegRecirculations, 0);
+    env.latency_max = 0;
+    env.latency_max_recirc = 0;
+    env.read(RegStallCycles, stalls_before);
+    counted = env.stall_cycles;
+    foreach (items[i]) env.lookup(items[i]);
+    env.req_plan = plan;
+    while (env.req_plan.size() > 0 && !env.abort) env.wait_cycles(1);
+
+    // requests that stalls pushed past the plan are not offered
+    left = env.lookup_queue.size();
+    env.lookup_queue.delete();
+    env.tokens = 0;
+    settle();
+    env.read(RegStallCycles, stalls_after);
+    counted = env.stall_cycles - counted;
+    figure({name, "_stall_cycles"}, $sformatf("%0d", stalls_after - stalls_before), "0");
+    env.read(RegRecirculations, value);
+    env.note($sformatf("%0d lookups offered, %0d recirculated, %0d left unoffered, latency at most %0d",
+                       items.size() - left, value, left, env.latency_max));
+    if (stalls_after - stalls_before != 0 || counted != 0)
+      env.fail($sformatf("%0d request stall cycles at 77.6%% of cycles below %s (testbench count %0d)",
+                         stalls_after - stalls_before, where, counted));
+  endtask
+
   task test_delete_depth11_recirc();
     route_t routes[$];
     logic [127:0] parents[2];
     logic [127:0] emptied[$];
-    lookup_item_t items[$];
-    bit plan[$];
-    int expected[$];
     int index = walker.alloc_index(WideS1);
     int depth10;
     int depth11;
     int words;
     int status;
-    int most = 0;
-    int left;
     bit ready;
-    logic [31:0] value;
-    logic [31:0] stalls_before;
-    logic [31:0] stalls_after;
-    longint counted;
     churn_setup(0);
 
     // 30 of the 64 /68s below each /62, each with a /70, a /71 and a /72, in increasing order
@@ -727,62 +790,202 @@
     env.note($sformatf("after the deletes: %0d wide depth-11 words in vrf %0d, %0d in canonical shape", depth11,
                        DeepVrf, 2 * DeepPicked - emptied.size()));
 
-    // one lookup every 80 cycles on an idle block
-    env.auto_lookups = 0;
-    settle();
-    deep_engine_idle();
-    env.write(RegRecirculations, 0);
-    env.rate = 0.0;
-    for (int i = 0; i < 32; i++) begin
-      items.push_back(deep_item(emptied));
-      expected.push_back(34);
-      if (items[$].recirc) begin
-        env.fail("cannot run: an address below an emptied depth-11 node recirculates by the table");
-        return;
+    deep_lookups("delete_depth11_recirc", "the emptied depth-11 nodes", emptied);
+    check_counters();
+  endtask
+
+  // compact S10 filled behind a depth-10 node of vrf 9 whose delete changes its format there. Vrf 10
+  // holds a /50 whose /56s are wide depth-9 nodes over arrays of /64 tails in compact S10, grown in turn
+  // to the first NO_MEMORY. The other /56s of that /50, and 64 /56s below a /50 in each of vrfs 11 to
+  // 18, are depth-9 tails. A /64 below one of them makes it a chain over one new word of compact S10,
+  // so those adds take the last single words until three in a row are refused.
+
+  localparam int CompactS10 = 21;
+  localparam int CompactS10Index = 20;
+  localparam int TailFillVrf = 10;
+  localparam int TailFillArrays = 34;
+  localparam int TailSingleVrfs = 8;
+
+  // a request of one word finds nothing in compact S10
+  function bit s10_no_room();
+    int listed = walker.port.alloc_value(CompactS10Index, 7);
+    for (int k = 0; k <= MaxBlock; k++) listed += walker.port.alloc_value(CompactS10Index, 10 + k);
+    return walker.port.alloc_value(CompactS10Index, 0) == 0 && listed == 0;
+  endfunction
+
+  // words of vrf 9 ipv6 at one depth and format in the last walk
+  function int deep_count(int depth, bit wide);
+    int stage = walker.stage_of(depth);
+    int mem = wide ? walker.wide_mem(stage) : walker.compact_mem(stage);
+    int count = 0;
+    foreach (walker.walk_seen[i])
+      if (walker.walk_seen[i].vrf == DeepVrf && walker.walk_seen[i].family && walker.walk_seen[i].depth == depth &&
+          walker.walk_seen[i].mem == mem)
+        count++;
+    return count;
+  endfunction
+
+  // a route of length len below position p of the depth-10 node at node
+  function logic [127:0] deep_route(logic [127:0] node, int p, int len);
+    return prefix_mask(node | (128'(p) << 60) | (env.random128() & ~prefix_mask('1, 68, 1'b1)), len, 1'b1);
+  endfunction
+
+  task tail_fill(string name, output bit full);
+    route_t bases[$];
+    logic [127:0] block = random_prefix(1'b1, 50);
+    int singles = 0;
+    int refused = 0;
+    int status;
+    full = 1'b0;
+
+    // depth-9 tails for the single words, in place before compact S10 fills
+    for (int q = TailFillArrays; q < 64; q++) bases.push_back(route(TailFillVrf, 1'b1, 56, block | (128'(q) << 72)));
+    for (int vrf = TailFillVrf + 1; vrf <= TailFillVrf + TailSingleVrfs; vrf++) begin
+      logic [127:0] other = random_prefix(1'b1, 50);
+      for (int q = 0; q < 64; q++) bases.push_back(route(vrf, 1'b1, 56, other | (128'(q) << 72)));
+    end
+    env.rate = 0.1;
+    env.auto_lookups = 1 << 30;
+    foreach (bases[i]) place_add(bases[i].vrf, 1'b1, 56, bases[i].prefix);
+    quiet();
+
+    // arrays of /64 tails, one word added to each in turn
+    for (int slot = 0; slot < 64; slot++)
+      for (int g = 0; g < TailFillArrays; g++) begin
+        logic [127:0] prefix = block | (128'(g) << 72) | (128'(slot) << 66) | (128'(env.range(0, 3)) << 64);
+        fill_plan.push_back(held(TailFillVrf, 1'b1, 64, prefix, 1'b1, g, slot, 1'b0));
+      end
+    fill_to_no_memory(CompactS10, name);
+    if (env.abort) return;
+
+    // the last single words
+    env.rate = 0.2;
+    env.auto_lookups = 1 << 30;
+    foreach (bases[i]) begin
+      logic [127:0] prefix = bases[i].prefix | (128'(env.range(0, 255)) << 64);
+      if (refused >= 3 || env.abort) break;
+      issue(route_add(id(), 1'b1, bases[i].vrf, 64, prefix, random_result()), status);
+      if (status == StOk) begin
+        place_pool(bases[i].vrf, 1'b1, 64, prefix);
+        singles++;
+        refused = 0;
+      end else if (status == StNoMemory && int'(env.last_completion[47:40]) == CompactS10) begin
+        refused++;
       end
     end
-    for (int t = 0; t < 80 * 32; t++) plan.push_back(t % 80 == 0);
-    env.latency_log.delete();
-    env.keep_latency = 1'b1;
-    foreach (items[i]) env.lookup(items[i]);
-    env.req_plan = plan;
+    env.auto_lookups = 0;
     settle();
-    env.keep_latency = 1'b0;
-    foreach (env.latency_log[i]) if (env.latency_log[i] > most) most = env.latency_log[i];
-    figure("delete_depth11_recirc_latency", $sformatf("%0d", most), "34");
-    expect_latencies("lookups below the emptied depth-11 nodes", expected);
-    env.read(RegRecirculations, value);
-    env.note($sformatf("%0d of the 32 lookups recirculated", value));
-
-    // 776 lookups in every 1,000 cycles, evenly, for 20,000 cycles
-    items.delete();
-    plan.delete();
-    for (int t = 0; t < 20000; t++) begin
-      plan.push_back((776 * (t + 1)) / 1000 != (776 * t) / 1000);
-      if (plan[$]) items.push_back(deep_item(emptied));
+    figure({name, "_singles"}, $sformatf("%0d", singles), "none");
+    env.note($sformatf("compact S10 topped up with %0d single words, %0d refused at the end: %s", singles, refused,
+                       free_space(CompactS10Index)));
+    if (!s10_no_room()) begin
+      env.fail($sformatf("cannot run: compact S10 can still serve one word: %s", free_space(CompactS10Index)));
+      return;
     end
-    env.write(RegRecirculations, 0);
-    env.latency_max = 0;
-    env.latency_max_recirc = 0;
-    env.read(RegStallCycles, stalls_before);
-    counted = env.stall_cycles;
-    foreach (items[i]) env.lookup(items[i]);
-    env.req_plan = plan;
-    while (env.req_plan.size() > 0 && !env.abort) env.wait_cycles(1);
+    walk_check("with compact S10 full");
+    full = 1'b1;
+  endtask
 
-    // requests that stalls pushed past the plan are not offered
-    left = env.lookup_queue.size();
-    env.lookup_queue.delete();
-    env.tokens = 0;
-    settle();
-    env.read(RegStallCycles, stalls_after);
-    counted = env.stall_cycles - counted;
-    figure("delete_depth11_recirc_stall_cycles", $sformatf("%0d", stalls_after - stalls_before), "0");
-    env.read(RegRecirculations, value);
-    env.note($sformatf("%0d lookups offered, %0d recirculated, %0d left unoffered, latency at most %0d",
-                       items.size() - left, value, left, env.latency_max));
-    if (stalls_after - stalls_before != 0 || counted != 0)
-      env.fail($sformatf("%0d request stall cycles at 77.6%% of cycles below the emptied nodes (testbench count %0d)",
-                         stalls_after - stalls_before, counted));
+  // the delete with compact S10 full, its refusals, and the words of vrf 9 that it leaves
+  task tail_delete(route_t r, string scenario);
+    int ahead;
+    int after;
+    int status;
+    int refused;
+    occupancy_of(CompactS10Index, ahead);
+    walker.port.clear_refusals();
+    env.rate = 0.2;
+    env.auto_lookups = 1 << 30;
+    place_step(route_delete(id(), 1'b1, r.vrf, r.len, r.prefix), StOk, "", status);
+    look_around(r.vrf, 1'b1, r.len, r.prefix);
+    quiet();
+    occupancy_of(CompactS10Index, after);
+    refused = walker.port.refusal_value(-100 - CompactS10Index);
+    env.note($sformatf("delete of %s: %0d allocations refused, %0d in compact S10, OCCUPANCY[%0d] %0d before and %0d after; compact S10 %s",
+                       route_name(r), walker.port.refusal_value(-1), refused, CompactS10Index, ahead, after,
+                       free_space(CompactS10Index)));
+    if (status == StOk && refused > 0) env.scenarios.hit(scenario);
+    place_walk("after the delete");
+    env.note($sformatf("after the delete: vrf %0d holds %0d wide and %0d compact depth-10 words, %0d wide and %0d compact depth-11 words",
+                       DeepVrf, deep_count(10, 1'b1), deep_count(10, 1'b0), deep_count(11, 1'b1),
+                       deep_count(11, 1'b0)));
+  endtask
+
+  // d wide over two compact depth-11 children, and every node canonical
+  function bit deep_shape();
+    if (deep_count(10, 1'b1) == 1 && deep_count(11, 1'b0) == 2 && walker.walk_in_place == 0) return 1'b1;
+    env.fail($sformatf("cannot run: vrf %0d holds %0d wide depth-10 and %0d compact depth-11 words, %0d in place, 1, 2 and 0 expected",
+                       DeepVrf, deep_count(10, 1'b1), deep_count(11, 1'b0), walker.walk_in_place));
+    return 1'b0;
+  endfunction
+
+  // d, a /62 of vrf 9, holds no prefix and has two tails, x with a /75 above y with an /80. Once the /75 is
+  // deleted d is a tail of 18 bits in compact S10, which is full, and the in-place form cuts x off the top
+  // of d's array and leaves d wide over y. The /60 keeps the depth-9 parent a chain. Without it the parent
+  // would hold the /80 alone, 24 bits past its offset, and become that tail in place with no allocation.
+  task test_delete_tail_collapse_recirc();
+    logic [127:0] node;
+    logic [127:0] below[$];
+    route_t gone;
+    route_t kept;
+    int top;
+    int low;
+    bit full;
+    fill_setup();
+
+    node = random_prefix(1'b1, 62);
+    top = env.range(1, 63);
+    low = env.range(0, top - 1);
+    gone = route(DeepVrf, 1'b1, 75, deep_route(node, top, 75));
+    kept = route(DeepVrf, 1'b1, 80, deep_route(node, low, 80));
+    below.push_back(prefix_mask(kept.prefix, 68, 1'b1));
+    env.rate = 0.2;
+    env.auto_lookups = 1 << 30;
+    place_add(DeepVrf, 1'b1, 60, prefix_mask(node, 60, 1'b1));
+    place_add(DeepVrf, 1'b1, gone.len, gone.prefix);
+    place_add(DeepVrf, 1'b1, kept.len, kept.prefix);
+    quiet();
+    place_walk("with the depth-10 node");
+    if (!deep_shape()) return;
+    tail_fill("delete_tail_collapse_recirc", full);
+    if (!full) return;
+    tail_delete(gone, "depth10_tail_refused");
+    deep_lookups("delete_tail_collapse_recirc", "the last child of the depth-10 node", below);
+    check_counters();
+  endtask
+
+  // d, a /62 of vrf 9, holds a /64 and has two compact children: x, a chain towards a /100, below y, a
+  // tail with an /80. With the /100 deleted d is a chain in compact S10. With compact S10 full the
+  // delete runs in place and leaves x as the empty leaf under the top word of d's array.
+  task test_delete_refused_s10_recirc();
+    logic [127:0] node;
+    logic [127:0] below[$];
+    route_t own;
+    route_t gone;
+    route_t kept;
+    int low;
+    int top;
+    bit full;
+    fill_setup();
+
+    node = random_prefix(1'b1, 62);
+    low = env.range(0, 62);
+    top = env.range(low + 1, 63);
+    own = route(DeepVrf, 1'b1, 64, prefix_mask(node | (env.random128() & ~prefix_mask('1, 62, 1'b1)), 64, 1'b1));
+    gone = route(DeepVrf, 1'b1, 100, deep_route(node, low, 100));
+    kept = route(DeepVrf, 1'b1, 80, deep_route(node, top, 80));
+    below.push_back(prefix_mask(gone.prefix, 68, 1'b1));
+    env.rate = 0.2;
+    env.auto_lookups = 1 << 30;
+    place_add(DeepVrf, 1'b1, own.len, own.prefix);
+    place_add(DeepVrf, 1'b1, gone.len, gone.prefix);
+    place_add(DeepVrf, 1'b1, kept.len, kept.prefix);
+    quiet();
+    place_walk("with the depth-10 node");
+    if (!deep_shape()) return;
+    tail_fill("delete_refused_s10_recirc", full);
+    if (!full) return;
+    tail_delete(gone, "depth10_chain_refused");
+    deep_lookups("delete_refused_s10_recirc", "the emptied depth-11 node", below);
     check_counters();
   endtask
