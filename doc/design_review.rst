@@ -997,7 +997,7 @@ otherwise.
      - Not fixed. A reserve for such growths would be needed in every
        compact RAM. The interface counts such a node with the words that a
        delete run in place leaves below depth 10.
-     - none
+     - ``tb/delete_tail_collapse_recirc`` (known failure)
    * - DR-97
      - A reserve in S1 sized by a high-water mark of depth-11 arrays that
        never falls lowers the first refusal of the reduced configuration's
@@ -1017,4 +1017,4 @@ otherwise.
      - Not fixed. The in-place form would have to take the child out of the
        node's array with a privileged copy in S1, and so it depends on the
        reserve of DR-95 and DR-97.
-     - none
+     - ``tb/delete_refused_s10_recirc`` (known failure)

@@ -1072,7 +1072,11 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   has a tail (DR-96). `tb/delete_depth11_recirc` builds two depth-10 nodes over 30 wide depth-11
   nodes each, fills wide S1 and empties eight of the 60: the lookups below them take 55 cycles instead
   of 34, and 776 lookups in 1,000 cycles stall for 7,605 of 20,000 cycles (both simulators). It is
-  listed in `dv/known_failures.txt`. Keeping room in S1 for these deletes was reviewed and not
+  listed in `dv/known_failures.txt`. `tb/delete_tail_collapse_recirc` (DR-96) and
+  `tb/delete_refused_s10_recirc` (DR-98) fill compact S10 to its last free word behind one depth-10
+  node whose delete must leave it a tail or a chain there. The delete runs in place and keeps the
+  node wide, over its last child or over the empty leaf it leaves, and the lookups below take 55
+  cycles and stall for the same 7,605 cycles (both simulators). Both are listed as known failures. Keeping room in S1 for these deletes was reviewed and not
   adopted (DR-95, DR-97, DR-98): the room is spent by the first such delete and putting it back
   costs up to 166 slots for the delete, and in the reduced configuration's wide S1 of 512 words the
   room cannot be kept together with the 85% target above.
