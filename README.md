@@ -153,9 +153,11 @@ lines and 97.8% of branches after exclusions, 189 of 189 cover points). The comm
 `tb/delete_depth11_recirc` to `make test`, the 16-run churns to `make test-long`, and mutation rows 98
 to 109 with a check in the trie updater testbench, so the table now has 109 rows. Those 12 rows were
 run alone on commit c52a8d2, two jobs, and all were killed in 1.7 CPU minutes (see
-`doc/verification.rst`). At the CPU
-time of the whole run a two-core machine needs about 90 minutes, inside CI's limit of 120 minutes, but
-no run on two cores has been made. The largest jobs are
+`doc/verification.rst`). `.ci/run` on a fresh clone of commit bf0a209 with an empty HOME, held to two
+cores of the machine (so `nproc` gave 2) while other runs used the other six, took 73.3 minutes and 139.6
+CPU minutes, inside CI's limit of 120 minutes: lint 0.4 CPU minutes, test 124.6 (300 jobs, 275 passed,
+0 failed, 5 known failures), elab 0.0, formal 3.7 (10 of 10), mutants 10.7 (95 killed, 2 waived) and
+coverage 0.1 (98.9% of lines, 97.9% of branches, 190 of 190 cover points). The largest jobs are
 the two Verilator builds of the top-level testbench (about 6 CPU minutes each).
 
 Every top-level case holds each answer to the leading-part rule of the ordering section, and prints the
