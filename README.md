@@ -1069,7 +1069,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   it.
   `tb/delete_full` completes all its 150 deletes OK in both simulators (commit b6d91fe), and
   `tb/fill_delete_result` (`make test-long`) passed in the team simulator with seeds 1 and 2 on commits
-  ac736ef, before the trim, and d867ab0, with it. It was not run in Verilator.
+  ac736ef, before the trim, and d867ab0, with it. `make test-long` on commit 34d84f9 passed it in both simulators with seeds 1 and 2, with the
+  other long cases but the 16-run wide churn, whose four runs fail as listed.
 - A word that a delete run in place leaves below a depth-10 node keeps IPv6 lookups into it
   recirculating until a later update removes it (interface, Rate and no-stall envelope), so such words
   can take recirculating traffic past the envelope that the routes alone give (design review DR-69).
