@@ -42,12 +42,13 @@ The block is not released. What holds it back:
 - Both capacity cases complete every add and answer every lookup, but leave several memories a little
   over the occupancy of the capacity derivation.
 - Under the churn of `tb/alloc_churn_wide` the first NO_MEMORY, in wide S1, comes at 72.7% to 79.3%,
-  under the 85% target, in every run: the arrays there reach an eighth of the memory, and only moving
-  live arrays, which is not built, would join the free runs. `tb/alloc_fill` misses the target by
+  under the 85% target, in every run: the arrays there reach an eighth of the memory, and no design
+  reviewed, a compactor of live arrays included, reaches 85% there (design review DR-92 to DR-94). `tb/alloc_fill` misses the target by
   two words in one of six seeds (84.9%). The churn of compact S2 in `tb/alloc_churn` meets it.
 - A route delete that finds no room in a node memory runs in place, and a word it leaves inside an
   array, below one that holds a route, stays until an update reaches it or a later delete trims it
-  from the end of the array. The 128-slot bound of a route update holds only while its single words
+  from the end of the array. Below a depth-10 node such a word, or a node kept wide where the
+  canonical shape has a tail, makes IPv6 lookups recirculate (DR-95 to DR-98). The 128-slot bound of a route update holds only while its single words
   are allocated from the single region.
 - Every output now has a minimum delay of -20 ps. Every unit that passed before was laid out again
   with it on its RTL as it stands and passes, proven equal to its RTL, but S1, which now leaves 264
