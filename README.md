@@ -1095,8 +1095,6 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   all killed by unit testbenches or `tb/alloc_churn`, so no row shows what the top-level delete cases
   catch on their own. The cleanup queue never holds more than one key, so no test reaches its bound
   or the drop of a key that finds it full, and no row was written there.
-- The capacity cases were run on commit 8ff4f8a, before the trims, which change deletes and the
-  release of a single word below the multi-word bump pointer.
 - The worst route update is derived at 128 slots only while its single words come from the single
   list or the top pointer. A single that splits a multi-word block costs up to 5 slots (2 for a
   two-word block), and with every single of the shape served that way the update could take up to 189
@@ -1272,7 +1270,7 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   until reset, because only a column pass would rewrite the word and no command reaches one (design
   review DR-26).
 - Both capacity cases leave several memories a little over the occupancy of the capacity derivation,
-  so both end with TEST FAILED. Both ran at full count on commit 8ff4f8a in the shipped configuration (`make figures-full JOBS=4 FULL_SIMULATOR=verilator VERILATOR_OPT=-O2
+  so both end with TEST FAILED. Both ran at full count on commit 8ff4f8a, and again on commit bf0a209, after the trims, with every figure below the same but the run times (7,117 s and 6,370 s of CPU for case A, 6,700 s and 6,119 s for case B on bf0a209), in the shipped configuration (`make figures-full JOBS=4 FULL_SIMULATOR=verilator VERILATOR_OPT=-O2
   FULL_THREADS=1 FULL_RUNS="capacity_single_vrf capacity_spread_vrf"`, one thread each), each loading 262,144 IPv4 prefixes and then 65,536 IPv6 prefixes through the
   command port and then offering three lookups a prefix (the prefix's own address, a random address
   and an address one bit past an edge of the prefix), 983,040 in all, each checked against the model.
