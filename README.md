@@ -216,7 +216,7 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Occupancy of compact S2 at the first NO_MEMORY under the churn of IPv6 /127s and IPv4 /14s below 24 /8s, four runs | at least 85% | 89.7%, 89.4%, 89.6% and 89.3% on commit 59e04c1, team simulator, seed 2; 89.1% to 89.9% in the eight runs of seeds 1 and 2 in both simulators on commit 269a546 | `make test` (tb/alloc_churn) |
 | Occupancy of wide S1 at the first NO_MEMORY under the churn of IPv4 /14s at random /8s of four VRFs, four runs | at least 85% | 72.7%, 75.2%, 74.6% and 75.0% (Verilator, seed 1) and 74.8%, 75.0%, 79.3% and 77.1% (team simulator, seed 2) on commit d867ab0 (missed); 71.5% to 75.0% on commit 269a546, before the trims | `make test` (tb/alloc_churn_wide) |
 | Occupancy of compact S2 at its first refused allocation under the same churn, shipped depth (110,592 words), allocator testbench, seeds 1 to 4 | at least 85% | 96.0%, 95.1%, 95.7% and 96.1% on commit 8ff4f8a | `make alloc-fill` |
-| Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator, after the IPv4 half of capacity case A on commit 8ff4f8a (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=capacity_single_vrf VERILATOR_OPT=-O2 FULL_THREADS=1` |
+| Trie and result bits per IPv4 prefix, /24-concentrated random-step case | at most 96 at 256k prefixes | 62.5 at 262,144 prefixes in the shipped configuration, Verilator, after the IPv4 half of capacity case A on commits 8ff4f8a and bf0a209 (98.9 at 200 prefixes in `make figures`) | `make figures-full FULL_SIMULATOR=verilator FULL_RUNS=capacity_single_vrf VERILATOR_OPT=-O2 FULL_THREADS=1` |
 | Host routes held at the first TABLE_FULL, full size (20,480 entries), seeds 1 to 4, one VRF and spread | at least 16,384 | 17,219 to 17,406 (84.1% to 85.0%) | `make host-fill` |
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
 | Maintenance slots of one host update, most seen at full size | none set (derived: 71) | 71 | `make host-fill` |
