@@ -121,6 +121,10 @@ class Memory:
         self.live[new] = self.live.pop(old)
         self.moves.append((old, new))
 
+    def even(self, start, n):
+        # a block of two words or more starts on the even bank
+        return start + (start % 2 if n >= 2 else 0)
+
     def top_block(self, end):
         for start, n in self.live.items():
             if start + n == end and start < self.top:
@@ -140,7 +144,8 @@ class Memory:
         while position < end:
             if position in self.live and position < self.top:
                 n = self.live[position]
-                slot = front + (front % 2 if n >= 2 else 0)
+                slot = self.even(front, n)
+                stage_at = self.even(end, n)
                 if position == front:
                     front = position = position + n
                 elif position - slot >= n:
@@ -151,19 +156,18 @@ class Memory:
                 elif position - front == 1:
                     self.push(front, 1)
                     front = position = position + n
-                elif position not in staged and end + (end % 2 if n >= 2 else 0) + n <= self.top:
-                    lead = end % 2 if n >= 2 else 0
-                    if lead:
+                elif position not in staged and stage_at + n <= self.top:
+                    if stage_at > end:
                         old_free[end] = 1
-                    self.move(position, end + lead)
-                    staged.add(end + lead)
-                    end += lead + n
+                    self.move(position, stage_at)
+                    staged.add(stage_at)
+                    end = stage_at + n
                     position += n
                 else:
                     top = self.top_block(end)
                     if top is not None and top > position:
                         size = self.live[top]
-                        slot = front + (front % 2 if size >= 2 else 0)
+                        slot = self.even(front, size)
                         if slot + size <= position:
                             if slot > front:
                                 self.push(front, 1)
