@@ -615,15 +615,16 @@
   localparam int DeepPicked = 30;
   localparam int WideS1 = 2;
 
-  // wide words of vrf 9 ipv6 at depths 10 and 11 in the last walk
-  function void deep_words(output int depth10, output int depth11);
-    depth10 = 0;
-    depth11 = 0;
-    foreach (walker.walk_seen[i]) begin
-      if (walker.walk_seen[i].vrf != DeepVrf || !walker.walk_seen[i].family) continue;
-      if (walker.walk_seen[i].depth == 10 && walker.walk_seen[i].mem == walker.wide_mem(10)) depth10++;
-      if (walker.walk_seen[i].depth == 11 && walker.walk_seen[i].mem == walker.wide_mem(1)) depth11++;
-    end
+  // words of vrf 9 ipv6 at one depth and format in the last walk
+  function int deep_count(int depth, bit wide);
+    int stage = walker.stage_of(depth);
+    int mem = wide ? walker.wide_mem(stage) : walker.compact_mem(stage);
+    int count = 0;
+    foreach (walker.walk_seen[i])
+      if (walker.walk_seen[i].vrf == DeepVrf && walker.walk_seen[i].family && walker.walk_seen[i].depth == depth &&
+          walker.walk_seen[i].mem == mem)
+        count++;
+    return count;
   endfunction
 
   // an ipv6 lookup of vrf 9 at a random address below one of the emptied /68s
@@ -746,7 +747,8 @@
     end
     quiet();
     place_walk("with the depth-11 nodes");
-    deep_words(depth10, depth11);
+    depth10 = deep_count(10, 1'b1);
+    depth11 = deep_count(11, 1'b1);
     if (depth10 != 2 || depth11 != 2 * DeepPicked) begin
       env.fail($sformatf("cannot run: vrf %0d holds %0d wide depth-10 and %0d wide depth-11 words, 2 and %0d expected",
                          DeepVrf, depth10, depth11, 2 * DeepPicked));
@@ -786,7 +788,8 @@
     env.note($sformatf("deletes: %0d allocations refused, %0d in wide S1; wide S1 %s", walker.port.refusal_value(-1),
                        walker.port.refusal_value(-100 - index), free_space(index)));
     place_walk("after the deletes");
-    deep_words(depth10, depth11);
+    depth10 = deep_count(10, 1'b1);
+    depth11 = deep_count(11, 1'b1);
     env.note($sformatf("after the deletes: %0d wide depth-11 words in vrf %0d, %0d in canonical shape", depth11,
                        DeepVrf, 2 * DeepPicked - emptied.size()));
 
@@ -811,18 +814,6 @@
     int listed = walker.port.alloc_value(CompactS10Index, 7);
     for (int k = 0; k <= MaxBlock; k++) listed += walker.port.alloc_value(CompactS10Index, 10 + k);
     return walker.port.alloc_value(CompactS10Index, 0) == 0 && listed == 0;
-  endfunction
-
-  // words of vrf 9 ipv6 at one depth and format in the last walk
-  function int deep_count(int depth, bit wide);
-    int stage = walker.stage_of(depth);
-    int mem = wide ? walker.wide_mem(stage) : walker.compact_mem(stage);
-    int count = 0;
-    foreach (walker.walk_seen[i])
-      if (walker.walk_seen[i].vrf == DeepVrf && walker.walk_seen[i].family && walker.walk_seen[i].depth == depth &&
-          walker.walk_seen[i].mem == mem)
-        count++;
-    return count;
   endfunction
 
   // a route of length len below position p of the depth-10 node at node
