@@ -151,7 +151,8 @@ By target, from `make times`: lint 9 tops clean, test 152.5 CPU minutes (304 job
 the nine runs of `dv/known_failures.txt` that CI makes reported as known failures), elab 0.0 (2 tops
 clean), formal 4.4 (10 proofs passed), mutants 14.3 (107 rows killed and 2 waived) and coverage 0.1
 (98.9% of lines and 98.0% of branches after exclusions, 192 of 192 cover points). The commits after it
-change only the README. `.ci/run` on a fresh clone of commit bf0a209, which has four fewer top-level
+change the README, merge two helpers of the new delete cases (whose six runs gave the same last lines
+after it) and one of the allocator model (whose figures are the same). `.ci/run` on a fresh clone of commit bf0a209, which has four fewer top-level
 runs and 12 fewer mutation rows, held to two cores of the machine (so `nproc` gave 2) while other runs
 used the other six, took 73.3 minutes and 139.6 CPU minutes, inside CI's limit of 120 minutes: lint 0.4
 CPU minutes, test 124.6 (300 jobs, 275 passed, 0 failed, 5 known failures), elab 0.0, formal 3.7 (10 of
