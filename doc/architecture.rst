@@ -248,11 +248,12 @@ arrays, so no root array holds more than 64 entries. Chunk 0 holds heap
 indices 2 to 64 (63 results) and chunk 3 holds 193 to 255 (63 results).
 Chunks 1 and 2 hold 64 each.
 
-Wide node, 249 bits, in the wide RAM of S1 to S10:
+Wide node, 250 bits, in the wide RAM of S1 to S10:
 
 =================== ========== ==============================================
 Field               Bits       Content
 =================== ========== ==============================================
+compact_form        249        0 (see below)
 child_map           248:185    bit ``p`` set when chunk value ``p`` has a child
 compact_map         184:121    bit ``p`` set when that child is compact
 internal_map        120:58     bit ``h-1`` for heap index ``h`` (1 to 63)
@@ -306,6 +307,12 @@ A tail matches when ``abit(off .. off+tail_len-1)`` equals
 ``tail_bits[23 -: tail_len]``, with match length ``off + tail_len``. A tail
 may reach past bit 67, so an IPv6 lookup can end in pass 1 on a prefix longer
 than /67. A tail ends the walk.
+
+A word of the wide RAM with ``compact_form`` set is a compact form: bits
+48:0 hold a compact word (leaf, chain or tail) and bits 248:49 are 0. Only a
+route delete run in place writes one (see `Route delete`_). A stage decodes
+it exactly as the same word read from its compact RAM, while the parent's
+maps count it as a wide child.
 
 Addressing
 ~~~~~~~~~~
@@ -1634,10 +1641,10 @@ Memory              Width   Depth     Banks Macros                   Bits
 =================== ======= ========= ===== ======================== =========
 VRF table           32      8,192     1     4 x 2048x39              262,144
 root pool           1,001   9,728     1     152 x 256x256            9,737,728
-wide S1             251     29,184    2     114 x 256x256            7,325,184
-wide S2             251     22,016    2     86 x 256x256             5,526,016
-wide S3             251     9,728     2     38 x 256x256             2,441,728
-wide S4 to S10      251     512 each  2     2 x 256x256 each         899,584
+wide S1             252     29,184    2     114 x 256x256            7,354,368
+wide S2             252     22,016    2     86 x 256x256             5,548,032
+wide S3             252     9,728     2     38 x 256x256             2,451,456
+wide S4 to S10      252     512 each  2     2 x 256x256 each         903,168
 compact S1          51      331,776   2     324 x 2048x39            16,920,576
 compact S2          51      110,592   2     108 x 2048x39            5,640,192
 compact S3          51      331,776   2     324 x 2048x39            16,920,576
@@ -1666,8 +1673,8 @@ The side RAM of the reorder buffer holds the kind, tag, family and hash of
 every slot with its maintenance op, because the next-hop resolver makes its
 group and member accesses in sequence order. Its 105-bit word takes two
 register files side by side. The ECMP member RAM is one bank, since no slot
-reads and writes it together. The stored bits come to about 78.3 Mbit, of
-which the trie, result and root memories are 71.9 Mbit. The compact RAMs use
+reads and writes it together. The stored bits come to about 78.4 Mbit, of
+which the trie, result and root memories are 72.0 Mbit. The compact RAMs use
 two 39-bit macros for a 51-bit word and leave a third of their macro bits
 unused, which is the largest waste in the map.
 

@@ -33,6 +33,17 @@ changes for the churn and delete faults that remain (a compactor that slides
 live arrays down over the free runs of a memory, in three revisions, and a
 reserve in the RAMs of S1 for the deletes of depth-11 children). Neither
 change was adopted, for the reasons that those rows give.
+DR-99 to DR-108 come from a review, on the same terms, of a proposed change
+for the churn fault: keyed blocks (header words holding the parent's key ahead
+of every child array of two words or more, so that a compactor can walk to
+the parent of any block it moves), a reserve for route adds, and a compactor
+that slides blocks down after a command. DR-114 to DR-124 come from a review
+of its second revision, which compacts in steps between commands, and DR-125
+to DR-131 from a review of its third revision, which drops the size lists of
+the node RAMs and allocates from the compactor's hole and the gap. That change
+is not built, and the rows say what a further revision must answer. DR-109 to
+DR-113 come from a review of the change that writes compact forms in the
+in-place form of a route delete.
 Each fault was fixed in the plan as stated, except where the table says
 otherwise.
 
@@ -1018,3 +1029,294 @@ otherwise.
        node's array with a privileged copy in S1, and so it depends on the
        reserve of DR-95 and DR-97.
      - ``tb/delete_refused_s10_recirc`` (known failure)
+   * - DR-99
+     - Header words take room that the capacity derivation did not count. In
+       case A wide S2 holds 288 blocks of 65 words (each depth-1 node's 64
+       children and a header), 18,720 words, and 287 lead words after odd
+       blocks make it 19,007 (86.3%). Compact S1 in case B gains at least
+       16,384 headers (89.3%), compact S3 in case A some 18,000 (about 90%)
+       and wide S1 in case B at least 3,770 (96.7%).
+     - high
+     - Revision 2 makes every keyed block an even number of words, so no lead
+       word follows one, and redoes the derivation with headers and pads,
+       raising each depth to the next macro row that keeps 85%. Not built.
+     - none yet
+   * - DR-100
+     - A full compaction pass holds every command. Compact S3 of case A has
+       some 18,000 blocks, and a parse read, a walk and its return in series
+       for each take some 450,000 cycles before anything moves. A full slide
+       costs about 425,000 slots, 1.9 million cycles with lookups in 77.6%,
+       and a 200,000-cycle window of the rate target holding such a pass
+       completes no update.
+     - high
+     - Revision 2 compacts in steps of at most 80 slots, one after each
+       command, with the pass state kept between steps and the block length
+       in the header so that a block that stays needs no walk. Not built.
+     - none yet
+   * - DR-101
+     - Blocks start on the even bank, so a slide leaves a free word after
+       every block of odd length, and a pass never puts every free word in
+       the gap. With 80 three-word blocks and a 62-word array in the reduced
+       compact S2, adds stop at 140 free words with the gap near 61, and a
+       delete that needs 64 words is refused and runs in place.
+     - high
+     - Every keyed block has an even length (a pad word after the array when
+       needed), so it ends on the odd bank. Not built.
+     - none yet
+   * - DR-102
+     - Deletes held to no reserve drain it. With compact S7 at the reserve,
+       140 deletes that each turn a depth-17 wide node into a tail grow
+       depth-16 compact arrays in compact S7 by one word each, and a later
+       delete whose depth-7 node must become a tail there is refused, runs in
+       place and leaves lookups recirculating as in DR-96.
+     - high
+     - Every request that grows a RAM's use, a delete's included, is held to
+       the reserve, and a delete refused so takes its in-place form, which
+       with compact forms allocates nothing there. Shrinks alone are not held.
+     - none yet
+   * - DR-103
+     - A parity error in the copy back of a staged block ended the pass with
+       the block's only copy above the multi-word bump pointer, where the
+       next allocation from the gap would hand it out again. A stop right
+       after a commit wrote the hole's tags into words that lookups in flight
+       could still read.
+     - high
+     - Staging is a normal allocation and release, and the hole's tags are
+       written only after the pass's last commit has retired. Not built.
+     - none yet
+   * - DR-104
+     - A pass can stop at the same word every time: a header word with bad
+       parity, which no lookup reads and nothing rewrites, or the header of
+       an array that a trim cut whole, which its release left live.
+     - medium
+     - A trim that cuts a whole array releases it from its first header word.
+       A parity error in a compactor read stops compaction of that RAM until
+       reset, and the RAM then works as without it. Not built.
+     - none yet
+   * - DR-105
+     - Header words cannot always ride in the first two slots of a copy: a
+       three-word header needs three write ports, and the removal of rank 1
+       from a three-word array with a two-word header reads both old words
+       from bank 0. A fresh array has no copy to ride in.
+     - low
+     - The copy order lets a one-word header ride in every case, and longer
+       headers and those of fresh arrays take a slot a word, counted in the
+       slot table. The worst shape builds only one-word headers in copies.
+     - none yet
+   * - DR-106
+     - Walks of the compactor to parents in pass 2 recirculate. At one walk
+       every 50 cycles they take the queue past the envelope of the
+       queueing model, which counts no such walks.
+     - medium
+     - Such walks are spaced at least 128 cycles apart and counted in the
+       envelope with the walks of updates. Not built.
+     - none yet
+   * - DR-107
+     - Wide S4 to S10 of the default configuration grow from 512 to 1,536
+       words (28 macros, 1.8 Mbit an instance) for RAMs that hold at most 113
+       words in the capacity cases.
+     - low
+     - Kept. The interface sets the 85% on the memory that fails, and a RAM
+       that holds 64-word arrays needs some 1,372 words for it.
+     - none yet
+   * - DR-108
+     - Words freed into the single list serve only single requests. With
+       1,600 IPv6 /127s added and deleted in the reduced configuration, compact
+       S4 holds some 1,600 free single words, and array adds there are refused
+       at about 12% use.
+     - high
+     - Not fixed. Single words carry no key, so no compactor can move them.
+       The limit is stated, and random churn, which reuses single words, is
+       measured by ``make alloc-model``.
+     - none
+   * - DR-109
+     - A node that an in-place delete turns into a chain may keep a child
+       that shares its block with the removed one. Releasing nothing leaks
+       the removed child's word, and releasing the block frees the kept
+       child while it is live.
+     - high
+     - The words of each child array below and above the kept child are
+       released as one block each, as a trim releases.
+     - ``unit/update_trie``
+   * - DR-110
+     - The sibling read looked only at a compact child. A depth-10 node with
+       a compact tail and a wide child reduced to a compact-form tail became
+       a chain after the delete of the tail, with the canonical shape a tail,
+       and lookups to the remaining prefix recirculated.
+     - high
+     - The off-path child is read from whichever array holds it, and a
+       compact form is decoded as the compact word inside it.
+     - ``unit/update_trie``
+   * - DR-111
+     - Keeping every node that a delete makes compact in its wide slot fills
+       the wide RAMs. In the default configuration 512 depth-5 IPv6 nodes
+       made wide by adds and reduced by deletes fill wide S5 while the table
+       holds some 1,000 routes.
+     - high
+     - A compact form is written only by the in-place form, when the canonical
+       delete was refused for room.
+     - ``tb/delete_tail_collapse_recirc``
+   * - DR-112
+     - Every compact form has ``child_map`` and ``internal_map`` 0, so the
+       trim's test for a word holding nothing would cut a compact-form tail
+       below the removed child, and its route would be lost.
+     - medium
+     - A wide word holds nothing when ``compact_form`` is 0 and both maps are
+       0, or when it is a compact form of the empty leaf.
+     - ``unit/update_trie``
+   * - DR-113
+     - The walker accepted a compact form only where the compact format is
+       canonical, so it failed a compact-form empty leaf that an in-place
+       delete leaves where the canonical shape has no node.
+     - low
+     - The walker accepts a compact form wherever it accepts the same compact
+       word.
+     - top-level delete cases
+   * - DR-114
+     - A command whose request waits for the compactor waits for the rest of
+       a pass. In compact S3 of case A some 18,000 blocks move one step at a
+       time, the gap is spent within about 70 requests, and the next request
+       no list serves waits some 1.4 million cycles with lookups in 77.6%.
+     - high
+     - Open. A waiting request is to be served from the bottom of the
+       compactor's hole.
+     - none
+   * - DR-115
+     - Steps that run while a command waits break what the command holds: a
+       parse unlinks and absorbs a block the command has popped, or moves the
+       array whose parent word the command will commit from its walk.
+     - high
+     - Open. A request that must wait fails the attempt, undoes its
+       allocations and runs again from its walk.
+     - none
+   * - DR-116
+     - The staging room is a count of free words, not a run. With a 66-word
+       block above the first free words, 40 free runs of 4 words and the gap
+       empty in the reduced wide S1, the pass cannot stage the block, and a
+       command waiting for room waits for ever.
+     - high
+     - Open. The reserve is to be held in the gap alone, as in the result RAM.
+     - none
+   * - DR-117
+     - A shrink is refused while the free words lie in short runs or in the
+       compactor's hole, because a shrink does not wait. The delete runs in
+       place and leaves a word that lookups recirculate into (DR-95).
+     - high
+     - Open, with DR-116.
+     - none
+   * - DR-118
+     - Copying a chain's kept child into a single word allocates in the
+       in-place form, and that allocation can be refused, so a delete would
+       complete NO_MEMORY.
+     - high
+     - Open. One word of the gap is to be kept for this copy.
+     - none
+   * - DR-119
+     - A release next to an empty hole (front equal to parse) merges with a
+       listed block that the next parse step then absorbs, so the block is
+       owned twice.
+     - high
+     - Open. No release merges with a neighbour that starts at the parse
+       position or ends at the front.
+     - none
+   * - DR-120
+     - A pad word written only by moves keeps a free tag after a build into a
+       listed block, and the release beside it reads that tag. Writing every
+       pad costs a slot that the worst shape does not have when both first
+       reads of its copy are in the pad's bank (129 slots).
+     - high
+     - Open. The copy order is to leave a free port in each bank in its first
+       two slots.
+     - none
+   * - DR-121
+     - The parse unlinks blocks from a broken list, which no longer holds
+       them, and its count wraps.
+     - medium
+     - Open. Compaction of a RAM is to stop while one of its lists is broken.
+     - none
+   * - DR-122
+     - The capacity estimate is low. In case B wide S1 holds at least 3,768
+       keyed blocks of 4 words, at least 31,973 words against the 29,184
+       provisioned, and 85% needs 37,616. Pads add some 8,000 words to
+       compact S1 and 9,000 to compact S3.
+     - high
+     - Open. The depths are to come from built tables with headers and pads.
+     - none
+   * - DR-123
+     - One compactor step after every command and cleanup breaks the
+       interval budget: a delete in place with a trim (107 slots), its
+       cleanup (107) and two steps (80 each) need 374 slots against the 257
+       of an update interval at 500,000 updates a second.
+     - medium
+     - Open. At most one step an interval, and none after a cleanup.
+     - none
+   * - DR-124
+     - One soft error in a header word stops compaction of its RAM until
+       reset, and the first refusal there falls back to the figures of DR-92.
+     - medium
+     - Open. The bad block is to be kept as a barrier and the pass resumed
+       above it.
+     - none
+   * - DR-125
+     - A waiting shrink can wait for ever in the third revision. With 69 free
+       words in the sliding region no pass starts, and a shrink that the gap
+       floor keeps out of the gap waits for steps that never run. Blocks
+       freed below the front of a running pass are not in the next pass's
+       start, so a later pass can end without gathering them.
+     - high
+     - Open. A waiting request is to start a pass in its own RAM, and the
+       start of a pass is to take every free tag written below its parse.
+     - none
+   * - DR-126
+     - Jumps of blocks one word longer than the hole take the gap below the
+       floor: blocks of 4, 8, 16 and 32 words jump from a gap of 100 to one of
+       40, and the 64-word block above fits neither hole nor gap, so the pass
+       stops for good.
+     - high
+     - Open. Gap and hole together are to be held at the reserve for every
+       allocation of a command, which raises the reserve to some 206 words
+       and the wide RAMs to 2,048.
+     - none
+   * - DR-127
+     - A compact-form chain leaves its kept child in a keyed block whose
+       parent has no base field any more, and the header's length still
+       covers the released siblings, so a pass that walks to it either
+       corrupts the chain's pointer or stops there.
+     - high
+     - Open. The kept child is to become a block of its own with a header of
+       its kind, and a compact-form leaf or tail is to release its block from
+       the first header word.
+     - none
+   * - DR-128
+     - A copy that changes the bank parity of an array and inserts or removes
+       a word collides in the ascending order: an insert at rank 0 into a
+       block one word further from the even bank reads and writes one bank in
+       every slot from the third.
+     - high
+     - Open. A pad word is to keep the array's parity, or a second order is
+       to be derived and checked for every case.
+     - none
+   * - DR-129
+     - One parity error in a header word ends compaction of its RAM, and a
+       request that counts as servable then waits for steps that never run.
+     - high
+     - Open. A bad header is to become a barrier that the pass steps over,
+       and no request is to wait on a RAM whose compaction has stopped.
+     - none
+   * - DR-130
+     - Waits and sliding cost break the rate. At the add limit of the default
+       compact S3 a 40-word request waits some 145,000 slots for the parse to
+       meet 40 free words, and at 85% every reclaimed word costs some 5.7
+       words of moves, so updates that copy 64-word arrays sustain about
+       270,000 a second.
+     - high
+     - Open. Released blocks are to be kept in registers for reuse by the
+       next request that fits, passes triggered earlier and waits bounded.
+     - none
+   * - DR-131
+     - Compactor walks to parents in pass 2 still recirculate without
+       spacing, one every 100 to 130 cycles during a wait, outside the
+       envelope that the queueing search covers.
+     - medium
+     - Open, as DR-106.
+     - none

@@ -299,7 +299,7 @@ constant and 2,541 as unread.
 | Macros | 1,413 (943 x 2048x39, 462 x 256x256, 8 x 128x64 register file) |
 | Macro area | 4,436,259 um2 |
 | Total cell area | 4,649,633 um2 |
-| Macro bits | 105.7 Mbit, which hold the 78.3 Mbit of stored words of the macro map |
+| Macro bits | 105.7 Mbit, which hold the 78.4 Mbit of stored words of the macro map |
 | Worst setup slack, layout estimate | +18.8 ps |
 | Worst setup slack, netlist before buffer repair | -5,864.2 ps |
 
@@ -743,7 +743,7 @@ column, and is laid out for every instance with those parameters.
 | `pnj_update_acl` | | ACL rule updater, its rule write and delete sequencing, with the scan and stream as blocks | 0, and 2 blocks |
 | `pnj_ram_tile_s1c` | `Kind = 0`, `Rows = 4`, `Columns = 2`, `Width = 51`, `SelectWidth = 2`, `IndexWidth = 5` | full tile of S1's compact RAM (20 of 21 a bank), with its row decode, hit, row select and mux, a block of S1 | 8 x 2048x39 |
 | `pnj_ram_tile_s1c_last` | as `pnj_ram_tile_s1c`, `Rows = 1` | last tile of S1's compact RAM, one a bank, a block of S1 | 2 x 2048x39 |
-| `pnj_ram_tile_s1w` | `Kind = 1`, `Rows = 4`, `Columns = 1`, `Width = 251`, `SelectWidth = 2`, `IndexWidth = 4` | full tile of S1's wide RAM (14 of 15 a bank), a block of S1 | 4 x 256x256 |
+| `pnj_ram_tile_s1w` | `Kind = 1`, `Rows = 4`, `Columns = 1`, `Width = 252`, `SelectWidth = 2`, `IndexWidth = 4` | full tile of S1's wide RAM (14 of 15 a bank), a block of S1 | 4 x 256x256 |
 | `pnj_ram_tile_s1w_last` | as `pnj_ram_tile_s1w`, `Rows = 1` | last tile of S1's wide RAM, one a bank, a block of S1 | 1 x 256x256 |
 | `pnj_ram_tile_root` | `Kind = 1`, `Rows = 4`, `Columns = 4`, `Width = 1001`, `SelectWidth = 2`, `IndexWidth = 4` | full tile of the root pool (9 of 10), a block of the shipped root stage | 16 x 256x256 |
 | `pnj_ram_tile_root_last` | as `pnj_ram_tile_root`, `Rows = 2` | last tile of the root pool, a block of the shipped root stage | 8 x 256x256 |
