@@ -31,6 +31,7 @@ module pnj_update_blocks
   typedef enum logic [3:0] {
     BlocksIdle,
     BlocksFree,
+    BlocksFreeHigh,
     BlocksAlloc,
     BlocksWait,
     BlocksLate,
@@ -66,30 +67,41 @@ module pnj_update_blocks
   assign last_depth  = reverse_q ? '0 : depth_t'(NumDepth - 1);
 
   // current entry
-  arr_op_t             op;
-  entry_t              entry;
-  logic                needs_free;
-  logic                needs_alloc;
-  logic                replaced;
-  logic                last_entry;
-  mem_id_t             entry_mem;
+  arr_op_t op;
+  entry_t  entry;
+  logic    needs_free;
+  logic    split_high;
+  logic    needs_alloc;
+  logic    replaced;
+  logic    last_entry;
+  mem_id_t entry_mem;
 
   always_comb begin
     op = root_q ? root_block_i : level_i[depth_index(depth_q)].ops[arr_q];
     entry = root_q ? entry_t'(RootEntry) : entry_t'(32'(depth_q) * NumArr + 32'(arr_q));
     needs_alloc = (op.kind == OpCopy) || (op.kind == OpFresh);
     replaced = !root_q && (32'(arr_q) == ArrResult) && op.old_real && needs_alloc;
-    needs_free = op.old_real && (op.kind != OpKeep) && (op.kind != OpNone) && !replaced;
+    needs_free = op.old_real && (op.kind != OpKeep) && (op.kind != OpNone) && !replaced &&
+        ((op.kind != OpSplit) || (op.rank != '0));
+    split_high = !root_q && (op.kind == OpSplit) && (op.rank + 1'b1 < op.old_n);
     last_entry = root_q;
     entry_mem = root_q ? MemRoot : arr_mem(depth_q, 32'(arr_q));
 
     free_o.mem = root_q ? alloc_id_t'(AllocRoot) : arr_alloc(depth_q, 32'(arr_q));
     free_o.addr = op.old_base;
     free_o.size = size_t'(root_q ? rank_t'(1) : arr_words(32'(arr_q), op.old_n));
-    // a trimmed array gives back the words past its new end
+    // a trimmed array gives back the words past its new end, and a split one the runs below and
+    // above the word it keeps
     if (op.kind == OpTrim) begin
       free_o.addr = op.old_base + ptr_t'(op.new_n);
       free_o.size = size_t'(op.old_n - op.new_n);
+    end
+    if (op.kind == OpSplit) begin
+      free_o.size = size_t'(op.rank);
+    end
+    if (state_q == BlocksFreeHigh) begin
+      free_o.addr = op.old_base + ptr_t'(op.rank) + 1'b1;
+      free_o.size = size_t'(op.old_n - op.rank - 1'b1);
     end
     alloc_o.mem = free_o.mem;
     alloc_o.size = size_t'(root_q ? rank_t'(1) : arr_words(32'(arr_q), op.new_n));
@@ -110,7 +122,7 @@ module pnj_update_blocks
   logic unused_op;
   assign unused_op = ^{op.edit, op.rank, op.src};
 
-  assign free_valid_o = ((state_q == BlocksFree) && needs_free) ||
+  assign free_valid_o = ((state_q == BlocksFree) && needs_free) || (state_q == BlocksFreeHigh) ||
       ((state_q == BlocksLate) && late_q && !drawn_q) || (state_q == BlocksMoveNew) ||
       ((state_q == BlocksMoveLast) && (late_free_q.size != late_size_q));
   assign alloc_valid_o = (state_q == BlocksAlloc) && needs_alloc;
@@ -122,6 +134,7 @@ module pnj_update_blocks
   always_comb begin
     case (state_q)
       BlocksFree: advance = !needs_free || free_ready_i;
+      BlocksFreeHigh: advance = free_ready_i;
       BlocksAlloc: advance = !needs_alloc || (alloc_ready_i && alloc_rsp_valid_i && alloc_rsp_i.ok);
       BlocksWait: advance = alloc_rsp_valid_i && alloc_rsp_i.ok;
       BlocksLate, BlocksMoveNew, BlocksMoveLast: advance = !free_valid_o || free_ready_i;
@@ -150,9 +163,9 @@ module pnj_update_blocks
         BlocksIdle: begin
           if (start_i) begin
             depth_q <= first_depth;
-            arr_q   <= '0;
-            root_q  <= 1'b0;
-            late_q  <= 1'b0;
+            arr_q <= '0;
+            root_q <= 1'b0;
+            late_q <= 1'b0;
             drawn_q <= 1'b0;
             other_q <= 1'b0;
             reverse_q <= reverse_i;
@@ -161,15 +174,18 @@ module pnj_update_blocks
             state_q <= BlocksMoveNew;
           end
         end
-        BlocksFree, BlocksAlloc, BlocksWait: begin
+        BlocksFree, BlocksFreeHigh, BlocksAlloc, BlocksWait: begin
           if (response && !alloc_rsp_i.ok) begin
             fail_mem_q <= entry_mem;
             state_q <= BlocksFail;
           end else if ((state_q == BlocksAlloc) && needs_alloc && alloc_ready_i &&
                        !alloc_rsp_valid_i) begin
             state_q <= BlocksWait;
+          end else if ((state_q == BlocksFree) && advance && split_high) begin
+            state_q <= BlocksFreeHigh;
           end else if (advance) begin
             if (state_q == BlocksWait) state_q <= BlocksAlloc;
+            if (state_q == BlocksFreeHigh) state_q <= BlocksFree;
             if (state_q == BlocksFree && replaced) begin
               late_q <= 1'b1;
               late_entry_q <= entry;
@@ -184,9 +200,10 @@ module pnj_update_blocks
             if ((state_q != BlocksFree) && needs_alloc && !replaced) other_q <= 1'b1;
             if (last_entry) begin
               depth_q <= first_depth;
-              arr_q   <= '0;
-              root_q  <= 1'b0;
-              state_q <= (state_q == BlocksFree) ? BlocksAlloc : BlocksLate;
+              arr_q <= '0;
+              root_q <= 1'b0;
+              state_q <= ((state_q == BlocksFree) || (state_q == BlocksFreeHigh)) ? BlocksAlloc :
+                  BlocksLate;
             end else if (32'(arr_q) == NumArr - 1) begin
               arr_q <= '0;
               if (depth_q == last_depth) root_q <= 1'b1;
@@ -242,8 +259,12 @@ module pnj_update_blocks
   `PNJ_ASSERT(move_fits_a, late_q && drawn_q |-> late_size_q <= late_free_q.size)
   `PNJ_ASSERT(move_alone_a, (state_q == BlocksLate) && drawn_q |-> !other_q)
   `PNJ_ASSERT(move_after_drawn_a, move_i |-> drawn_q && late_q && (state_q == BlocksIdle))
-  `PNJ_ASSERT(trim_shorter_a, (state_q == BlocksFree) && (op.kind == OpTrim) |-> (op.new_n != '0) &&
-                               (op.new_n < op.old_n) && !root_q && (32'(arr_q) != ArrResult))
+  `PNJ_ASSERT(
+      trim_shorter_a,
+      (state_q == BlocksFree) && (op.kind == OpTrim) |-> (op.new_n != '0) && (op.new_n < op.old_n) && !root_q && (32'(arr_q) != ArrResult))
+  `PNJ_ASSERT(
+      split_keeps_one_a,
+      (state_q == BlocksFree) && (op.kind == OpSplit) |-> !root_q && (32'(arr_q) != ArrResult) && (op.rank < op.old_n) && (op.old_n > rank_t'(1)) && !needs_alloc)
   `PNJ_ASSERT(block_size_a,
               alloc_valid_o |-> (alloc_o.size != '0) && (32'(alloc_o.size) <= MaxBlock))
 

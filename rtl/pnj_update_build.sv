@@ -158,6 +158,14 @@ module pnj_update_build
   mem_id_t                  commit_mem;
   ptr_t                     commit_addr;
   logic    [WdataWidth-1:0] commit_word;
+  logic                     commit_form;
+
+  assign commit_form = (commit_i.kind == CommitLevel) && (commit_i.depth != '0) &&
+      (node_fmt_i[depth_index(
+      commit_i.depth
+  )] == FmtWide) && (level_i[depth_index(
+      commit_i.depth
+  )].kind inside {KindTail, KindLeaf, KindChain});
 
   always_comb begin
     vrf_entry_t entry_word;
@@ -178,6 +186,8 @@ module pnj_update_build
         commit_mem  = node_mem(commit_i.depth, node_fmt_i[depth_index(commit_i.depth)]);
         commit_addr = node_addr_i[depth_index(commit_i.depth)];
         commit_word = level_word;
+        // a compact kind written over a wide slot goes in as a form
+        if (commit_form) commit_word = WdataWidth'(form_word(level_word[CompactWordWidth-1:0]));
       end
     endcase
   end
@@ -339,6 +349,12 @@ module pnj_update_build
   `PNJ_ASSERT(
       copy_sizes_a,
       (state_q == BuildCopy) |-> ((op.edit == EditInsert) && (op.new_n == op.old_n + 1'b1)) || ((op.edit == EditRemove) && (op.new_n + 1'b1 == op.old_n)) || ((op.edit == EditNone) && (op.new_n == op.old_n)))
+  `PNJ_ASSERT(
+      form_bare_a,
+      slot_valid_o && slot_op_o.wr_en && (slot_op_o.wr_src == WsrcFifo) && (slot_op_o.wr_mem >= MemWideBase) && (slot_op_o.wr_mem < MemCompactBase) && slot_wdata_o[WideWordWidth-1] |-> (slot_wdata_o[WideWordWidth-2:CompactWordWidth] == '0))
+  `PNJ_ASSERT(
+      form_by_commit_only_a,
+      slot_valid_o && slot_op_o.wr_en && (slot_op_o.wr_src == WsrcFifo) && (slot_op_o.wr_mem >= MemWideBase) && (slot_op_o.wr_mem < MemCompactBase) && slot_wdata_o[WideWordWidth-1] |-> slot_commit_o)
   `PNJ_ASSERT(
       fresh_single_word_a,
       (state_q == BuildFresh) && !root_q && (32'(arr_q) != ArrResult) |-> (op.new_n <= rank_t'(2)))

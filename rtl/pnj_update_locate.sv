@@ -72,7 +72,7 @@ module pnj_update_locate
     root_internal = {1'b0, root_internal_i};
     wide_internal = {1'b0, k_wide.internal_map};
     k_is_root_o = (k_i == '0);
-    k_is_wide_o = !k_is_root_o && (node_fmt_i[depth_index(k_i)] == FmtWide);
+    k_is_wide_o = !k_is_root_o && (node_fmt_i[depth_index(k_i)] == FmtWide) && !k_wide.compact_form;
     k_is_tail_o = !k_is_root_o && !k_is_wide_o && (k_tail.kind == CompactTail);
     tail_len = len_i - depth_offset(k_i);
     tail_mask = ~({TailBits{1'b1}} >> k_tail.tail_len);
@@ -108,8 +108,8 @@ module pnj_update_locate
 
   assign k_is_leaf_o = (k_leaf.kind == CompactLeaf);
 
-  // a word that an in-place delete left holding nothing: the empty leaf, or a wide node with
-  // neither child nor result
+  // a word that an in-place delete left holding nothing: the empty leaf, as a compact word or a
+  // form, or a wide node with neither child nor result
   assign k_empty_o = !k_is_root_o && (k_is_wide_o ?
       (k_wide.child_map == '0) && (k_wide.internal_map == '0) :
       (k_word[CompactWordWidth-1:0] == '0));

@@ -58,16 +58,24 @@ module pnj_update_node
   assign counts_o.new_count_w = rank_t'(popcount64(child_map & ~compact_map));
   assign counts_o.new_count_r = rank_t'(popcount64(internal_map));
 
-  // the entries that survive a collapse into a compact word
+  // the entries that survive a collapse into a compact word, and the rank of that child in its
+  // old array
   assign counts_o.first_child = lowest_bit(child_map);
+  assign counts_o.first_rank = rank_t'(popcount64(
+      (view_i.compact[lowest_bit(
+          child_map
+      )] ? compact_children : wide_children) & below_mask(
+          lowest_bit(child_map))
+  ));
   assign counts_o.first_bit = lowest_bit(internal_map);
   assign counts_o.second_bit = lowest_bit(without_lowest(internal_map));
 
   // the view's bases and inline results pass by this module; only its maps are counted
   logic unused_view;
   assign unused_view = ^{view_i.cbase, view_i.wbase, view_i.rbase, view_i.fmt, view_i.chunk,
-                         view_i.others_empty, view_i.result0, view_i.result1, step_i.depth,
-                         step_i.pos[7:6], step_i.old_fmt, step_i.raise, step_i.raise_word};
+                         view_i.others_empty, view_i.result0, view_i.result1, view_i.form,
+                         step_i.depth, step_i.pos[7:6], step_i.old_fmt, step_i.raise, step_i.stay,
+                         step_i.raise_word};
 
   `PNJ_ASSERT(compact_subset_a, valid_i |-> (view_i.compact & ~view_i.child) == '0)
   `PNJ_ASSERT(

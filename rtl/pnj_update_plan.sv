@@ -124,6 +124,7 @@ module pnj_update_plan
   logic                k_in_place;
   logic                k_empty;
   logic                k_stop;
+  node_fmt_e           k_slot;
   logic                step_stop;
 
   pnj_update_locate u_locate (
@@ -155,6 +156,7 @@ module pnj_update_plan
   // In place, the steps never enter a wide node or the root, whose arrays would change length:
   // the node below one of them is rewritten instead. A tail under one becomes the empty leaf.
   assign k_stop = (k_q <= depth_t'(1)) || (node_fmt_i[depth_index(k_q-1'b1)] == FmtWide);
+  assign k_slot = (node_fmt_i[depth_index(k_q)] == FmtWide) ? FmtWide : FmtCompact;
   assign k_in_place = !add_q && in_place_q && k_present && k_is_tail && k_stop;
   assign step_stop = in_place_q && ((step_q.depth <= depth_t'(1)) || (node_fmt_i[depth_index(
       step_q.depth-1'b1
@@ -206,9 +208,11 @@ module pnj_update_plan
   ptr_t                             step_rd_addr;
   logic                             rd_more;
   node_fmt_e                        view_fmt;
+  logic                             view_form;
   logic       [                1:0] view_chunk;
   logic                             need_read;
   logic                             trim_go;
+  logic                             apply;
   logic                             trim_done;
   logic                             trim_cut;
   logic                             emptied;
@@ -257,9 +261,11 @@ module pnj_update_plan
       .result_addr_i       (result_addr_i),
       .result_word_i       (result_i),
       .view_fmt_o          (view_fmt),
+      .view_form_o         (view_form),
       .view_chunk_o        (view_chunk),
       .need_read_o         (need_read),
       .trim_go_o           (trim_go),
+      .apply_o             (apply),
       .trim_done_o         (trim_done),
       .trim_cut_o          (trim_cut),
       .trim_perr_o         (trim_perr_o),
@@ -277,6 +283,14 @@ module pnj_update_plan
       .results_o           (results_o),
       .sibling_o           (sibling_o)
   );
+
+  // In place, and in an add into a form, a node in a wide slot keeps the slot, as a form when its
+  // new kind is compact, so that its parent's arrays stay as they are.
+  logic      keep_slot;
+  node_fmt_e slot_fmt;
+  assign keep_slot = !is_root && (view_fmt == FmtWide) && (in_place_q || (add_q && view_form));
+  assign slot_fmt = (final_kind == KindNone) ? FmtNone :
+      ((final_kind == KindWide) || keep_slot) ? FmtWide : FmtCompact;
 
   function automatic arr_op_t fresh_op(input rank_t count, input src_e src, input rank_t rank);
     arr_op_t op;
@@ -340,7 +354,7 @@ module pnj_update_plan
 
   // next step one level up, or a result edit at a depth
   function automatic step_t step_up(input depth_t depth, input node_fmt_e old_fmt,
-                                    input node_fmt_e new_fmt, input logic raise,
+                                    input node_fmt_e new_fmt, input logic raise, input logic stay,
                                     input compact_word_t raise_word);
     step_t step;
     step.depth = depth;
@@ -349,6 +363,7 @@ module pnj_update_plan
     step.old_fmt = old_fmt;
     step.new_fmt = new_fmt;
     step.raise = raise;
+    step.stay = stay;
     step.raise_word = raise_word;
     return step;
   endfunction
@@ -437,7 +452,7 @@ module pnj_update_plan
           if (cleanup_q && k_valid_q && !k_present && k_empty) begin
             // a cleanup removes the empty word that an in-place delete left on the prefix's path,
             // and in place it can only trim it
-            step_q <= step_up(k_q - 1'b1, k_is_wide ? FmtWide : FmtCompact, FmtNone, 1'b0, '0);
+            step_q <= step_up(k_q - 1'b1, k_slot, FmtNone, 1'b0, 1'b0, '0);
             trim_place_q <= in_place_q && k_stop;
             state_q <= PlanLoad;
           end else if (cleanup_q || (!add_q && (!k_valid_q || !k_present))) begin
@@ -459,7 +474,7 @@ module pnj_update_plan
             level_q[k_q].kind <= KindLeaf;
             commit_q.kind <= CommitLevel;
             commit_q.depth <= k_q;
-            step_q <= step_up(k_q - 1'b1, FmtCompact, FmtNone, 1'b0, '0);
+            step_q <= step_up(k_q - 1'b1, k_slot, FmtNone, 1'b0, 1'b0, '0);
             trim_place_q <= 1'b1;
             fallback_q <= 1'b1;
             state_q <= PlanLoad;
@@ -482,7 +497,7 @@ module pnj_update_plan
             pair_result_q <= k_tail.result;
             state_q <= PlanPair;
           end else if (k_is_tail) begin
-            step_q  <= step_up(k_q - 1'b1, FmtCompact, FmtNone, 1'b0, '0);
+            step_q  <= step_up(k_q - 1'b1, k_slot, FmtNone, 1'b0, 1'b0, '0);
             state_q <= PlanLoad;
           end else if (k_q == dx_q) begin
             step_q  <= result_step(k_q);
@@ -529,7 +544,7 @@ module pnj_update_plan
               state_q <= PlanPairTop;
             end else begin
               // a spine parent that holds nothing else takes the tail itself
-              step_q  <= step_up(spine_parent_q, FmtNone, FmtCompact, spine_raise, spine_word);
+              step_q <= step_up(spine_parent_q, FmtNone, FmtCompact, spine_raise, 1'b0, spine_word);
               state_q <= PlanLoad;
             end
           end
@@ -566,9 +581,10 @@ module pnj_update_plan
           end
         end
 
+        // a tail held as a form becomes wide in its own slot
         PlanPairTop: begin
-          if (level_q[depth_index(pair_top_q)].kind == KindWide) begin
-            step_q  <= step_up(pair_top_q - 1'b1, FmtCompact, FmtWide, 1'b0, '0);
+          if ((level_q[depth_index(pair_top_q)].kind == KindWide) && (k_slot == FmtCompact)) begin
+            step_q  <= step_up(pair_top_q - 1'b1, FmtCompact, FmtWide, 1'b0, 1'b0, '0);
             state_q <= PlanLoad;
           end else begin
             commit_q.kind <= CommitLevel;
@@ -586,6 +602,7 @@ module pnj_update_plan
         end
 
         PlanDecide: begin
+          if (apply) trim_place_q <= 1'b0;
           state_q <= trim_go ? PlanTrim : need_read ? PlanRead : PlanEdit;
         end
 
@@ -663,17 +680,14 @@ module pnj_update_plan
               state_q <= PlanDone;
             end
           end else begin
-            node_fmt_e new_fmt;
             level_q[step_q.depth].kind <= final_kind;
             level_q[step_q.depth].ops  <= final_ops;
-            new_fmt = (final_kind == KindNone) ? FmtNone :
-                (final_kind == KindWide) ? FmtWide : FmtCompact;
-            if ((new_fmt == view_fmt) && !final_raise) begin
+            if ((slot_fmt == view_fmt) && !final_raise) begin
               commit_q.kind <= CommitLevel;
               commit_q.depth <= step_q.depth;
               state_q <= PlanDone;
               if (emptied) begin
-                step_q <= step_up(step_q.depth - 1'b1, view_fmt, FmtNone, 1'b0, '0);
+                step_q <= step_up(step_q.depth - 1'b1, view_fmt, FmtNone, 1'b0, 1'b0, '0);
                 trim_place_q <= 1'b1;
                 fallback_q <= 1'b1;
                 state_q <= PlanLoad;
@@ -682,8 +696,9 @@ module pnj_update_plan
               step_q <= step_up(
                   step_q.depth - 1'b1,
                   view_fmt,
-                  new_fmt,
+                  final_raise ? FmtCompact : slot_fmt,
                   final_raise,
+                  keep_slot || ((view_fmt == FmtCompact) && (slot_fmt == FmtCompact)),
                   final_word[CompactWordWidth-1:0]
               );
               state_q <= PlanLoad;
@@ -721,13 +736,18 @@ module pnj_update_plan
   `PNJ_ASSERT(spine_in_range_a, (state_q == PlanSpine) |-> (32'(walk_q) < NumDepth))
   `PNJ_ASSERT(in_place_delete_only_a, (state_q == PlanClassify) && in_place_q |-> !add_q)
   `PNJ_ASSERT(cleanup_is_delete_a, (state_q == PlanClassify) && cleanup_q |-> !add_q)
+  `PNJ_ASSERT(in_place_root_trim_only_a,
+              (state_q == PlanFinal) && in_place_q && step_q.child && is_root |-> trim_place_q)
   `PNJ_ASSERT(
-      in_place_wide_kept_a,
-      (state_q == PlanFinal) && in_place_q && step_stop && (view_fmt == FmtWide) |-> (final_kind == KindWide) || is_root)
+      in_place_wide_child_by_trim_a,
+      (state_q == PlanFinal) && in_place_q && step_q.child && (final_kind == KindWide) |-> trim_place_q || absorb_failed)
   `PNJ_ASSERT(
-      in_place_below_wide_a,
-      (state_q == PlanFinal) && in_place_q && !trim_place_q && step_q.child |-> (view_fmt == FmtCompact) && !is_root)
-  `PNJ_ASSERT(trim_place_at_parent_a,
-              (state_q == PlanFinal) && trim_place_q |-> step_q.child && (is_root || (view_fmt == FmtWide)))
+      in_place_no_move_a,
+      (state_q == PlanFinal) && in_place_q && !is_root && (final_kind != KindNone) |-> (slot_fmt == view_fmt))
+  `PNJ_ASSERT(apply_in_place_a,
+              (state_q == PlanDecide) && apply |-> in_place_q && (view_fmt == FmtWide))
+  `PNJ_ASSERT(
+      trim_place_at_parent_a,
+      (state_q == PlanFinal) && trim_place_q |-> step_q.child && (is_root || (view_fmt == FmtWide)))
 
 endmodule

@@ -18,6 +18,7 @@ module pnj_update_shape
     input  logic                       replace_i,
     input  kind_e                      decided_kind_i,
     input  compact_word_t              sibling_i,
+    input  logic                       sibling_node_i,
     input  result_t                    result0_i,
     input  result_t                    result1_i,
     input  logic                       root_valid_i,
@@ -27,7 +28,9 @@ module pnj_update_shape
     output kind_e                      decide_kind_o,
     output logic                       need_results_o,
     output logic                       need_sibling_o,
+    output logic                       sibling_wide_o,
     output rank_t                      sibling_rank_o,
+    output logic                       apply_o,
     output kind_e                      final_kind_o,
     output arr_op_t       [NumArr-1:0] final_ops_o,
     output node_word_t                 final_word_o,
@@ -38,9 +41,11 @@ module pnj_update_shape
     output logic                       left_empty_o
 );
 
-  logic                 result_real;
-  rank_t                children;
-  logic [ChunkSize-1:0] trim_cut;
+  logic                  result_real;
+  rank_t                 children;
+  logic                  own_first;
+  logic                  doomed;
+  logic  [ChunkSize-1:0] trim_cut;
 
   assign trim_cut = trim_i.active ? trim_i.cut : '0;
 
@@ -73,26 +78,27 @@ module pnj_update_shape
     end else begin
       decide_kind_o = KindWide;
     end
-    // An in-place delete keeps the word and format of a wide node or root, except a wide node
-    // left with nothing below a chain, which goes as a compact node would.
-    if (in_place_i && (is_root_o || ((view_i.fmt == FmtWide) && (stop_i || trim_place_i ||
-        (children != '0) || (counts_i.new_count_r != '0))))) begin
-      decide_kind_o = is_root_o ? KindRoot : KindWide;
-    end
-    result_real = (view_i.fmt == FmtWide) && (counts_i.count_r != '0);
+    // in place the root keeps its word, and a node in a wide slot keeps the slot
+    if (in_place_i && is_root_o) decide_kind_o = KindRoot;
+    result_real = (view_i.fmt == FmtWide) && !view_i.form && (counts_i.count_r != '0);
     // The result buffer holds the array built below, so a wide node left by an in-place delete
     // that would take its results inline stays wide.
     if (claimed_i && result_real && step_i.child && (counts_i.new_count_r != '0) &&
         (decide_kind_o != KindWide) && (decide_kind_o != KindRoot)) begin
       decide_kind_o = KindWide;
     end
-    need_results_o = replace_i || (result_real && (!step_i.child ||
-        ((decide_kind_o != KindWide) && (decide_kind_o != KindRoot) && (counts_i.new_count_r != '0))));
-    need_sibling_o = !replace_i && candidate_o && (decide_kind_o == KindChain) &&
-        !(step_i.child && (counts_i.first_child == step_i.pos[ChunkWidth-1:0])) &&
-        counts_i.compact[counts_i.first_child];
-    sibling_rank_o = (step_i.child && (step_i.old_fmt == FmtCompact) &&
-                    (step_i.pos[ChunkWidth-1:0] < counts_i.first_child)) ? rank_t'(1) : rank_t'(0);
+    // a child whose tail this node cannot take stays where it is, so no result is read
+    own_first = step_i.child && (counts_i.first_child == step_i.pos[ChunkWidth-1:0]);
+    doomed = step_i.child && step_i.raise && step_i.stay && !candidate_o;
+    need_results_o = replace_i || (result_real && !doomed && (counts_i.new_count_r != '0) &&
+        (!step_i.child || ((decide_kind_o != KindWide) && (decide_kind_o != KindRoot))));
+    // the one child left is read from whichever array holds it
+    need_sibling_o = !replace_i && candidate_o && (decide_kind_o == KindChain) && !own_first;
+    sibling_wide_o = !counts_i.compact[counts_i.first_child];
+    sibling_rank_o = counts_i.first_rank;
+    // the parent of an emptied stop node takes the removal when it becomes compact, and trims
+    // otherwise
+    apply_o = trim_place_i && !is_root_o && (decide_kind_o != KindWide);
   end
 
   // final kind, arrays and word of the step
@@ -110,14 +116,11 @@ module pnj_update_shape
     logic                            sibling_empty;
     logic                            empty_leaf;
     q = counts_i.first_child;
-    rising = (step_i.child && (q == step_i.pos[ChunkWidth-1:0])) ?
-        compact_tail_t'(step_i.raise_word) : compact_tail_t'(sibling_i);
-    raisable = (step_i.child && (q == step_i.pos[ChunkWidth-1:0])) ? step_i.raise :
-        (counts_i.compact[q] && (rising.kind == CompactTail) &&
-         (32'(rising.tail_len) <= RaiseLenMax));
+    rising = own_first ? compact_tail_t'(step_i.raise_word) : compact_tail_t'(sibling_i);
+    raisable = own_first ? step_i.raise : (!sibling_node_i && (rising.kind == CompactTail) &&
+                                           (32'(rising.tail_len) <= RaiseLenMax));
     // the sibling read finds the empty leaf that an in-place delete left: the node holds nothing
-    sibling_empty = candidate_o && !(step_i.child && (q == step_i.pos[ChunkWidth-1:0])) &&
-        counts_i.compact[q] && (sibling_i == '0);
+    sibling_empty = candidate_o && !own_first && !sibling_node_i && (sibling_i == '0);
     final_kind_o = decided_kind_i;
     // a root that a trim leaves with nothing goes
     if (is_root_o && trim_i.active && ((counts_i.child & ~trim_cut) == '0) &&
@@ -153,6 +156,12 @@ module pnj_update_shape
       if ((final_kind_o == KindTail) || (final_kind_o == KindLeaf) || (final_kind_o == KindNone)) begin
         final_ops_o[a].kind  = (old_n != '0) ? OpDrop : OpNone;
         final_ops_o[a].new_n = '0;
+      end else if (in_place_i && (final_kind_o == KindChain) && (old_n > rank_t'(1)) &&
+                   (counts_i.compact[q] == (a == ArrCompact))) begin
+        // in place a chain keeps its child's word and gives back the rest of that array
+        final_ops_o[a].kind  = OpSplit;
+        final_ops_o[a].new_n = rank_t'(1);
+        final_ops_o[a].rank  = counts_i.first_rank;
       end else if (touched && (step_i.new_fmt == arr_fmt)) begin
         final_ops_o[a].kind  = (old_n == '0) ? OpFresh : OpCopy;
         final_ops_o[a].edit  = (old_n == '0) ? EditNone : EditInsert;
@@ -191,8 +200,12 @@ module pnj_update_shape
     end
 
     // new word
-    child_ptr = (counts_i.compact[q] ? final_ops_o[ArrCompact].kind : final_ops_o[ArrWide].kind) == OpKeep ?
-        (counts_i.compact[q] ? view_i.cbase : view_i.wbase) : '0;
+    case (counts_i.compact[q] ? final_ops_o[ArrCompact].kind : final_ops_o[ArrWide].kind)
+      OpKeep: child_ptr = counts_i.compact[q] ? view_i.cbase : view_i.wbase;
+      OpSplit:
+      child_ptr = (counts_i.compact[q] ? view_i.cbase : view_i.wbase) + ptr_t'(counts_i.first_rank);
+      default: child_ptr = '0;
+    endcase
     internal = counts_i.internal;
     wide = '0;
     wide.child_map = counts_i.child & ~trim_cut;
@@ -233,10 +246,10 @@ module pnj_update_shape
       default: ;
     endcase
     final_tail = compact_tail_t'(final_word_o[CompactWordWidth-1:0]);
-    final_raise_o = !stop_i && (final_kind_o == KindTail) &&
+    // in place only a child of the root may not raise its tail
+    final_raise_o = !(stop_i && (step_i.depth <= depth_t'(1))) && (final_kind_o == KindTail) &&
         (32'(final_tail.tail_len) <= RaiseLenMax);
-    absorb_failed_o = step_i.child && (step_i.old_fmt == FmtCompact) && (step_i.new_fmt == FmtCompact) &&
-        (final_kind_o != KindTail);
+    absorb_failed_o = step_i.child && step_i.raise && step_i.stay && (final_kind_o != KindTail);
 
     // root word: only the edited chunk and its bases change
     root = root_valid_i ? root_i : '0;
@@ -259,6 +272,12 @@ module pnj_update_shape
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  `PNJ_ASSERT(
+      in_place_no_copy_a,
+      valid_i && in_place_i && !absorb_failed_o |-> (final_ops_o[ArrCompact].kind inside {OpNone, OpKeep, OpDrop, OpTrim, OpSplit}) && (final_ops_o[ArrWide].kind inside {OpNone, OpKeep, OpDrop, OpTrim, OpSplit}) || (trim_place_i && !trim_i.active))
+  `PNJ_ASSERT(
+      split_by_chain_a,
+      valid_i && ((final_ops_o[ArrCompact].kind == OpSplit) || (final_ops_o[ArrWide].kind == OpSplit)) |-> in_place_i && (final_kind_o == KindChain) && !is_root_o)
   `PNJ_ASSERT(trim_at_wide_a, valid_i && trim_i.active |-> is_root_o || (final_kind_o == KindWide))
   `PNJ_ASSERT(root_stays_root_a,
               valid_i && is_root_o |-> (final_kind_o == KindRoot) || (final_kind_o == KindNone))

@@ -37,9 +37,11 @@ module pnj_update_step
     input  ptr_t                                result_addr_i,
     input  logic          [ResultWordWidth-1:0] result_word_i,
     output node_fmt_e                           view_fmt_o,
+    output logic                                view_form_o,
     output logic          [                1:0] view_chunk_o,
     output logic                                need_read_o,
     output logic                                trim_go_o,
+    output logic                                apply_o,
     output logic                                trim_done_o,
     output logic                                trim_cut_o,
     output logic                                trim_perr_o,
@@ -65,6 +67,7 @@ module pnj_update_step
   // result buffer and sibling word
   result_t       results_q         [MaxResults];
   compact_word_t sibling_q;
+  logic          sibling_node_q;
 
   // a result array built from the buffer keeps it; levels above use their own inline results
   logic          results_claimed_q;
@@ -78,6 +81,7 @@ module pnj_update_step
   rank_t   rd_next_q;
   ptr_t    rd_base_q;
   logic    rd_sibling_q;
+  logic    rd_sibling_wide_q;
   ptr_t    rd_sibling_addr_q;
   mem_id_t rd_sibling_mem_q;
   kind_e   decided_kind_q;
@@ -121,6 +125,7 @@ module pnj_update_step
   kind_e decide_kind;
   logic  need_results;
   logic  need_sibling;
+  logic  sibling_wide;
   rank_t sibling_rank;
 
   pnj_update_shape u_shape (
@@ -138,6 +143,7 @@ module pnj_update_step
       .replace_i      (replace_i),
       .decided_kind_i (decided_kind_q),
       .sibling_i      (sibling_q),
+      .sibling_node_i (sibling_node_q),
       .result0_i      (word_result0),
       .result1_i      (word_result1),
       .root_valid_i   (root_valid_i),
@@ -147,7 +153,9 @@ module pnj_update_step
       .decide_kind_o  (decide_kind),
       .need_results_o (need_results),
       .need_sibling_o (need_sibling),
+      .sibling_wide_o (sibling_wide),
       .sibling_rank_o (sibling_rank),
+      .apply_o        (apply_o),
       .final_kind_o   (final_kind_o),
       .final_ops_o    (final_ops_o),
       .final_word_o   (final_word_o),
@@ -161,12 +169,12 @@ module pnj_update_step
   /* verilator lint_on UNUSEDSIGNAL */
 
   // reads of the step: result words first, then the sibling, or the words of a trim
-  logic [ChunkWidth-2:0] read_word;
-  logic                  step_read;
-  logic                  rd_fire;
-  logic                  scan_read;
-  ptr_t                  scan_addr;
-  mem_id_t               scan_mem_q;
+  logic    [ChunkWidth-2:0] read_word;
+  logic                     step_read;
+  logic                     rd_fire;
+  logic                     scan_read;
+  ptr_t                     scan_addr;
+  mem_id_t                  scan_mem_q;
 
   assign read_word = (ChunkWidth - 1)'(result_addr_i - rd_base_q);
   assign step_read = (state_i == PlanRead) && ((rd_next_q < rd_words_q) || rd_sibling_q);
@@ -193,43 +201,43 @@ module pnj_update_step
   localparam int unsigned TrimWindow = 16;
   localparam int unsigned FlightWidth = $clog2(TrimWindow);
 
-  node_fmt_e                     x_fmt;
-  rank_t                         x_count;
-  rank_t                         x_rank;
-  logic      [  ChunkSize-1:0]   x_children;
-  logic                          scan_start;
+  node_fmt_e                   x_fmt;
+  rank_t                       x_count;
+  rank_t                       x_rank;
+  logic      [  ChunkSize-1:0] x_children;
+  logic                        scan_start;
 
-  logic                          scan_q;
-  logic                          scan_place_q;
-  logic                          scan_wide_q;
-  ptr_t                          scan_base_q;
-  rank_t                         scan_count_q;
-  rank_t                         scan_rank_q;
-  rank_t                         scan_skip_q;
-  logic                          scan_left_q;
-  logic      [  ChunkSize-1:0]   scan_map_q;
-  logic      [  ChunkSize-1:0]   scan_children_q;
-  logic      [  FlightWidth:0]   flight_q;
-  logic      [FlightWidth-1:0]   flight_head_q;
-  logic      [FlightWidth-1:0]   flight_tail_q;
-  logic      [ ChunkWidth-1:0]   flight_pos_q      [TrimWindow];
-  rank_t                         flight_rank_q     [TrimWindow];
-  logic                          back_q;
-  logic                          back_perr_q;
-  logic                          back_empty_q;
-  logic                          found_q;
-  logic                          judged_q;
-  logic      [ ChunkWidth-1:0]   found_pos_q;
-  rank_t                         found_rank_q;
-  logic                          perr_q;
+  logic                        scan_q;
+  logic                        scan_place_q;
+  logic                        scan_wide_q;
+  ptr_t                        scan_base_q;
+  rank_t                       scan_count_q;
+  rank_t                       scan_rank_q;
+  rank_t                       scan_skip_q;
+  logic                        scan_left_q;
+  logic      [  ChunkSize-1:0] scan_map_q;
+  logic      [  ChunkSize-1:0] scan_children_q;
+  logic      [  FlightWidth:0] flight_q;
+  logic      [FlightWidth-1:0] flight_head_q;
+  logic      [FlightWidth-1:0] flight_tail_q;
+  logic      [ ChunkWidth-1:0] flight_pos_q    [TrimWindow];
+  rank_t                       flight_rank_q   [TrimWindow];
+  logic                        back_q;
+  logic                        back_perr_q;
+  logic                        back_empty_q;
+  logic                        found_q;
+  logic                        judged_q;
+  logic      [ ChunkWidth-1:0] found_pos_q;
+  rank_t                       found_rank_q;
+  logic                        perr_q;
 
-  logic      [ ChunkWidth-1:0]   scan_pos;
-  logic                          scan_skip;
-  logic                          scan_issue;
-  logic                          scan_advance;
-  logic                          back;
-  logic                          back_empty;
-  logic                          found;
+  logic      [ ChunkWidth-1:0] scan_pos;
+  logic                        scan_skip;
+  logic                        scan_issue;
+  logic                        scan_advance;
+  logic                        back;
+  logic                        back_empty;
+  logic                        found;
 
   always_comb begin
     x_fmt = step_i.old_fmt;
@@ -238,7 +246,7 @@ module pnj_update_step
     x_children = view_q.child & ((x_fmt == FmtWide) ? ~view_q.compact : view_q.compact);
   end
 
-  assign trim_go_o = trim_place_i || (delete_i && !in_place_i && step_i.child &&
+  assign trim_go_o = (trim_place_i && !apply_o) || (delete_i && !in_place_i && step_i.child &&
       (x_fmt != FmtNone) && (step_i.new_fmt != x_fmt) &&
       (is_root_o ? (decide_kind == KindRoot) : (view_q.fmt == FmtWide) && (decide_kind == KindWide)) &&
       (x_count >= rank_t'(2)) && (x_rank == x_count - 1'b1));
@@ -256,13 +264,12 @@ module pnj_update_step
   // a return is judged a cycle after it arrives, against the oldest read in flight
   assign back = rdata_valid_i && ((state_i == PlanTrim) || (state_i == PlanTrimWait)) &&
       (rdata_mem_i == scan_mem_q);
-  // a wide word read by a trim is judged by its maps alone
+  // a wide word read by a trim is judged by its maps, or a form by the compact word in it
   /* verilator lint_off UNUSEDSIGNAL */
   wide_node_t back_wide;
   /* verilator lint_on UNUSEDSIGNAL */
   assign back_wide = wide_node_t'(rdata_i);
-  assign back_empty = scan_wide_q ? (back_wide.child_map == '0) && (back_wide.internal_map == '0) :
-      (rdata_i[CompactWordWidth-1:0] == '0);
+  assign back_empty = scan_wide_q ? wide_empty(rdata_i) : (rdata_i[CompactWordWidth-1:0] == '0);
   assign found = back_q && !found_q && (back_perr_q || !back_empty_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -291,8 +298,8 @@ module pnj_update_step
       back_q <= back;
       perr_q <= found && back_perr_q;
       if (state_i == PlanLoad) begin
-        scan_q  <= 1'b0;
-        trim_q  <= '0;
+        scan_q <= 1'b0;
+        trim_q <= '0;
       end
       if (scan_start) begin
         scan_q <= 1'b1;
@@ -320,8 +327,9 @@ module pnj_update_step
             (!found_q || (found_rank_q + rank_t'(2) < scan_count_q));
         trim_q.wide <= scan_wide_q;
         trim_q.keep <= found_q ? found_rank_q + 1'b1 : '0;
-        trim_q.cut <= scan_children_q &
-            ~(found_q ? (below_mask(found_pos_q) | (64'd1 << found_pos_q)) : '0);
+        trim_q.cut <= scan_children_q & ~(found_q ? (below_mask(
+            found_pos_q
+        ) | (64'd1 << found_pos_q)) : '0);
       end
     end
   end
@@ -363,6 +371,7 @@ module pnj_update_step
       rd_next_q <= '0;
       rd_base_q <= '0;
       rd_sibling_q <= 1'b0;
+      rd_sibling_wide_q <= 1'b0;
       rd_sibling_addr_q <= '0;
       rd_sibling_mem_q <= '0;
       decided_kind_q <= KindNone;
@@ -380,8 +389,9 @@ module pnj_update_step
           ) : '0;
           rd_base_q <= replace_i ? view_q.rbase + ptr_t'(counts_q.rank_r[RankWidth-1:1]) : view_q.rbase;
           rd_sibling_q <= need_sibling;
-          rd_sibling_addr_q <= view_q.cbase + ptr_t'(sibling_rank);
-          rd_sibling_mem_q <= compact_mem(32'(depth_stage(step_i.depth + 1'b1)));
+          rd_sibling_wide_q <= sibling_wide;
+          rd_sibling_addr_q <= (sibling_wide ? view_q.wbase : view_q.cbase) + ptr_t'(sibling_rank);
+          rd_sibling_mem_q <= arr_mem(step_i.depth, sibling_wide ? ArrWide : ArrCompact);
         end
         PlanRead: begin
           if (rd_fire) begin
@@ -404,7 +414,10 @@ module pnj_update_step
   always_ff @(posedge clk_i) begin
     case (state_i)
       PlanPair: begin
-        if (pair_sibling_valid_i) sibling_q <= pair_sibling_i;
+        if (pair_sibling_valid_i) begin
+          sibling_q <= pair_sibling_i;
+          sibling_node_q <= 1'b0;
+        end
       end
       PlanLoad: begin
         view_q <= load_view;
@@ -421,8 +434,10 @@ module pnj_update_step
           results_q[2*read_word]   <= result_word_i[ResultWidth-1:0];
           results_q[2*read_word+1] <= result_word_i[2*ResultWidth-1:ResultWidth];
         end
+        // a wide node read as the sibling is a node, whatever it holds
         if (rdata_valid_i && (rdata_mem_i != MemVrf)) begin
           sibling_q <= rdata_i[CompactWordWidth-1:0];
+          sibling_node_q <= rd_sibling_wide_q && !is_form(rdata_i);
         end
       end
       PlanEdit: begin
@@ -442,6 +457,7 @@ module pnj_update_step
   end
 
   assign view_fmt_o = view_q.fmt;
+  assign view_form_o = view_q.form;
   assign view_chunk_o = view_q.chunk;
   assign need_read_o = replace_i || need_results || need_sibling;
 
@@ -455,10 +471,13 @@ module pnj_update_step
   end
 
   `PNJ_ASSERT(trim_alone_a, (state_i == PlanDecide) && trim_go_o |-> !need_read_o)
+  `PNJ_ASSERT(
+      sibling_from_its_array_a,
+      (state_i == PlanRead) && rdata_valid_i && (rdata_mem_i != MemVrf) |-> (rdata_mem_i == rd_sibling_mem_q))
   `PNJ_ASSERT(trim_return_expected_a, back |-> (flight_q != '0))
-  `PNJ_ASSERT(trimmed_wide_bare_a,
-              back && scan_wide_q && back_empty && !rdata_perr_i |-> (back_wide.result_base == '0) &&
-              (back_wide.compact_base == '0) && (back_wide.wide_base == '0))
+  `PNJ_ASSERT(
+      trimmed_wide_bare_a,
+      back && scan_wide_q && back_empty && !rdata_perr_i |-> (back_wide.result_base == '0) && (back_wide.compact_base == '0) && (back_wide.wide_base == '0))
   `PNJ_ASSERT(claimed_results_kept_a,
               (state_i == PlanDecide) && results_claimed_q |-> !need_results)
   `PNJ_ASSERT(

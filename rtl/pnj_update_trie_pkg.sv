@@ -39,14 +39,16 @@ package pnj_update_trie_pkg;
   typedef logic [CompactWordWidth-1:0] compact_word_t;
   typedef logic [WideWordWidth-1:0] node_word_t;
 
-  // a trimmed array keeps its block and base, and gives back the words past its new end
+  // A trimmed array keeps its block and base, and gives back the words past its new end. A split
+  // array keeps only the word at its rank and gives back the runs below and above it.
   typedef enum logic [2:0] {
     OpNone  = 3'd0,
     OpKeep  = 3'd1,
     OpDrop  = 3'd2,
     OpCopy  = 3'd3,
     OpFresh = 3'd4,
-    OpTrim  = 3'd5
+    OpTrim  = 3'd5,
+    OpSplit = 3'd6
   } op_kind_e;
 
   typedef enum logic [1:0] {
@@ -104,7 +106,8 @@ package pnj_update_trie_pkg;
     vrf_entry_t                 vrf;
   } commit_t;
 
-  // edit that one step applies to the node at its depth
+  // Edit that one step applies to the node at its depth. A child that keeps its slot is written
+  // in place when its raised tail is not taken in.
   typedef struct packed {
     depth_t        depth;
     logic          child;
@@ -112,10 +115,12 @@ package pnj_update_trie_pkg;
     node_fmt_e     old_fmt;
     node_fmt_e     new_fmt;
     logic          raise;
+    logic          stay;
     compact_word_t raise_word;
   } step_t;
 
-  // one chunk of a node, with compact words seen as nodes of one or two entries
+  // One chunk of a node, with compact words seen as nodes of one or two entries. The format is
+  // that of the slot, and form marks a compact word held in a wide slot.
   typedef struct packed {
     logic [ChunkSize-1:0] child;
     logic [ChunkSize-1:0] compact;
@@ -124,6 +129,7 @@ package pnj_update_trie_pkg;
     ptr_t                 wbase;
     ptr_t                 rbase;
     node_fmt_e            fmt;
+    logic                 form;
     logic [1:0]           chunk;
     logic                 others_empty;
     result_t              result0;
@@ -144,6 +150,7 @@ package pnj_update_trie_pkg;
     rank_t                 new_count_c;
     rank_t                 new_count_w;
     rank_t                 new_count_r;
+    rank_t                 first_rank;
     logic [ChunkWidth-1:0] first_child;
     logic [ChunkWidth-1:0] first_bit;
     logic [ChunkWidth-1:0] second_bit;
@@ -263,6 +270,26 @@ package pnj_update_trie_pkg;
     end
     return count;
   endfunction
+
+  // compact word held in a wide slot
+  function automatic logic is_form(input node_word_t word);
+    return word[WideWordWidth-1];
+  endfunction
+
+  function automatic node_word_t form_word(input compact_word_t word);
+    return {1'b1, (WideWordWidth - CompactWordWidth - 1)'(0), word};
+  endfunction
+
+  // a word of a wide slot that holds nothing: a bare wide node, or the empty leaf as a form
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic wide_empty(input node_word_t word);
+    wide_node_t wide;
+    wide = wide_node_t'(word);
+    return is_form(
+        word
+    ) ? (word[CompactWordWidth-1:0] == '0) : (wide.child_map == '0) && (wide.internal_map == '0);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [ChunkSize-1:0] below_mask(input logic [ChunkWidth-1:0] position);
     return (64'd1 << position) - 64'd1;

@@ -23,6 +23,7 @@ module pnj_update_view
   ptr_t                      load_wbase;
   ptr_t                      load_rbase;
   node_fmt_e                 load_fmt;
+  logic                      load_form;
   logic      [          1:0] load_chunk;
   logic                      load_others_empty;
   result_t                   load_result0;
@@ -48,6 +49,7 @@ module pnj_update_view
     load_wbase = '0;
     load_rbase = '0;
     load_fmt = FmtNone;
+    load_form = 1'b0;
     load_chunk = chunk_i;
     load_others_empty = 1'b1;
     load_result0 = '0;
@@ -68,7 +70,7 @@ module pnj_update_view
           end
         end
       end
-    end else if (node_fmt_i[depth_index(depth_i)] == FmtWide) begin
+    end else if ((node_fmt_i[depth_index(depth_i)] == FmtWide) && !wide.compact_form) begin
       load_fmt = FmtWide;
       load_child = wide.child_map;
       load_compact = wide.compact_map;
@@ -77,7 +79,8 @@ module pnj_update_view
       load_wbase = wide.wide_base;
       load_rbase = ptr_t'(wide.result_base >> 1);
     end else if (chain.kind == CompactChain) begin
-      load_fmt = FmtCompact;
+      load_form = wide.compact_form && (node_fmt_i[depth_index(depth_i)] == FmtWide);
+      load_fmt = load_form ? FmtWide : FmtCompact;
       load_child[chain.child_pos] = 1'b1;
       load_compact[chain.child_pos] = chain.child_compact;
       if (chain.pos != '0) load_internal[chain.pos-1'b1] = 1'b1;
@@ -85,7 +88,8 @@ module pnj_update_view
       load_wbase   = chain.child_ptr;
       load_result0 = chain.result;
     end else begin
-      load_fmt = FmtCompact;
+      load_form = wide.compact_form && (node_fmt_i[depth_index(depth_i)] == FmtWide);
+      load_fmt  = load_form ? FmtWide : FmtCompact;
       if (leaf.pos0 != '0) load_internal[leaf.pos0-1'b1] = 1'b1;
       if (leaf.pos1 != '0) load_internal[leaf.pos1-1'b1] = 1'b1;
       if ((leaf.pos1 != '0) && ((leaf.pos0 == '0) || (leaf.pos1 < leaf.pos0))) begin
@@ -108,13 +112,17 @@ module pnj_update_view
           wbase: load_wbase,
           rbase: load_rbase,
           fmt: load_fmt,
+          form: load_form,
           chunk: load_chunk,
           others_empty: load_others_empty,
           result0: load_result0,
           result1: load_result1
       };
 
-  `PNJ_ASSERT(compact_view_small_a, valid_i && (view_o.fmt == FmtCompact) |-> ($countones
-                                    (view_o.child) + $countones(view_o.internal) <= 2))
+  `PNJ_ASSERT(compact_view_small_a,
+              valid_i && ((view_o.fmt == FmtCompact) || view_o.form) |-> ($countones(view_o.child)
+              + $countones(view_o.internal) <= 2))
+  `PNJ_ASSERT(form_in_wide_slot_a,
+              valid_i && view_o.form |-> (view_o.fmt == FmtWide) && (depth_i != '0))
 
 endmodule

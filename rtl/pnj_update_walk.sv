@@ -201,7 +201,7 @@ module pnj_update_walk
       walk_continues = ret_root.child_map[key_bits_i[AddrWidth-1-:RootStride]];
     end else if (expect_depth_q == last_depth) begin
       walk_continues = 1'b0;
-    end else if (ret_is_wide_q) begin
+    end else if (ret_is_wide_q && !ret_wide.compact_form) begin
       walk_continues = ret_wide.child_map[key_chunk(key_bits_i, expect_depth_q)];
     end else begin
       walk_continues = (ret_chain.kind == CompactChain) &&

@@ -228,6 +228,17 @@ module tb;
     end
   endfunction
 
+  // a compact word held in a wide slot, and the compact word of a node in either slot
+  function automatic bit is_form(int unsigned depth, bit compact, int unsigned addr);
+    return !compact && wide_m[stage_of(depth)-1][addr][WideWordWidth-1];
+  endfunction
+
+  function automatic logic [CompactWordWidth-1:0] word_at(int unsigned depth, bit compact,
+                                                         int unsigned addr);
+    return compact ? compact_m[stage_of(depth)-1][addr] :
+        wide_m[stage_of(depth)-1][addr][CompactWordWidth-1:0];
+  endfunction
+
   function automatic int unsigned unit_of(mem_id_t mem);
     if (mem == MemVrf) return 0;
     if (mem == MemRoot) return 1;
@@ -394,7 +405,7 @@ module tb;
       push_return(1 + stage, mtag, mem, addr, 1, pass2, compact ? FmtCompact : FmtWide, bad, data);
       if (bad || (depth == last_depth(key.family))) return;
       position = field(bits, offset_of(depth), 6);
-      if (!compact) begin
+      if (!compact && !data[WideWordWidth-1]) begin
         wide_node_t wide = wide_node_t'(data[WideWordWidth-1:0]);
         if (!wide.child_map[position]) return;
         child_of_wide(256'(wide.child_map), 256'(wide.compact_map), 0, position,
@@ -562,6 +573,8 @@ module tb;
   } block_t;
 
   bit          used        [NumAlloc][];
+  int unsigned forms_seen;
+  int unsigned partial_frees;
   int unsigned allocated   [mem_id_t][int unsigned];
   block_t      cmd_blocks  [$];
   block_t      cmd_frees   [$];
@@ -619,9 +632,34 @@ module tb;
     run_in_place = 0;
   endfunction
 
+  // the allocated block that holds a run of words, or -1
+  function automatic int holding_block(mem_id_t mem, int unsigned addr, int unsigned size);
+    if (!allocated.exists(mem)) return -1;
+    foreach (allocated[mem][base]) begin
+      if ((base <= addr) && (addr + size <= base + allocated[mem][base])) return int'(base);
+    end
+    return -1;
+  endfunction
+
+  // a part of a block, cut by a trim or left around the word that a chain keeps, leaves the rest
+  // of the block allocated as one or two blocks
   function automatic void release_block(int unsigned alloc, block_t block);
-    if (block.cut) allocated[block.mem][block.base] = block.addr - block.base;
-    else allocated[block.mem].delete(block.addr);
+    if (block.cut) begin
+      int base = holding_block(block.mem, block.addr, block.size);
+      if (base < 0) begin
+        fail($sformatf("release of words %0d to %0d of memory %0d outside every block",
+                       block.addr, block.addr + block.size - 1, block.mem));
+      end else begin
+        int unsigned length = allocated[block.mem][base];
+        allocated[block.mem].delete(base);
+        if (block.addr > base) allocated[block.mem][base] = block.addr - base;
+        if (block.addr + block.size < base + length) begin
+          allocated[block.mem][block.addr+block.size] = base + length - block.addr - block.size;
+        end
+      end
+    end else begin
+      allocated[block.mem].delete(block.addr);
+    end
     for (int unsigned i = 0; i < block.size; i++) used[alloc][block.addr+i] = 0;
   endfunction
 
@@ -718,22 +756,20 @@ module tb;
         end
       end
     end
-    // a trim gives back the end of a block
-    if (allocated.exists(block.mem) && !allocated[block.mem].exists(block.addr)) begin
-      foreach (allocated[block.mem][base]) begin
-        if ((base < block.addr) && (base + allocated[block.mem][base] == block.addr + block.size)) begin
-          block.cut = 1;
-          block.base = base;
+    // a trim gives back the end of a block, and a chain kept in place the words around its child
+    begin
+      int base = holding_block(block.mem, block.addr, block.size);
+      if (base < 0) begin
+        fail($sformatf("free of a block not allocated: memory %0d address %0d", block.mem, block.addr));
+      end else if ((base != int'(block.addr)) || (allocated[block.mem][base] != block.size)) begin
+        block.cut = 1;
+        block.base = base;
+        if (block.mem == MemResult) begin
+          fail($sformatf("free of %0d words of a %0d-word result array", block.size,
+                         allocated[block.mem][base]));
         end
+        partial_frees++;
       end
-    end
-    if (block.cut) begin
-      if (block.mem == MemResult) fail("trim of a result array");
-    end else if (!allocated.exists(block.mem) || !allocated[block.mem].exists(block.addr)) begin
-      fail($sformatf("free of a block not allocated: memory %0d address %0d", block.mem, block.addr));
-    end else if (allocated[block.mem][block.addr] != block.size) begin
-      fail($sformatf("free of %0d words of a %0d-word block", block.size,
-                     allocated[block.mem][block.addr]));
     end
     foreach (cmd_frees[i]) begin
       if ((cmd_frees[i].mem == block.mem) && (cmd_frees[i].addr == block.addr)) begin
@@ -886,7 +922,7 @@ module tb;
       int unsigned stage = stage_of(depth);
       int unsigned off = offset_of(depth);
       int unsigned chunk_value = field(bits, off, 6);
-      if (!compact) begin
+      if (!is_form(depth, compact, addr) && !compact) begin
         wide_node_t wide = wide_m[stage-1][addr];
         for (int unsigned l = 0; l <= 5; l++) begin
           int unsigned heap = (1 << l) + (chunk_value >> (6 - l));
@@ -899,7 +935,7 @@ module tb;
         child_of_wide(256'(wide.child_map), 256'(wide.compact_map), 0, chunk_value,
                       wide.compact_base, wide.wide_base, compact, addr);
       end else begin
-        logic [CompactWordWidth-1:0] word = compact_m[stage-1][addr];
+        logic [CompactWordWidth-1:0] word = word_at(depth, compact, addr);
         compact_leaf_t leaf = compact_leaf_t'(word);
         compact_chain_t chain = compact_chain_t'(word);
         compact_tail_t tail = compact_tail_t'(word);
@@ -948,6 +984,7 @@ module tb;
   } place_t;
 
   int unsigned shape_counts[string];
+
 
   // vrfs and families where a delete ran in place: their nodes may keep the format they had
   bit in_place_seen[bit [12:0]];
@@ -1055,7 +1092,7 @@ module tb;
             nodes.push_back(child);
           end
         end
-      end else if (!node.compact) begin
+      end else if (!node.compact && !is_form(node.depth, node.compact, node.addr)) begin
         wide_node_t wide = wide_m[stage_of(node.depth)-1][node.addr];
         int unsigned n_c = popcount(256'(wide.child_map & wide.compact_map));
         int unsigned n_w = popcount(256'(wide.child_map & ~wide.compact_map));
@@ -1097,11 +1134,19 @@ module tb;
           end
         end
       end else begin
-        logic [CompactWordWidth-1:0] word = compact_m[stage_of(node.depth)-1][node.addr];
+        logic [CompactWordWidth-1:0] word = word_at(node.depth, node.compact, node.addr);
         compact_leaf_t leaf = compact_leaf_t'(word);
         compact_chain_t chain = compact_chain_t'(word);
         compact_tail_t tail = compact_tail_t'(word);
-        if (compact_bad[stage_of(node.depth)-1][node.addr]) fail("compact word with bad parity");
+        if (node.compact && compact_bad[stage_of(node.depth)-1][node.addr]) begin
+          fail("compact word with bad parity");
+        end
+        if (!node.compact) begin
+          logic [WideWordWidth-1:0] held = wide_m[stage_of(node.depth)-1][node.addr];
+          if (wide_bad[stage_of(node.depth)-1][node.addr]) fail("form with bad parity");
+          if (held[WideWordWidth-2:CompactWordWidth] != '0) fail("form with wide bits set");
+          forms_seen++;
+        end
         if (tail.kind == CompactTail) begin
           found.push_back('{vrf: node.vrf, family: node.family, len: off + tail.tail_len,
                             bits: node.path | ((128'(tail.tail_bits) << 104) >> off),
@@ -1207,10 +1252,10 @@ module tb;
       else if ((popcount(256'(positions)) == 0) && (inner == 2)) expected = "leaf";
       else if ((popcount(256'(positions)) == 1) && (inner <= 1)) expected = "chain";
       else expected = "wide";
-      if (!node.compact) begin
+      if (!node.compact && !is_form(node.depth, node.compact, node.addr)) begin
         actual = "wide";
       end else begin
-        compact_tail_t tail = compact_m[stage_of(node.depth)-1][node.addr];
+        compact_tail_t tail = word_at(node.depth, node.compact, node.addr);
         compact_leaf_t leaf = compact_leaf_t'(tail);
         compact_chain_t chain = compact_chain_t'(tail);
         actual = (tail.kind == CompactTail) ? "tail" : (tail.kind == CompactLeaf) ? "leaf" : "chain";
@@ -1835,8 +1880,8 @@ module tb;
     for (int unsigned d = 1; d < depth; d++) begin
       int unsigned stage = stage_of(d);
       int unsigned chunk_value = field(bits, offset_of(d), 6);
-      if (compact) begin
-        compact_chain_t chain = compact_m[stage-1][addr];
+      if (compact || is_form(d, compact, addr)) begin
+        compact_chain_t chain = word_at(d, compact, addr);
         if ((chain.kind != CompactChain) || (chain.child_pos != chunk_value)) return 0;
         compact = chain.child_compact;
         addr = chain.child_ptr;
@@ -1860,7 +1905,8 @@ module tb;
     wide_children = '0;
     compact_base = 0;
     wide_base = 0;
-    found = node_at(item.vrf, item.family, item.len, item.bits, compact, addr) && !compact;
+    found = node_at(item.vrf, item.family, item.len, item.bits, compact, addr) && !compact &&
+        ((item.len == 0) || !is_form(item.len, compact, addr));
     if (!found) return;
     if (item.len == 0) begin
       root_node_t root = root_mem[addr];
@@ -2058,20 +2104,26 @@ module tb;
     probe(ProbeMaps, 0, FamIpv6, 0, 128'h3F << 120, 0, 64'h8000_0000_0000_0000, 64'h00);
     probe(ProbeMaps, 0, FamIpv6, 0, 128'h80 << 120, 0, 64'h01, 64'h00);
 
-    // a cleanup refused in its canonical shape runs in place: first with nothing to trim, then
-    // trimming the wide node that the delete before it left with nothing
+    // A cleanup refused in its canonical shape runs in place: twice with nothing to trim, then
+    // trimming the wide node that the delete before it left with nothing. The node keeps two
+    // children by its maps until the last delete, so it never takes a compact shape.
     six = 128'h06 << 120;
     add(0, FamIpv6, 16, 128'h0504 << 112, 15'h154, 0);
     add(0, FamIpv6, 16, 128'h0508 << 112, 15'h158, 0);
     add(0, FamIpv6, 16, 128'h0604 << 112, 15'h164, 0);
-    add(0, FamIpv6, 16, 128'h0608 << 112, 15'h168);
+    add(0, FamIpv6, 16, 128'h0608 << 112, 15'h168, 0);
+    add(0, FamIpv6, 16, 128'h060C << 112, 15'h16C);
     probe(ProbeMaps, 0, FamIpv6, 0, six, 0, 64'h8000_0000_0000_0000, 64'h60);
     probe(ProbeRefuseCleanups, 0, FamIpv6, 0, six, 1);
     delete_in_place(0, FamIpv6, 16, 128'h0604 << 112);
     probe(ProbeCleanupsInPlace, 0, FamIpv6, 0, six, 1);
-    probe(ProbeMaps, 0, FamIpv6, 1, six, 0, 64'h06, 64'h00);
+    probe(ProbeMaps, 0, FamIpv6, 1, six, 0, 64'h0E, 64'h00);
     probe(ProbeRefuseCleanups, 0, FamIpv6, 0, six, 1);
     delete_in_place(0, FamIpv6, 16, 128'h0608 << 112);
+    probe(ProbeCleanupsInPlace, 0, FamIpv6, 0, six, 1);
+    probe(ProbeMaps, 0, FamIpv6, 1, six, 0, 64'h0E, 64'h00);
+    probe(ProbeRefuseCleanups, 0, FamIpv6, 0, six, 1);
+    delete_in_place(0, FamIpv6, 16, 128'h060C << 112);
     probe(ProbeCleanupsInPlace, 0, FamIpv6, 0, six, 1);
     probe(ProbeMaps, 0, FamIpv6, 0, six, 0, 64'h8000_0000_0000_0000, 64'h20);
 
@@ -2334,6 +2386,7 @@ module tb;
              cleanups_seen, cleanups_in_place);
     $display("resets in the middle of a command: %0d, trim probes passed %0d", resets_done,
              trims_checked);
+    $display("forms met by the walker: %0d, partial frees: %0d", forms_seen, partial_frees);
     $display("cycles per command: at most %0d, %0d on average", max_cycles,
              total_cycles / longint'(commands_run));
     foreach (status_counts[s]) $display("  status %s: %0d", s.name(), status_counts[s]);
