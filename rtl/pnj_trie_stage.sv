@@ -40,79 +40,82 @@ module pnj_trie_stage
   } copy_word_t;
 
   // lookup and maintenance decode
-  logic                           lookup_like;
-  logic                           maint_op;
-  logic                           depth_reads;
-  logic                           follow_wide;
-  logic                           follow_compact;
-  logic                           maint_rd_wide;
-  logic                           maint_rd_compact;
-  logic                           maint_wr_wide;
-  logic                           maint_wr_compact;
-  logic                           any_read;
-  ptr_t                           read_addr;
+  logic                              lookup_like;
+  logic                              maint_op;
+  logic                              depth_reads;
+  logic                              follow_wide;
+  logic                              follow_compact;
+  logic                              maint_rd_wide;
+  logic                              maint_rd_compact;
+  logic                              maint_wr_wide;
+  logic                              maint_wr_compact;
+  logic                              any_read;
+  ptr_t                              read_addr;
 
   // address chunk and masks
-  logic       [     TailBits-1:0] window;
-  logic       [       Stride-1:0] chunk;
-  logic       [    Positions-1:0] below;
-  logic       [     HeapBits-1:0] level_below;
+  logic       [        TailBits-1:0] window;
+  logic       [          Stride-1:0] chunk;
+  logic       [       Positions-1:0] below;
+  logic       [        HeapBits-1:0] level_below;
 
   // copy register
-  logic                           copy_read;
-  copy_word_t                     copy_newest_q;
-  copy_word_t                     copy_second_q;
-  logic                           copy_newest_wide_q;
-  logic                           copy_second_wide_q;
-  copy_word_t                     copy_source;
-  logic                           copy_source_wide;
-  copy_word_t                     read_word;
+  logic                              copy_read;
+  copy_word_t                        copy_newest_q;
+  copy_word_t                        copy_second_q;
+  logic                              copy_newest_wide_q;
+  logic                              copy_second_wide_q;
+  copy_word_t                        copy_source;
+  logic                              copy_source_wide;
+  copy_word_t                        read_word;
 
   // memories
-  logic                           wide_pop;
-  logic                           compact_pop;
-  logic       [   WideStored-1:0] wide_rdata;
-  logic                           wide_rperr;
-  logic       [CompactStored-1:0] compact_rdata;
-  logic                           compact_rperr;
-  logic       [              1:0] wdata_pop_q;
+  logic                              wide_pop;
+  logic                              compact_pop;
+  logic       [      WideStored-1:0] wide_rdata;
+  logic                              wide_rperr;
+  logic       [   CompactStored-1:0] compact_rdata;
+  logic                              compact_rperr;
+  logic       [                 1:0] wdata_pop_q;
 
   // read cycle register
-  slot_kind_e                     kind_q;
-  logic                           follow_q;
-  logic                           read_q;
-  logic                           read_wide_q;
-  logic                           copy_read_q;
-  slot_t                          slot_q;
-  ptr_t                           read_addr_q;
-  logic       [       Stride-1:0] chunk_q;
-  logic       [     TailBits-1:0] window_q;
-  logic       [    Positions-1:0] below_q;
-  logic       [     HeapBits-1:0] level_below_q;
+  slot_kind_e                        kind_q;
+  logic                              follow_q;
+  logic                              read_q;
+  logic                              read_wide_q;
+  logic                              copy_read_q;
+  slot_t                             slot_q;
+  ptr_t                              read_addr_q;
+  logic       [          Stride-1:0] chunk_q;
+  logic       [        TailBits-1:0] window_q;
+  logic       [       Positions-1:0] below_q;
+  logic       [        HeapBits-1:0] level_below_q;
 
   // node decode
-  node_ref_t                      wide_next;
-  logic                           wide_match;
-  logic       [      LenBits-1:0] wide_len;
-  rptr_t                          wide_result;
-  node_ref_t                      compact_next;
-  logic                           compact_match;
-  logic       [  TailLenBits-1:0] compact_len;
-  result_t                        compact_result;
-  len_t                           offset;
-  slot_t                          slot_d;
+  wide_node_t                        wide_word;
+  logic                              compact_form;
+  logic       [CompactWordWidth-1:0] compact_word;
+  node_ref_t                         wide_next;
+  logic                              wide_match;
+  logic       [         LenBits-1:0] wide_len;
+  rptr_t                             wide_result;
+  node_ref_t                         compact_next;
+  logic                              compact_match;
+  logic       [     TailLenBits-1:0] compact_len;
+  result_t                           compact_result;
+  len_t                              offset;
+  slot_t                             slot_d;
 
   // output registers
-  slot_kind_e                     out_kind_q;
-  slot_t                          out_slot_q;
-  logic                           ret_valid_q;
-  mtag_t                          ret_mtag_q;
-  logic                           ret_wide_q;
-  ptr_t                           ret_addr_q;
-  logic                           ret_walk_q;
-  logic                           ret_pass2_q;
-  copy_word_t                     ret_word_q;
-  logic                           perr_valid_q;
+  slot_kind_e                        out_kind_q;
+  slot_t                             out_slot_q;
+  logic                              ret_valid_q;
+  mtag_t                             ret_mtag_q;
+  logic                              ret_wide_q;
+  ptr_t                              ret_addr_q;
+  logic                              ret_walk_q;
+  logic                              ret_pass2_q;
+  copy_word_t                        ret_word_q;
+  logic                              perr_valid_q;
 
   assign lookup_like = (slot_i.kind == SlotLookup) || (slot_i.kind == SlotMaint && slot_i.op.walk);
   assign maint_op = (slot_i.kind == SlotMaint) && !slot_i.op.walk;
@@ -253,8 +256,16 @@ module pnj_trie_stage
     end
   end
 
+  // compact form in a wide word
+  // The mux stands only ahead of the compact decoder, to keep it off the wide count path, which is
+  // the slowest of the stage.
+  assign wide_word = wide_node_t'(wide_rdata[WideWordWidth-1:0]);
+  assign compact_form = read_wide_q && wide_word.compact_form;
+  assign compact_word = compact_form ? wide_rdata[CompactWordWidth-1:0] :
+      compact_rdata[CompactWordWidth-1:0];
+
   pnj_trie_wide u_wide_node (
-      .node_i       (wide_node_t'(wide_rdata[WideWordWidth-1:0])),
+      .node_i       (wide_word),
       .chunk_i      (chunk_q),
       .below_i      (below_q),
       .level_below_i(level_below_q),
@@ -265,7 +276,7 @@ module pnj_trie_stage
   );
 
   pnj_trie_compact u_compact_node (
-      .word_i     (compact_rdata[CompactWordWidth-1:0]),
+      .word_i     (compact_word),
       .chunk_i    (chunk_q),
       .window_i   (window_q),
       .next_o     (compact_next),
@@ -284,7 +295,7 @@ module pnj_trie_stage
       if (read_word.perr) begin
         slot_d.next = '{fmt: FmtNone, ptr: '0};
         slot_d.perr = 1'b1;
-      end else if (read_wide_q) begin
+      end else if (read_wide_q && !compact_form) begin
         slot_d.next = wide_next;
         if (wide_match) begin
           slot_d.best = '{

@@ -19,6 +19,7 @@ module pnj_trie_wide
   logic                compact_hit;
   logic [HeapBits-1:0] child_bits;
   logic                unused_below;
+  logic                unused_form;
   ptr_t                child_base;
   ptr_t                child_ptr;
   logic [  Stride-1:0] on_path;
@@ -31,6 +32,8 @@ module pnj_trie_wide
   assign child_bits = HeapBits'(node_i.child_map & below_i &
                                 (compact_hit ? node_i.compact_map : ~node_i.compact_map));
   assign unused_below = below_i[Positions-1];
+  // the stage sends a compact form to the compact decoder instead
+  assign unused_form = node_i.compact_form;
   assign child_base = compact_hit ? node_i.compact_base : node_i.wide_base;
 
   pnj_trie_count #(
