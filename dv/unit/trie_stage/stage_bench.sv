@@ -19,6 +19,7 @@ module stage_bench
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned Ipv4Depth = 5;
   localparam int unsigned MaxArray = 64;
+  localparam int unsigned Positions = 1 << Stride;
   localparam int unsigned RandomCycles = 24000;
   localparam int unsigned SomeCopies = 150;
   localparam int unsigned ErrorPrints = 20;
@@ -95,6 +96,14 @@ module stage_bench
     CovForeign,
     CovChildCarry,
     CovResultCarry,
+    CovFormLeaf,
+    CovFormEmpty,
+    CovFormChainCompact,
+    CovFormChainWide,
+    CovFormTailZero,
+    CovFormTailFull,
+    CovFormTailMiss,
+    CovFormWalk,
     CovCount
   } cov_e;
 
@@ -203,9 +212,30 @@ module stage_bench
     return word_t'(bits);
   endfunction
 
+  // a compact word held in a wide word
+  function automatic word_t compact_form_word(input logic [CompactWordWidth-1:0] bits);
+    /* verilator no_inline_task */
+    wide_node_t node;
+    node = '0;
+    node.compact_form = 1'b1;
+    return word_t'(node) | word_t'(bits);
+  endfunction
+
+  function automatic bit is_compact_form(input mword_t word);
+    /* verilator no_inline_task */
+    wide_node_t node;
+    node = wide_node_t'(word.data);
+    return node.compact_form;
+  endfunction
+
+  // one wide word in eight is a compact form
   function automatic word_t random_wide_node();
     /* verilator no_inline_task */
     wide_node_t node;
+    if ($urandom_range(7) == 0) begin
+      return compact_form_word(CompactWordWidth'(random_compact_node()));
+    end
+    node.compact_form = 1'b0;
     node.child_map = random_map($urandom_range(5));
     node.compact_map = node.child_map & random_map($urandom_range(5));
     node.internal_map = 63'(random_map($urandom_range(5)));
@@ -263,7 +293,7 @@ module stage_bench
     window = TailBits'($urandom());
     chunk  = window[TailBits-1-:Stride];
     choice = $urandom_range(2);
-    if (wide) begin
+    if (wide && !is_compact_form(word)) begin
       wide_node_t  node;
       int unsigned picks[$];
       node = wide_node_t'(word.data);
@@ -397,7 +427,7 @@ module stage_bench
     end
 
     result.next = '{fmt: FmtNone, ptr: '0};
-    if (read_wide) begin
+    if (read_wide && !is_compact_form(word)) begin
       wide_node_t node;
       bit found;
       node = wide_node_t'(word.data);
@@ -447,6 +477,7 @@ module stage_bench
       int best_len;
       bits = CompactWordWidth'(word.data);
       best_len = -1;
+      if (read_wide && bits == '0) cov[CovFormEmpty]++;
       case (compact_kind_e'(bits[CompactWordWidth-1-:2]))
         CompactLeaf: begin
           compact_leaf_t leaf;
@@ -478,6 +509,7 @@ module stage_bench
             end
           end
           cov[(matched==0)?CovLeafMiss : (matched==2)?CovLeafBoth : CovLeafMatch]++;
+          if (read_wide && matched != 0) cov[CovFormLeaf]++;
         end
         CompactChain: begin
           compact_chain_t chain;
@@ -501,6 +533,7 @@ module stage_bench
             result.next.fmt = chain.child_compact ? FmtCompact : FmtWide;
             result.next.ptr = chain.child_ptr;
             cov[CovChainChild]++;
+            if (read_wide) cov[chain.child_compact?CovFormChainCompact : CovFormChainWide]++;
           end
         end
         CompactTail: begin
@@ -520,8 +553,11 @@ module stage_bench
             };
             cov[CovTailMatch]++;
             if (int'(tail.tail_len) > Stride) cov[CovTailLong]++;
+            if (read_wide && tail.tail_len == 0) cov[CovFormTailZero]++;
+            if (read_wide && int'(tail.tail_len) == TailBits) cov[CovFormTailFull]++;
           end else begin
             cov[CovTailMiss]++;
+            if (read_wide) cov[CovFormTailMiss]++;
           end
         end
         default: cov[CovKindOther]++;
@@ -580,6 +616,7 @@ module stage_bench
         entry.ret_valid = 1'b1;
         entry.ret = make_ret(slot, read_wide, addr, word);
         cov[CovWalkRead]++;
+        if (read_wide && is_compact_form(word)) cov[CovFormWalk]++;
         if (word.bad) cov[CovPerrWalk]++;
       end else if (read && word.bad) begin
         entry.perr_valid = 1'b1;
@@ -883,6 +920,7 @@ module stage_bench
       ptr_t addr;
       addr = ptr_t'($urandom_range(WideDepth - 1));
       value = wide_node_t'(random_wide_node());
+      value.compact_form = 1'b0;
       value.child_map = random_map(4);
       value.compact_map = value.child_map & random_map($urandom_range(5));
       value.internal_map = 63'(random_map(4));
@@ -940,6 +978,88 @@ module stage_bench
       end
     end
     drain();
+  endtask
+
+  // one lookup or walk at a wide word, in the given way of reaching this stage
+  function automatic slot_t form_lookup(input ptr_t addr, input int unsigned mode,
+                                        input logic [TailBits-1:0] window);
+    /* verilator no_inline_task */
+    slot_t slot;
+    slot = random_slot();
+    slot.kind = ($urandom_range(7) == 0) ? SlotMaint : SlotLookup;
+    slot.op.walk = 1'b1;
+    slot.op.rd_en = 1'b0;
+    slot.op.wr_en = 1'b0;
+    slot.key = random_key(mode == 0);
+    slot.pass2 = (mode == 2);
+    slot.next = '{fmt: FmtWide, ptr: addr};
+    slot.key = set_window(slot.key, offset_of(depth_of(slot)), window);
+    return slot;
+  endfunction
+
+  // write one compact form and read it back, then look up through it in every way this stage is
+  // reached, at every chunk or, for a tail, at its own bits and at each of them flipped
+  task automatic form_lookups(input logic [CompactWordWidth-1:0] bits);
+    ptr_t addr;
+    compact_tail_t tail;
+    addr = ptr_t'($urandom_range(WideDepth - 1));
+    tail = compact_tail_t'(bits);
+    program_q.push_back(write_item(1'b1, addr, compact_form_word(bits)));
+    program_q.push_back(read_item(1'b1, addr, 1'b0));
+    drain();
+    for (int unsigned mode = 0; mode < 3; mode++) begin
+      if (mode == 0 && Stage > Ipv4Depth) continue;
+      if (tail.kind == CompactTail) begin
+        for (int bit_index = -1; bit_index < int'(TailBits); bit_index++) begin
+          logic [TailBits-1:0] window;
+          window = tail.tail_bits;
+          if (bit_index >= 0) window[bit_index] ^= 1'b1;
+          lookup_q.push_back(form_lookup(addr, mode, window));
+        end
+      end else begin
+        for (int unsigned chunk = 0; chunk < Positions; chunk++) begin
+          logic [TailBits-1:0] window;
+          window = TailBits'($urandom());
+          window[TailBits-1-:Stride] = Stride'(chunk);
+          lookup_q.push_back(form_lookup(addr, mode, window));
+        end
+      end
+      while (lookup_q.size() > 8) @(posedge clk_i);
+    end
+    drain();
+  endtask
+
+  // compact forms of every kind in wide words: leaves with each position as either prefix, chains
+  // to a compact and to a wide child, tails of length 0 and 24, and the empty leaf
+  task automatic compact_forms();
+    for (int unsigned pos = 1; pos < Positions; pos++) begin
+      for (int unsigned first = 0; first < 2; first++) begin
+        compact_leaf_t leaf;
+        leaf = compact_leaf_t'(CompactWordWidth'(random_word()));
+        leaf.kind = CompactLeaf;
+        leaf.pos0 = first ? heap_t'(pos) : random_pos();
+        leaf.pos1 = first ? random_pos() : heap_t'(pos);
+        leaf.pad = '0;
+        form_lookups(leaf);
+      end
+    end
+    for (int unsigned index = 0; index < 8; index++) begin
+      compact_chain_t chain;
+      chain = compact_chain_t'(CompactWordWidth'(random_word()));
+      chain.kind = CompactChain;
+      chain.child_compact = index[0];
+      chain.pos = random_pos();
+      form_lookups(chain);
+    end
+    for (int unsigned index = 0; index < 8; index++) begin
+      compact_tail_t tail;
+      tail = compact_tail_t'(CompactWordWidth'(random_word()));
+      tail.kind = CompactTail;
+      tail.tail_len = index[0] ? 5'(TailBits) : 5'd0;
+      tail.pad = '0;
+      form_lookups(tail);
+    end
+    form_lookups('0);
   endtask
 
   task automatic random_traffic(input int unsigned cycles);
@@ -1259,6 +1379,7 @@ module stage_bench
     lookup_pct = 30;
     sweep_chunks();
     carry_bases();
+    compact_forms();
 
     random_traffic(RandomCycles);
 
