@@ -127,6 +127,10 @@
     void'(port.read_word(1, root, word));
     node = int'(word[156+19+:19]);
     void'(port.read_word(2, node, word));
+    if (word[249]) begin
+      env.fail($sformatf("backdoor: word %0d of wide S1 holds a compact form, not the wide node of 100.0.0.0/8", node));
+      return;
+    end
     tail = int'(word[38:20]) + 1;
     void'(port.read_word(CompactS2, tail, word));
     if (word[48:47] != 2'd2 || word[46:42] != 5'd2) begin

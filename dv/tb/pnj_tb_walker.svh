@@ -13,6 +13,9 @@ class pnj_walker;
   localparam int FmtTail = 3;
   localparam int FmtRoot = 4;
 
+  // a wide word with this bit set holds a compact word in bits 48:0
+  localparam int CompactFormBit = 249;
+
   typedef struct {
     int vrf;
     bit family;
@@ -21,6 +24,8 @@ class pnj_walker;
     int addr;
     logic [127:0] path;
     int parent;
+    int format;
+    bit compact_form;
   } walk_item_t;
 
   typedef struct {
@@ -42,6 +47,8 @@ class pnj_walker;
   int walk_empty_leaves;
   int walk_short_leaves;
   int walk_bare_chains;
+  int walk_compact_forms;
+  int walk_compact_form_kinds[4];
   int walk_errors;
   bit walk_claimed[longint];
   walk_item_t walk_queue[$];
@@ -73,7 +80,7 @@ class pnj_walker;
 
   function int stored_width(int mem);
     if (mem == 1) return 1001;
-    if (mem >= 2 && mem <= 11) return 251;
+    if (mem >= 2 && mem <= 11) return 252;
     if (mem >= 12 && mem <= 21) return 51;
     if (mem == 22 || mem == 24) return 32;
     return 0;
@@ -175,6 +182,8 @@ class pnj_walker;
     item.addr = addr;
     item.path = path;
     item.parent = parent;
+    item.format = -1;
+    item.compact_form = 1'b0;
     walk_queue.push_back(item);
   endfunction
 
@@ -238,6 +247,8 @@ class pnj_walker;
     int next = stage == 10 ? 1 : stage + 1;
     bit leaf_depth = item.family ? item.depth >= 20 : item.depth >= 5;
     bit is_compact = item.mem >= 12;
+    bit compact_form = 1'b0;
+    int seen;
     int node;
     int len;
     int value;
@@ -245,7 +256,18 @@ class pnj_walker;
 
     if (!walk_read(item.mem, item.addr, word)) return;
     walk_seen.push_back(item);
-    if (!is_compact) begin
+    seen = walk_seen.size() - 1;
+
+    // compact form: decoded below as the compact word it holds
+    if (!is_compact && word[CompactFormBit]) begin
+      compact_form = 1'b1;
+      walk_compact_forms++;
+      walk_seen[seen].compact_form = 1'b1;
+      if (word[CompactFormBit-1:49] != '0)
+        walk_fail($sformatf("%s: compact form with bits %0d:49 not 0", what, CompactFormBit - 1));
+    end
+
+    if (!is_compact && !compact_form) begin
       logic [63:0] child_map = word[248:185];
       logic [63:0] compact_map = word[184:121];
       logic [63:0] internal_map = {1'b0, word[120:58]};
@@ -253,6 +275,7 @@ class pnj_walker;
       int compact_base = int'(word[38:20]);
       int result_base = int'(word[19:0]);
       node = new_node(item.parent, item.depth, FmtWide);
+      walk_seen[seen].format = FmtWide;
       if (leaf_depth && child_map != 0) walk_fail({what, ": children below the last depth"});
       claim_range(wide_mem(next), wide_base, popcount_range(256'(child_map & ~compact_map), 0, 64), what);
       claim_range(compact_mem(next), compact_base, popcount_range(256'(child_map & compact_map), 0, 64), what);
@@ -281,9 +304,11 @@ class pnj_walker;
       return;
     end
 
+    if (compact_form) walk_compact_form_kinds[word[48:47]]++;
     case (word[48:47])
       2'd0: begin
         node = new_node(item.parent, item.depth, FmtLeaf);
+        walk_seen[seen].format = FmtLeaf;
         if (word[46:41] != 0) begin
           heap_prefix(int'(word[46:41]), len, value);
           found_prefix(item.vrf, item.family, offset + len, place(item.path, item.family, offset, len, value),
@@ -298,6 +323,7 @@ class pnj_walker;
       2'd1: begin
         int child_mem = word[40] ? compact_mem(next) : wide_mem(next);
         node = new_node(item.parent, item.depth, FmtChain);
+        walk_seen[seen].format = FmtChain;
         if (leaf_depth) walk_fail({what, ": chain at the last depth"});
         if (word[20:15] != 0) begin
           heap_prefix(int'(word[20:15]), len, value);
@@ -313,6 +339,7 @@ class pnj_walker;
         int tail_len = int'(word[46:42]);
         logic [23:0] bits = word[41:18];
         node = new_node(item.parent, item.depth, FmtTail);
+        walk_seen[seen].format = FmtTail;
         if (tail_len > 24) walk_fail({what, ": tail longer than 24 bits"});
         else
           found_prefix(item.vrf, item.family, offset + tail_len,
@@ -371,6 +398,8 @@ class pnj_walker;
     walk_empty_leaves = 0;
     walk_short_leaves = 0;
     walk_bare_chains = 0;
+    walk_compact_forms = 0;
+    walk_compact_form_kinds = '{0, 0, 0, 0};
     walk_prefixes = '{0, 0};
     foreach (walk_words[i]) walk_words[i] = 0;
     walk_claimed.delete();
