@@ -736,6 +736,7 @@
 
   `include "pnj_tb_large_tests.svh"
   `include "pnj_tb_delete_tests.svh"
+  `include "pnj_tb_form_tests.svh"
 
   task run_alloc_test(string name, output bit known);
     known = 1'b1;
@@ -756,6 +757,9 @@
       "delete_depth11_recirc": test_delete_depth11_recirc();
       "delete_tail_collapse_recirc": test_delete_tail_collapse_recirc();
       "delete_refused_s10_recirc": test_delete_refused_s10_recirc();
+      "delete_compact_form_depth1_11": test_delete_compact_form_depth1_11();
+      "delete_compact_form_depth5": test_delete_compact_form_depth5();
+      "delete_compact_form_depth10": test_delete_compact_form_depth10();
       default: known = 1'b0;
     endcase
   endtask

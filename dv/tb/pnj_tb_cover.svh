@@ -171,6 +171,10 @@
           list = '{"status_NO_MEMORY", "ordered_in_flight", "delete_removes_node", "depth10_tail_refused"};
         "delete_refused_s10_recirc":
           list = '{"status_NO_MEMORY", "ordered_in_flight", "delete_removes_node", "depth10_chain_refused"};
+        "delete_compact_form_depth1_11", "delete_compact_form_depth5", "delete_compact_form_depth10":
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "walk_compact_form", "in_place_compact_form_tail",
+                   "in_place_compact_form_leaf", "in_place_compact_form_chain", "compact_form_kept_child",
+                   "add_compact_form_stays", "add_compact_form_wide"};
         "slots_release_count":
           list = '{"ecmp_count_64", "ordered_in_flight", "maintenance_slot_seen", "write_behind_completion"};
         "copy_back_to_back":
