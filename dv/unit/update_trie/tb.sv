@@ -575,6 +575,9 @@ module tb;
   bit          used        [NumAlloc][];
   int unsigned forms_seen;
   int unsigned partial_frees;
+  // the frees of the last command's last run, and the allocations of runs in place
+  block_t      free_log    [$];
+  int unsigned in_place_allocs;
   int unsigned allocated   [mem_id_t][int unsigned];
   block_t      cmd_blocks  [$];
   block_t      cmd_frees   [$];
@@ -702,6 +705,7 @@ module tb;
     if (!cmd_open) fail("allocation outside a command");
     if (write_seen) fail("allocation after a build write");
     if ((size == 0) || (size > MaxBlock)) fail($sformatf("allocation of %0d words", size));
+    if (run_in_place) in_place_allocs++;
     if (run_in_place && (a != AllocResult)) begin
       fail($sformatf("allocation of %0d words in memory %0d by a delete run in place", size,
                      alloc_mem(a)));
@@ -777,6 +781,7 @@ module tb;
       end
     end
     cmd_frees.push_back(block);
+    if (!dut.cleanup_q) free_log.push_back(block);
   endfunction
 
   int unsigned commits_seen;
@@ -797,6 +802,7 @@ module tb;
         write_seen = 0;
         unowned_write = 0;
         starts_seen++;
+        if (!dut.cleanup_q) free_log.delete();
         run_in_place = retry_in_place;
         retry_in_place = 0;
         try_refused = 0;
@@ -1521,7 +1527,14 @@ module tb;
     ProbeReads,
     ProbeRefuseCleanups,
     ProbeCleanupsInPlace,
-    ProbeHoldsNothing
+    ProbeHoldsNothing,
+    ProbeForm,
+    ProbeMark,
+    ProbeSameNode,
+    ProbeNoAlloc,
+    ProbeFreed,
+    ProbeFreeCount,
+    ProbeChildAt
   } probe_e;
 
   typedef struct {
@@ -1924,10 +1937,19 @@ module tb;
     end
   endfunction
 
+  // memory of the children of a node at a depth: 0 the compact array, 1 the wide array
+  function automatic mem_id_t arr_mem_of(int unsigned arr, int unsigned depth);
+    return (arr == 0) ? compact_mem(stage_of(depth + 1)) : wide_mem(stage_of(depth + 1));
+  endfunction
+
+  int unsigned forms_checked;
   int unsigned parity_mark;
   int unsigned range_first;
   int unsigned range_words;
   int unsigned cleanups_mark;
+  int unsigned mark_base[2];
+  int unsigned mark_addr;
+  int unsigned mark_allocs;
 
   function automatic void run_probe(item_t item);
     logic [63:0] compact_children;
@@ -2002,6 +2024,84 @@ module tb;
           fail($sformatf("%s: %0d cleanups ran again in place, expected %0d", where,
                          cleanups_in_place - cleanups_mark, item.param));
         else trims_checked++;
+      end
+      // a compact word in the wide slot of a node: param is its kind, want_compact[7:0] the tail
+      // length, the chain's child position or the leaf's prefix count
+      ProbeForm: begin
+        if (!node_at(item.vrf, item.family, item.len, item.bits, compact, addr) ||
+            !is_form(item.len, compact, addr)) begin
+          fail($sformatf("%s: no form there", where));
+        end else begin
+          logic [CompactWordWidth-1:0] word = word_at(item.len, compact, addr);
+          compact_tail_t tail = compact_tail_t'(word);
+          compact_chain_t chain = compact_chain_t'(word);
+          compact_leaf_t leaf = compact_leaf_t'(word);
+          int unsigned detail = (tail.kind == CompactTail) ? 32'(tail.tail_len) :
+              (tail.kind == CompactChain) ? 32'(chain.child_pos) :
+              32'(leaf.pos0 != 0) + 32'(leaf.pos1 != 0);
+          if ((32'(tail.kind) != item.param) || (detail != 32'(item.want_compact[7:0])))
+            fail($sformatf("%s: form of kind %0d and detail %0d, expected %0d and %0d", where,
+                           tail.kind, detail, item.param, item.want_compact[7:0]));
+          else forms_checked++;
+        end
+      end
+      // the arrays and address of a wide node, and the allocations made in place so far
+      ProbeMark: begin
+        node_arrays(item, compact_children, wide_children, compact_base, wide_base, found);
+        if (!found) fail($sformatf("%s: no wide node or root there", where));
+        void'(node_at(item.vrf, item.family, item.len, item.bits, compact, addr));
+        mark_base[0] = compact_base;
+        mark_base[1] = wide_base;
+        mark_addr = addr;
+        mark_allocs = in_place_allocs;
+      end
+      ProbeSameNode: begin
+        if (!node_at(item.vrf, item.family, item.len, item.bits, compact, addr) || compact ||
+            (addr != mark_addr))
+          fail($sformatf("%s: the node left its slot at %0d", where, mark_addr));
+        else forms_checked++;
+      end
+      ProbeNoAlloc: begin
+        if (in_place_allocs != mark_allocs)
+          fail($sformatf("%s: %0d allocations in place", where, in_place_allocs - mark_allocs));
+        else forms_checked++;
+      end
+      // a run of the marked node's array (param 0 compact, 1 wide) at want_compact words from its
+      // base, of want_wide words, freed by the last command
+      ProbeFreed: begin
+        mem_id_t mem = arr_mem_of(item.param, item.len);
+        int unsigned first = mark_base[item.param] + 32'(item.want_compact);
+        bit seen = 0;
+        foreach (free_log[i]) begin
+          if ((free_log[i].mem == mem) && (free_log[i].addr == first) &&
+              (free_log[i].size == 32'(item.want_wide))) seen = 1;
+        end
+        if (!seen) fail($sformatf("%s: no free of %0d words at %0d in memory %0d", where,
+                                  item.want_wide, first, mem));
+        else forms_checked++;
+      end
+      ProbeFreeCount: begin
+        mem_id_t mem = arr_mem_of(item.param, item.len);
+        int unsigned count = 0;
+        foreach (free_log[i]) if (free_log[i].mem == mem) count++;
+        if (count != 32'(item.want_compact))
+          fail($sformatf("%s: %0d frees in memory %0d, expected %0d", where, count, mem,
+                         item.want_compact));
+        else forms_checked++;
+      end
+      // the form chain's child at want_compact words from the marked base of array param
+      ProbeChildAt: begin
+        if (!node_at(item.vrf, item.family, item.len, item.bits, compact, addr) ||
+            !is_form(item.len, compact, addr)) begin
+          fail($sformatf("%s: no form there", where));
+        end else begin
+          compact_chain_t chain = compact_chain_t'(word_at(item.len, compact, addr));
+          if ((chain.kind != CompactChain) || (chain.child_compact != (item.param == 0)) ||
+              (32'(chain.child_ptr) != mark_base[item.param] + 32'(item.want_compact)))
+            fail($sformatf("%s: chain %h, child expected at %0d", where, chain,
+                           mark_base[item.param] + 32'(item.want_compact)));
+          else forms_checked++;
+        end
       end
       // a wide word that holds nothing, left where the node was
       ProbeHoldsNothing: begin
@@ -2163,6 +2263,152 @@ module tb;
     delete_in_place(2, FamIpv4, 8, v4(29, 0));
     delete_in_place(2, FamIpv4, 10, v4(29, 0));
     probe(ProbeMaps, 2, FamIpv4, 0, v4(29, 0), 0, 64'h00, 64'hC000_0000);
+    delete_all();
+  endfunction
+
+  function automatic logic [127:0] v4x(int unsigned a, int unsigned b, int unsigned c);
+    return {8'(a), 8'(b), 8'(c), 104'b0};
+  endfunction
+
+  // Deletes run in place that leave nodes of wide slots as forms, and adds into forms. The kinds,
+  // lengths, positions and runs expected follow the rules for deletes in place, and every node
+  // is checked against the reference after each command.
+  function automatic void directed_forms();
+    logic [127:0] n10 = top_bits(128'h2001_0DB8_4242_4243 << 64, 62);
+    logic [127:0] n11 = top_bits(128'h2001_0DB8_9999_0001_C000 << 48, 68);
+    int unsigned trimmed[6] = '{80, 81, 82, 84, 85, 86};
+
+    // under a chain: the wide node keeps one tail child, which rises into it
+    add(0, FamIpv4, 8, v4(40, 0), 15'h400, 0);
+    add(0, FamIpv4, 24, v4x(40, 16, 16), 15'h401, 0);
+    add(0, FamIpv4, 26, v4x(40, 16, 32), 15'h402);
+    probe(ProbeMark, 0, FamIpv4, 2, v4(40, 16));
+    delete_in_place(0, FamIpv4, 24, v4x(40, 16, 16));
+    probe(ProbeForm, 0, FamIpv4, 2, v4(40, 16), 2, 12);
+    probe(ProbeSameNode, 0, FamIpv4, 2, v4(40, 16));
+    probe(ProbeNoAlloc, 0, FamIpv4, 2, v4(40, 16));
+    probe(ProbeFreed, 0, FamIpv4, 2, v4(40, 16), 0, 0, 2);
+    // adds into the form tail: a chain over the tail, then a wide node, in the same slot
+    add(0, FamIpv4, 16, v4(40, 16), 15'h403);
+    probe(ProbeForm, 0, FamIpv4, 2, v4(40, 16), 1, 2);
+    probe(ProbeSameNode, 0, FamIpv4, 2, v4(40, 16));
+    add(0, FamIpv4, 24, v4x(40, 16, 48), 15'h404);
+    probe(ProbeMaps, 0, FamIpv4, 2, v4(40, 16), 0, 64'h0C, 64'h00);
+    probe(ProbeSameNode, 0, FamIpv4, 2, v4(40, 16));
+
+    // under a root chunk: a result deleted leaves a leaf with its results inline, and an add
+    // makes it wide again in its slot
+    for (int unsigned len = 8; len <= 10; len++) add(0, FamIpv4, len, v4(50, 0), 15'(500 + len), 0);
+    probe(ProbeMark, 0, FamIpv4, 1, v4(50, 0));
+    delete_in_place(0, FamIpv4, 10, v4(50, 0));
+    probe(ProbeForm, 0, FamIpv4, 1, v4(50, 0), 0, 2);
+    probe(ProbeSameNode, 0, FamIpv4, 1, v4(50, 0));
+    probe(ProbeNoAlloc, 0, FamIpv4, 1, v4(50, 0));
+    add(0, FamIpv4, 11, v4(50, 0), 15'h511);
+    probe(ProbeMaps, 0, FamIpv4, 1, v4(50, 0), 0, 64'h00, 64'h00);
+    probe(ProbeSameNode, 0, FamIpv4, 1, v4(50, 0));
+
+    // chains kept in place: the removed child below the kept one, above it, and in the other
+    // array, which leaves the kept child a single word
+    add(0, FamIpv4, 8, v4(60, 0), 15'h600, 0);
+    add(0, FamIpv4, 16, v4(60, 4), 15'h601, 0);
+    add(0, FamIpv4, 16, v4(60, 8), 15'h602);
+    probe(ProbeMark, 0, FamIpv4, 1, v4(60, 0));
+    delete_in_place(0, FamIpv4, 16, v4(60, 4));
+    probe(ProbeForm, 0, FamIpv4, 1, v4(60, 0), 1, 2);
+    probe(ProbeChildAt, 0, FamIpv4, 1, v4(60, 0), 0, 1);
+    probe(ProbeFreed, 0, FamIpv4, 1, v4(60, 0), 0, 0, 1);
+    probe(ProbeFreeCount, 0, FamIpv4, 1, v4(60, 0), 0, 1);
+    probe(ProbeNoAlloc, 0, FamIpv4, 1, v4(60, 0));
+    add(0, FamIpv4, 8, v4(61, 0), 15'h610, 0);
+    add(0, FamIpv4, 16, v4(61, 4), 15'h611, 0);
+    add(0, FamIpv4, 16, v4(61, 8), 15'h612);
+    probe(ProbeMark, 0, FamIpv4, 1, v4(61, 0));
+    delete_in_place(0, FamIpv4, 16, v4(61, 8));
+    probe(ProbeForm, 0, FamIpv4, 1, v4(61, 0), 1, 1);
+    probe(ProbeChildAt, 0, FamIpv4, 1, v4(61, 0), 0, 0);
+    probe(ProbeFreed, 0, FamIpv4, 1, v4(61, 0), 0, 1, 1);
+    probe(ProbeFreeCount, 0, FamIpv4, 1, v4(61, 0), 0, 1);
+    add(0, FamIpv4, 8, v4(62, 0), 15'h620, 0);
+    add(0, FamIpv4, 16, v4(62, 4), 15'h621, 0);
+    for (int unsigned len = 14; len <= 16; len++) add(0, FamIpv4, len, v4(62, 8), 15'(620 + len), 0);
+    probe(ProbeMark, 0, FamIpv4, 1, v4(62, 0));
+    delete_in_place(0, FamIpv4, 16, v4(62, 4));
+    probe(ProbeForm, 0, FamIpv4, 1, v4(62, 0), 1, 2);
+    probe(ProbeChildAt, 0, FamIpv4, 1, v4(62, 0), 1, 0);
+    probe(ProbeFreed, 0, FamIpv4, 1, v4(62, 0), 0, 0, 1);
+    probe(ProbeFreeCount, 0, FamIpv4, 1, v4(62, 0), 0, 1);
+    probe(ProbeFreeCount, 0, FamIpv4, 1, v4(62, 0), 1, 0);
+
+    // a chain kept over a chain, and a tail rising into it from below
+    add(0, FamIpv4, 16, v4(70, 4), 15'h701, 0);
+    add(0, FamIpv4, 14, v4(70, 8), 15'h702, 0);
+    add(0, FamIpv4, 24, v4x(70, 8, 16), 15'h703);
+    probe(ProbeMark, 0, FamIpv4, 1, v4(70, 0));
+    delete_in_place(0, FamIpv4, 16, v4(70, 4));
+    probe(ProbeForm, 0, FamIpv4, 1, v4(70, 0), 1, 2);
+    probe(ProbeChildAt, 0, FamIpv4, 1, v4(70, 0), 0, 1);
+    delete_in_place(0, FamIpv4, 24, v4x(70, 8, 16));
+    probe(ProbeForm, 0, FamIpv4, 1, v4(70, 0), 2, 6);
+    probe(ProbeSameNode, 0, FamIpv4, 1, v4(70, 0));
+    probe(ProbeFreed, 0, FamIpv4, 1, v4(70, 0), 0, 1, 1);
+
+    // Trims of a root chunk meeting forms: one that holds a leaf is kept by a trim in place, and
+    // one that holds the empty leaf is cut with the node above it. The last delete trims in its
+    // canonical shape, which allocates nothing, so it never runs in place.
+    foreach (trimmed[i]) begin
+      for (int unsigned len = 8; len <= 10; len++) begin
+        if (i < 3) add(0, FamIpv4, len, v4(trimmed[i], 0), 15'(trimmed[i] * 4 + len), 0);
+      end
+    end
+    delete_in_place(0, FamIpv4, 10, v4(81, 0));
+    probe(ProbeForm, 0, FamIpv4, 1, v4(81, 0), 0, 2);
+    for (int unsigned len = 10; len >= 8; len--) delete_in_place(0, FamIpv4, len, v4(82, 0));
+    probe(ProbeMaps, 0, FamIpv4, 0, v4(80, 0), 0, 64'h00, 64'h3_0040);
+    foreach (trimmed[i]) begin
+      for (int unsigned len = 8; len <= 10; len++) begin
+        if (i >= 3) add(0, FamIpv4, len, v4(trimmed[i], 0), 15'(trimmed[i] * 4 + len), 0);
+      end
+    end
+    probe(ProbeRefuseCleanups, 0, FamIpv4, 0, '0, 1);
+    for (int unsigned len = 10; len >= 8; len--) delete_in_place(0, FamIpv4, len, v4(85, 0));
+    probe(ProbeForm, 0, FamIpv4, 1, v4(85, 0), 0, 0);
+    for (int unsigned len = 10; len >= 9; len--) delete_in_place(0, FamIpv4, len, v4(86, 0));
+    delete_route(0, FamIpv4, 8, v4(86, 0));
+    probe(ProbeMaps, 0, FamIpv4, 0, v4(80, 0), 0, 64'h00, 64'h13_0040);
+    probe(ProbeRefuseCleanups, 0, FamIpv4, 0, '0, 0);
+
+    // the sibling read finds a form tail in the wide array, and it rises
+    add(0, FamIpv4, 16, v4(90, 4), 15'h901, 0);
+    for (int unsigned len = 14; len <= 16; len++) add(0, FamIpv4, len, v4(90, 8), 15'(900 + len), 0);
+    delete_in_place(0, FamIpv4, 16, v4(90, 8));
+    probe(ProbeForm, 0, FamIpv4, 2, v4(90, 8), 0, 2);
+    delete_in_place(0, FamIpv4, 15, v4(90, 8));
+    probe(ProbeForm, 0, FamIpv4, 2, v4(90, 8), 2, 0);
+    probe(ProbeMark, 0, FamIpv4, 1, v4(90, 0));
+    delete_in_place(0, FamIpv4, 16, v4(90, 4));
+    probe(ProbeForm, 0, FamIpv4, 1, v4(90, 0), 2, 6);
+    probe(ProbeFreed, 0, FamIpv4, 1, v4(90, 0), 0, 0, 1);
+    probe(ProbeFreed, 0, FamIpv4, 1, v4(90, 0), 1, 0, 1);
+
+    // depth 10 under a chain, its tail child rising from pass 2, and depth 11 in pass 2
+    add(0, FamIpv6, 60, n10, 15'h1060, 0);
+    add(0, FamIpv6, 75, n10 | (128'h05 << 60) | (128'h55 << 53), 15'h1075, 0);
+    add(0, FamIpv6, 80, n10 | (128'h09 << 60) | (128'hAAA << 48), 15'h1080);
+    probe(ProbeMark, 0, FamIpv6, 10, n10);
+    delete_in_place(0, FamIpv6, 75, n10 | (128'h05 << 60) | (128'h55 << 53));
+    probe(ProbeForm, 0, FamIpv6, 10, n10, 2, 18);
+    probe(ProbeSameNode, 0, FamIpv6, 10, n10);
+    probe(ProbeNoAlloc, 0, FamIpv6, 10, n10);
+    probe(ProbeFreed, 0, FamIpv6, 10, n10, 0, 0, 2);
+    add(0, FamIpv6, 64, n11, 15'h1164, 0);
+    add(0, FamIpv6, 81, n11 | (128'h05 << 54) | (128'h55 << 47), 15'h1181, 0);
+    add(0, FamIpv6, 86, n11 | (128'h09 << 54) | (128'hAAA << 42), 15'h1186);
+    probe(ProbeMark, 0, FamIpv6, 11, n11);
+    delete_in_place(0, FamIpv6, 81, n11 | (128'h05 << 54) | (128'h55 << 47));
+    probe(ProbeForm, 0, FamIpv6, 11, n11, 2, 18);
+    probe(ProbeSameNode, 0, FamIpv6, 11, n11);
+    probe(ProbeFreed, 0, FamIpv6, 11, n11, 0, 0, 2);
     delete_all();
   endfunction
 
@@ -2371,6 +2617,7 @@ module tb;
     directed_worst();
     directed_errors();
     directed_trims();
+    directed_forms();
     random_ops(400, 65, 0);
     delete_all();
     random_ops(400, 65, 1);
@@ -2386,7 +2633,8 @@ module tb;
              cleanups_seen, cleanups_in_place);
     $display("resets in the middle of a command: %0d, trim probes passed %0d", resets_done,
              trims_checked);
-    $display("forms met by the walker: %0d, partial frees: %0d", forms_seen, partial_frees);
+    $display("forms met by the walker: %0d, partial frees: %0d, form probes passed %0d", forms_seen,
+             partial_frees, forms_checked);
     $display("cycles per command: at most %0d, %0d on average", max_cycles,
              total_cycles / longint'(commands_run));
     foreach (status_counts[s]) $display("  status %s: %0d", s.name(), status_counts[s]);
