@@ -88,19 +88,11 @@ module pnj_update_plan
   logic         [LenWidth-1:0] pair_len_q;
   result_t                     pair_result_q;
 
-  function automatic depth_t len_depth(input len_t len);
-    depth_t depth;
-    depth = '0;
-    for (int unsigned d = 1; d < NumDepth; d++) begin
-      if (len >= depth_offset(depth_t'(d))) depth = depth_t'(d);
-    end
-    return depth;
-  endfunction
 
 
   // command set-up
-  addr_t  cmd_key;
-  depth_t cmd_dx;
+  addr_t                       cmd_key;
+  depth_t                      cmd_dx;
 
   always_comb begin
     addr_t bits;
@@ -169,30 +161,30 @@ module pnj_update_plan
   logic          pair_t_in;
   logic          pair_x_in;
   logic          pair_same;
-  logic          pair_x_above;
-  logic          pair_next_wide;
+  level_t        spine_level;
+  level_t        pair_level;
   node_word_t    pair_word;
   logic          pair_sibling_valid;
   compact_word_t pair_sibling;
 
   pnj_update_spine u_spine (
-      .len_i           (len_q),
-      .key_i           (key_q),
-      .result_i        (result_q),
-      .depth_i         (walk_q),
-      .pair_bits_i     (pair_bits_q),
-      .pair_len_i      (pair_len_q),
-      .pair_result_i   (pair_result_q),
-      .spine_fits_o    (spine_fits),
-      .spine_word_o    (spine_word),
-      .pair_t_in_o     (pair_t_in),
-      .pair_x_in_o     (pair_x_in),
-      .pair_same_o     (pair_same),
-      .pair_x_above_o  (pair_x_above),
-      .pair_next_wide_o(pair_next_wide),
-      .pair_word_o     (pair_word),
-      .sibling_valid_o (pair_sibling_valid),
-      .sibling_o       (pair_sibling)
+      .len_i          (len_q),
+      .key_i          (key_q),
+      .result_i       (result_q),
+      .depth_i        (walk_q),
+      .pair_bits_i    (pair_bits_q),
+      .pair_len_i     (pair_len_q),
+      .pair_result_i  (pair_result_q),
+      .spine_fits_o   (spine_fits),
+      .spine_word_o   (spine_word),
+      .pair_t_in_o    (pair_t_in),
+      .pair_x_in_o    (pair_x_in),
+      .pair_same_o    (pair_same),
+      .spine_level_o  (spine_level),
+      .pair_level_o   (pair_level),
+      .pair_word_o    (pair_word),
+      .sibling_valid_o(pair_sibling_valid),
+      .sibling_o      (pair_sibling)
   );
 
   // the spine's top word is read only in its tail length
@@ -292,23 +284,7 @@ module pnj_update_plan
   assign slot_fmt = (final_kind == KindNone) ? FmtNone :
       ((final_kind == KindWide) || keep_slot) ? FmtWide : FmtCompact;
 
-  function automatic arr_op_t fresh_op(input rank_t count, input src_e src, input rank_t rank);
-    arr_op_t op;
-    op = '0;
-    op.kind = OpFresh;
-    op.new_n = count;
-    op.src = src;
-    op.rank = rank;
-    return op;
-  endfunction
 
-  function automatic level_t new_level(input kind_e kind, input arr_op_t compact_op);
-    level_t level;
-    level = '0;
-    level.kind = kind;
-    level.ops[ArrCompact] = compact_op;
-    return level;
-  endfunction
 
   // command id, the vrf entry's own flags and the upper bits of a return are not needed here
   logic unused_inputs;
@@ -352,28 +328,6 @@ module pnj_update_plan
     endcase
   end
 
-  // next step one level up, or a result edit at a depth
-  function automatic step_t step_up(input depth_t depth, input node_fmt_e old_fmt,
-                                    input node_fmt_e new_fmt, input logic raise, input logic stay,
-                                    input compact_word_t raise_word);
-    step_t step;
-    step.depth = depth;
-    step.child = 1'b1;
-    step.pos = key_position(key_q, depth);
-    step.old_fmt = old_fmt;
-    step.new_fmt = new_fmt;
-    step.raise = raise;
-    step.stay = stay;
-    step.raise_word = raise_word;
-    return step;
-  endfunction
-
-  function automatic step_t result_step(input depth_t depth);
-    step_t step;
-    step = '0;
-    step.depth = depth;
-    return step;
-  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -452,7 +406,7 @@ module pnj_update_plan
           if (cleanup_q && k_valid_q && !k_present && k_empty) begin
             // a cleanup removes the empty word that an in-place delete left on the prefix's path,
             // and in place it can only trim it
-            step_q <= step_up(k_q - 1'b1, k_slot, FmtNone, 1'b0, 1'b0, '0);
+            step_q <= step_up(key_q, k_q - 1'b1, k_slot, FmtNone, 1'b0, 1'b0, '0);
             trim_place_q <= in_place_q && k_stop;
             state_q <= PlanLoad;
           end else if (cleanup_q || (!add_q && (!k_valid_q || !k_present))) begin
@@ -474,7 +428,7 @@ module pnj_update_plan
             level_q[k_q].kind <= KindLeaf;
             commit_q.kind <= CommitLevel;
             commit_q.depth <= k_q;
-            step_q <= step_up(k_q - 1'b1, k_slot, FmtNone, 1'b0, 1'b0, '0);
+            step_q <= step_up(key_q, k_q - 1'b1, k_slot, FmtNone, 1'b0, 1'b0, '0);
             trim_place_q <= 1'b1;
             fallback_q <= 1'b1;
             state_q <= PlanLoad;
@@ -497,7 +451,7 @@ module pnj_update_plan
             pair_result_q <= k_tail.result;
             state_q <= PlanPair;
           end else if (k_is_tail) begin
-            step_q  <= step_up(k_q - 1'b1, k_slot, FmtNone, 1'b0, 1'b0, '0);
+            step_q  <= step_up(key_q, k_q - 1'b1, k_slot, FmtNone, 1'b0, 1'b0, '0);
             state_q <= PlanLoad;
           end else if (k_q == dx_q) begin
             step_q  <= result_step(k_q);
@@ -533,18 +487,16 @@ module pnj_update_plan
         end
 
         PlanSpine: begin
-          level_q[walk_q] <= new_level(
-              spine_fits ? KindTail : KindChain,
-              spine_fits ? '0 : fresh_op(
-                  rank_t'(1), SrcChild, '0)
-          );
+          level_q[walk_q] <= spine_level;
           walk_q <= walk_q + 1'b1;
           if (spine_fits) begin
             if (after_pair_q) begin
               state_q <= PlanPairTop;
             end else begin
               // a spine parent that holds nothing else takes the tail itself
-              step_q <= step_up(spine_parent_q, FmtNone, FmtCompact, spine_raise, 1'b0, spine_word);
+              step_q <= step_up(
+                  key_q, spine_parent_q, FmtNone, FmtCompact, spine_raise, 1'b0, spine_word
+              );
               state_q <= PlanLoad;
             end
           end
@@ -552,30 +504,18 @@ module pnj_update_plan
 
         PlanPair: begin
           walk_q <= walk_q + 1'b1;
+          level_q[walk_q] <= pair_level;
           if (pair_t_in && pair_x_in) begin
-            level_q[walk_q] <= new_level(KindLeaf, '0);
             state_q <= PlanPairTop;
           end else if (pair_t_in) begin
-            level_q[walk_q] <= new_level(KindChain, fresh_op(rank_t'(1), SrcChild, '0));
             after_pair_q <= 1'b1;
             state_q <= PlanSpine;
           end else if (pair_x_in) begin
-            level_q[walk_q] <= new_level(KindChain, fresh_op(rank_t'(1), SrcSibling, '0));
             state_q <= PlanPairTop;
           end else if (pair_same) begin
-            level_q[walk_q].kind <= KindChain;
-            level_q[walk_q].ops[ArrCompact] <= pair_next_wide ? '0 : fresh_op(
-                rank_t'(1), SrcChild, '0
-            );
-            level_q[walk_q].ops[ArrWide] <= pair_next_wide ? fresh_op(
-                rank_t'(1), SrcChild, '0
-            ) : '0;
             pair_bits_q <= pair_bits_q << Stride;
-            pair_len_q <= pair_len_q - LenWidth'(Stride);
+            pair_len_q  <= pair_len_q - LenWidth'(Stride);
           end else begin
-            level_q[walk_q] <= new_level(
-                KindWide, fresh_op(rank_t'(2), SrcPair, rank_t'(pair_x_above))
-            );
             after_pair_q <= 1'b1;
             state_q <= PlanSpine;
           end
@@ -584,7 +524,7 @@ module pnj_update_plan
         // a tail held as a form becomes wide in its own slot
         PlanPairTop: begin
           if ((level_q[depth_index(pair_top_q)].kind == KindWide) && (k_slot == FmtCompact)) begin
-            step_q  <= step_up(pair_top_q - 1'b1, FmtCompact, FmtWide, 1'b0, 1'b0, '0);
+            step_q  <= step_up(key_q, pair_top_q - 1'b1, FmtCompact, FmtWide, 1'b0, 1'b0, '0);
             state_q <= PlanLoad;
           end else begin
             commit_q.kind <= CommitLevel;
@@ -687,13 +627,14 @@ module pnj_update_plan
               commit_q.depth <= step_q.depth;
               state_q <= PlanDone;
               if (emptied) begin
-                step_q <= step_up(step_q.depth - 1'b1, view_fmt, FmtNone, 1'b0, 1'b0, '0);
+                step_q <= step_up(key_q, step_q.depth - 1'b1, view_fmt, FmtNone, 1'b0, 1'b0, '0);
                 trim_place_q <= 1'b1;
                 fallback_q <= 1'b1;
                 state_q <= PlanLoad;
               end
             end else begin
               step_q <= step_up(
+                  key_q,
                   step_q.depth - 1'b1,
                   view_fmt,
                   final_raise ? FmtCompact : slot_fmt,

@@ -14,8 +14,8 @@ module pnj_update_spine
     output logic                         pair_t_in_o,
     output logic                         pair_x_in_o,
     output logic                         pair_same_o,
-    output logic                         pair_x_above_o,
-    output logic                         pair_next_wide_o,
+    output level_t                       spine_level_o,
+    output level_t                       pair_level_o,
     output node_word_t                   pair_word_o,
     output logic                         sibling_valid_o,
     output compact_word_t                sibling_o
@@ -28,6 +28,8 @@ module pnj_update_spine
   heap_t                       pair_t_heap;
   heap_t                       pair_x_heap;
   wide_node_t                  pair_wide;
+  logic                        pair_x_above;
+  logic                        pair_next_wide;
 
   // the key's own tail, or a chain on towards it
   always_comb begin
@@ -47,9 +49,9 @@ module pnj_update_spine
     pair_t_heap = heap_index(pair_len_i[2:0], pair_t_chunk);
     pair_x_heap = heap_index(pair_x_len[2:0], pair_x_chunk);
     pair_same_o = (pair_t_chunk == pair_x_chunk);
-    pair_x_above_o = (pair_x_chunk > pair_t_chunk);
+    pair_x_above = (pair_x_chunk > pair_t_chunk);
     // the two prefixes part at the next depth, below a chain, in a wide node
-    pair_next_wide_o = (32'(pair_len_i) >= 2 * Stride) && (32'(pair_x_len) >= 2 * Stride) &&
+    pair_next_wide = (32'(pair_len_i) >= 2 * Stride) && (32'(pair_x_len) >= 2 * Stride) &&
         (pair_bits_i[TailBits-1-Stride-:ChunkWidth] != key_chunk(key_i, depth_i + 1'b1));
     pair_wide = '0;
     pair_wide.child_map[pair_t_chunk] = 1'b1;
@@ -70,9 +72,31 @@ module pnj_update_spine
     end else if (pair_x_in_o) begin
       pair_word_o = node_word_t'(make_chain(pair_t_chunk, 1'b1, '0, pair_x_heap, result_i));
     end else if (pair_same_o) begin
-      pair_word_o = node_word_t'(make_chain(pair_x_chunk, !pair_next_wide_o, '0, '0, '0));
+      pair_word_o = node_word_t'(make_chain(pair_x_chunk, !pair_next_wide, '0, '0, '0));
     end else begin
       pair_word_o = node_word_t'(pair_wide);
+    end
+  end
+
+  // levels of the new nodes
+  assign spine_level_o = new_level(
+      spine_fits_o ? KindTail : KindChain, spine_fits_o ? '0 : fresh_op(rank_t'(1), SrcChild, '0)
+  );
+
+  always_comb begin
+    pair_level_o = '0;
+    if (pair_t_in_o && pair_x_in_o) begin
+      pair_level_o = new_level(KindLeaf, '0);
+    end else if (pair_t_in_o) begin
+      pair_level_o = new_level(KindChain, fresh_op(rank_t'(1), SrcChild, '0));
+    end else if (pair_x_in_o) begin
+      pair_level_o = new_level(KindChain, fresh_op(rank_t'(1), SrcSibling, '0));
+    end else if (pair_same_o) begin
+      pair_level_o.kind = KindChain;
+      if (pair_next_wide) pair_level_o.ops[ArrWide] = fresh_op(rank_t'(1), SrcChild, '0);
+      else pair_level_o.ops[ArrCompact] = fresh_op(rank_t'(1), SrcChild, '0);
+    end else begin
+      pair_level_o = new_level(KindWide, fresh_op(rank_t'(2), SrcPair, rank_t'(pair_x_above)));
     end
   end
 

@@ -262,6 +262,57 @@ package pnj_update_trie_pkg;
     );
   endfunction
 
+  // deepest depth whose offset a prefix length reaches
+  function automatic depth_t len_depth(input len_t len);
+    depth_t depth;
+    depth = '0;
+    for (int unsigned d = 1; d < NumDepth; d++) begin
+      if (len >= depth_offset(depth_t'(d))) depth = depth_t'(d);
+    end
+    return depth;
+  endfunction
+
+  function automatic arr_op_t fresh_op(input rank_t count, input src_e src, input rank_t rank);
+    arr_op_t op;
+    op = '0;
+    op.kind = OpFresh;
+    op.new_n = count;
+    op.src = src;
+    op.rank = rank;
+    return op;
+  endfunction
+
+  function automatic level_t new_level(input kind_e kind, input arr_op_t compact_op);
+    level_t level;
+    level = '0;
+    level.kind = kind;
+    level.ops[ArrCompact] = compact_op;
+    return level;
+  endfunction
+
+  // next step one level up, or a result edit at a depth
+  function automatic step_t step_up(input addr_t key, input depth_t depth, input node_fmt_e old_fmt,
+                                    input node_fmt_e new_fmt, input logic raise, input logic stay,
+                                    input compact_word_t raise_word);
+    step_t step;
+    step.depth = depth;
+    step.child = 1'b1;
+    step.pos = key_position(key, depth);
+    step.old_fmt = old_fmt;
+    step.new_fmt = new_fmt;
+    step.raise = raise;
+    step.stay = stay;
+    step.raise_word = raise_word;
+    return step;
+  endfunction
+
+  function automatic step_t result_step(input depth_t depth);
+    step_t step;
+    step = '0;
+    step.depth = depth;
+    return step;
+  endfunction
+
   function automatic logic [ChunkWidth:0] popcount64(input logic [ChunkSize-1:0] bits);
     logic [ChunkWidth:0] count;
     count = '0;
