@@ -132,9 +132,13 @@ module pnj_update_shape
     end else if (candidate_o && (decided_kind_i == KindChain) && raisable) begin
       final_kind_o = KindTail;
     end
-    // in place, a node that may not leave its parent's array becomes the empty leaf
-    empty_leaf = stop_i && !is_root_o && (final_kind_o == KindNone);
-    if (empty_leaf) final_kind_o = KindLeaf;
+    // In place, a node that may not leave its parent's array and holds nothing becomes the empty
+    // leaf, or keeps its wide format with maps and bases 0 when it is a wide node.
+    empty_leaf = stop_i && !is_root_o && (final_kind_o == KindNone) &&
+        ((view_i.fmt == FmtCompact) || view_i.form);
+    if (stop_i && !is_root_o && (final_kind_o == KindNone)) begin
+      final_kind_o = empty_leaf ? KindLeaf : KindWide;
+    end
 
     // child arrays
     for (int unsigned a = 0; a < 2; a++) begin
