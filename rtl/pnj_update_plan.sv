@@ -681,7 +681,7 @@ module pnj_update_plan
               (state_q == PlanFinal) && in_place_q && step_q.child && is_root |-> trim_place_q)
   `PNJ_ASSERT(
       in_place_wide_child_by_trim_a,
-      (state_q == PlanFinal) && in_place_q && step_q.child && (final_kind == KindWide) |-> trim_place_q || absorb_failed)
+      (state_q == PlanFinal) && in_place_q && step_q.child && (final_kind == KindWide) |-> trim_place_q || absorb_failed || emptied)
   `PNJ_ASSERT(
       in_place_no_move_a,
       (state_q == PlanFinal) && in_place_q && !is_root && (final_kind != KindNone) |-> (slot_fmt == view_fmt))

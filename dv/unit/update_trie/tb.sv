@@ -2391,6 +2391,18 @@ module tb;
     probe(ProbeFreed, 0, FamIpv4, 1, v4(90, 0), 0, 0, 1);
     probe(ProbeFreed, 0, FamIpv4, 1, v4(90, 0), 1, 0, 1);
 
+    // A wide node that a trim left over one child keeps its format when a delete in place empties
+    // it, and the root chunk trims it. The last canonical attempt is refused in the copy of the
+    // chunk's wide array.
+    probe(ProbeRefuseCleanups, 0, FamIpv4, 0, '0, 1);
+    for (int unsigned q = 1; q <= 3; q++) add(0, FamIpv4, 16, v4(100, q << 2), 15'(1000 + q), q == 3);
+    delete_in_place(0, FamIpv4, 16, v4(100, 8));
+    delete_route(0, FamIpv4, 16, v4(100, 12));
+    probe(ProbeMaps, 0, FamIpv4, 1, v4(100, 0), 0, 64'h02, 64'h00);
+    delete_in_place(0, FamIpv4, 16, v4(100, 4));
+    probe(ProbeMaps, 0, FamIpv4, 0, v4(100, 0), 0, 64'h00, 64'h413_0040);
+    probe(ProbeRefuseCleanups, 0, FamIpv4, 0, '0, 0);
+
     // depth 10 under a chain, its tail child rising from pass 2, and depth 11 in pass 2
     add(0, FamIpv6, 60, n10, 15'h1060, 0);
     add(0, FamIpv6, 75, n10 | (128'h05 << 60) | (128'h55 << 53), 15'h1075, 0);
