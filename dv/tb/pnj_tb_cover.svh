@@ -140,7 +140,7 @@
           list = '{"reset_in_traffic", "reset_during_ecmp_write", "reset_during_acl_write", "reset_during_acl_delete"};
         "fill_delete_root": list = '{"status_NO_MEMORY", "ordered_in_flight", "full_delete_root"};
         "fill_delete_wide":
-          list = '{"status_NO_MEMORY", "ordered_in_flight", "full_delete_wide_node", "wide_for_compact"};
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "full_delete_wide_node", "walk_compact_form"};
         "fill_delete_compact":
           list = '{"status_NO_MEMORY", "ordered_in_flight", "full_delete_compact_node", "in_place_words"};
         "fill_delete_result": list = '{"status_NO_MEMORY", "ordered_in_flight", "full_delete_result", "reserve_drawn_result"};
@@ -155,7 +155,7 @@
         "delete_full": list = '{"status_NO_MEMORY", "ordered_in_flight", "churn_add_ipv4", "churn_add_ipv6", "churn_delete"};
         "delete_in_place_words":
           list = '{"status_NO_MEMORY", "ordered_in_flight", "in_place_empty_leaf", "in_place_ipv6", "in_place_wide_kept",
-                   "in_place_not_found", "walk_empty_leaf", "wide_for_compact", "add_into_empty_leaf",
+                   "in_place_not_found", "walk_empty_leaf", "in_place_leaf_form", "add_into_empty_leaf",
                    "add_below_empty_leaf", "add_chain_below_empty_leaf", "sibling_empty_leaf", "status_PARITY",
                    "in_place_parity_unchanged"};
         "delete_move_back":

@@ -171,10 +171,11 @@
     for (int q = 1; q <= 3; q++) place_add(PlaceVrf, 1'b0, 16, ipv4(101, q << 2, 0, 0));
     for (int q = 1; q <= 3; q++) place_add(PlaceVrf, 1'b0, 16, ipv4(103, q << 2, 0, 0));
 
-    // node 102: a depth-2 wide node of three prefixes beside two tails
+    // node 102: a depth-2 wide node of four prefixes beside two tails
     place_add(PlaceVrf, 1'b0, 15, ipv4(102, 4, 0, 0));
     place_add(PlaceVrf, 1'b0, 16, ipv4(102, 4, 0, 0));
     place_add(PlaceVrf, 1'b0, 17, ipv4(102, 4, 0, 0));
+    place_add(PlaceVrf, 1'b0, 18, ipv4(102, 4, 0, 0));
     for (int q = 2; q <= 3; q++) place_add(PlaceVrf, 1'b0, 16, ipv4(102, q << 2, 0, 0));
 
     // nodes 110 to 117: two tails each, whose 2-word arrays the free phase gives back
@@ -208,14 +209,17 @@
     look_around(PlaceVrf, 1'b0, 16, ipv4(101, 4, 0, 0));
     look_around(PlaceVrf, 1'b1, 16, ipv6_slot(1));
 
-    // the depth-2 wide node kept with two results and then one, its result array rebuilt
+    // the depth-2 wide node kept wide with three results, its two-word result array rebuilt, then
+    // rewritten as a leaf form with its two results inline and its result array given back
     occupancy_of(2, wide);
     occupancy_of(ResultIndex, results);
     kept_step(route_delete(id(), 1'b0, PlaceVrf, 17, ipv4(102, 4, 0, 0)), StOk, "in_place_wide_kept");
     expect_words(2, wide, "wide S2 after the first delete from the depth-2 wide node");
-    expect_words(ResultIndex, results - 1, "result RAM after the first delete from the depth-2 wide node");
-    kept_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(102, 4, 0, 0)), StOk, "in_place_wide_kept");
+    expect_words(ResultIndex, results, "result RAM after the first delete from the depth-2 wide node");
+    kept_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(102, 4, 0, 0)), StOk, "in_place_leaf_form");
     expect_words(2, wide, "wide S2 after the second delete from the depth-2 wide node");
+    expect_words(ResultIndex, results - 2, "result RAM after the second delete from the depth-2 wide node");
+    look_around(PlaceVrf, 1'b0, 18, ipv4(102, 4, 0, 0));
     look_around(PlaceVrf, 1'b0, 17, ipv4(102, 4, 0, 0));
     look_around(PlaceVrf, 1'b0, 16, ipv4(102, 4, 0, 0));
     look_around(PlaceVrf, 1'b0, 15, ipv4(102, 4, 0, 0));
@@ -228,7 +232,7 @@
     kept_step(route_delete(id(), 1'b0, PlaceVrf, 20, ipv4(100, 4, 16, 0)), StNotFound, "in_place_not_found");
     kept_step(route_delete(id(), 1'b0, PlaceVrf, 17, ipv4(101, 4, 0, 0)), StNotFound, "in_place_not_found");
     kept_step(route_delete(id(), 1'b0, PlaceVrf, 17, ipv4(102, 4, 0, 0)), StNotFound, "in_place_not_found");
-    kept_step(route_delete(id(), 1'b0, PlaceVrf, 18, ipv4(102, 4, 0, 0)), StNotFound, "in_place_not_found");
+    kept_step(route_delete(id(), 1'b0, PlaceVrf, 19, ipv4(102, 4, 0, 0)), StNotFound, "in_place_not_found");
     kept_step(route_delete(id(), 1'b1, PlaceVrf, 16, ipv6_slot(1)), StNotFound, "in_place_not_found");
     kept_step(route_delete(id(), 1'b1, PlaceVrf, 64, ipv6_slot(1) | (128'h1 << 64)), StNotFound,
               "in_place_not_found");
@@ -269,9 +273,11 @@
     if (after_compact == words - 2 && after_wide == wide - 1) env.scenarios.hit("sibling_empty_leaf");
     look_around(PlaceVrf, 1'b0, 8, ipv4(103, 0, 0, 0));
 
-    // the kept wide node's last prefix
+    // the leaf form's two prefixes
     place_step(route_delete(id(), 1'b0, PlaceVrf, 15, ipv4(102, 4, 0, 0)), StOk, "", status);
     look_around(PlaceVrf, 1'b0, 15, ipv4(102, 4, 0, 0));
+    place_step(route_delete(id(), 1'b0, PlaceVrf, 18, ipv4(102, 4, 0, 0)), StOk, "", status);
+    look_around(PlaceVrf, 1'b0, 18, ipv4(102, 4, 0, 0));
     env.auto_lookups = 0;
     walk_check("after the free phase");
     fill_report("in place");
