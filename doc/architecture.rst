@@ -355,7 +355,7 @@ A VRF and family with any prefix of length 1 or more has a root word. Every
 update leaves the nodes it rebuilds in canonical shape, except a route delete
 run in the in-place form (see `Route delete`_) and a wide node whose children
 a trim cuts (see `Trims`_). These leave words that hold fewer prefixes than
-their format needs, and the empty leaf, a leaf word with both heap indices 0
+their format needs, compact forms in wide slots, and the empty leaf, a leaf word with both heap indices 0
 (the all-zero compact word), which holds nothing.
 
 Result, VRF, group and member words
@@ -1048,36 +1048,47 @@ deferred free`_), and it runs once more, from the walk, in the in-place form,
 which allocates nothing in a wide or compact RAM and never makes an array
 longer:
 
-* A wide node that holds the prefix keeps its word and format. The prefix's
-  bit of ``internal_map`` is cleared, with a new array of the other results,
-  or ``result_base`` 0 when none is left. A wide node left so with no result
-  and no child below a chain is the exception, and goes as a compact node
-  would.
-* A compact node that holds the prefix is planned as in canonical shape, and
-  the steps go up through compact parents (chains) as they would, raising a
-  tail or removing a node left with nothing. They stop below a wide node or
-  the root. The node where they stop, the stop node ``S``, is rewritten in
-  place and is the commit: as its canonical word when it keeps a prefix, or
-  as the empty leaf when it holds nothing. The words below it are released.
+* A wide node that holds the prefix and stays wide keeps its word and
+  format. The prefix's bit of ``internal_map`` is cleared, with a new array of
+  the other results, or ``result_base`` 0 when none is left. A wide node left
+  so with no result and no child below a chain is the exception, and goes as
+  a compact node would.
+* A node in a wide slot whose shape after the delete is a tail, leaf or chain
+  keeps its slot and takes that shape as a compact form (see `Node formats`_),
+  with its results inline. Its old result array is released.
+* A compact node or compact form that holds the prefix is planned as in
+  canonical shape, and the steps go up as they would, raising a tail or
+  removing a node left with nothing, through compact parents (chains) and
+  through nodes in wide slots that take a compact shape or are left with
+  nothing. They stop below a node that stays wide, or the root. The node
+  where they stop, the stop node ``S``, is rewritten in place and is the
+  commit: as its canonical word when it keeps a prefix, as the compact form of
+  that word when it lies in a wide slot, or as the empty leaf (a compact form
+  of it in a wide slot) when it holds nothing. An emptied wide node keeps its
+  wide format. The words below ``S`` are released. When ``S`` becomes a
+  chain, its child keeps its word, and the rest of the child's array is
+  released as the runs below and above it.
 
 A prefix held in the root, and the default, never take this form, because
 their canonical deletes allocate only in the result RAM, where a delete is
-always served (see `Reserve and move`_). A wide node reaches it only when its
-canonical shape is compact, so it then holds at most three results and its
-new array is one word. A request refused in the in-place form cannot occur
+always served (see `Reserve and move`_). A node that becomes a compact form
+allocates nothing, and a wide node that stays wide allocates only its new
+result array. A request refused in the in-place form cannot occur
 while the gap holds the result RAM's reserve. Should it occur, the delete
 completes NO_MEMORY, and an assertion of the trie updater flags it.
 
 Lookups through the words left give the answers of the canonical table. The
 empty leaf matches nothing, and ``pos`` 0 never matches, so a leaf or chain
-matches only what it still holds. A wide node may be left with no result and
-no child. A lookup that reaches the empty leaf below depth 10 still
+matches only what it still holds. A compact form answers as the same word in
+the parent's compact array would, so a lookup ends in pass 1 wherever the
+canonical shape has a tail. A wide node may be left with no result and no
+child. A lookup that reaches the empty leaf below depth 10 still
 recirculates.
 
 The plan inspects only the words of the walk, the words read by a trim
 (below) and the one sibling that a step reads when its node is left with no
-prefix and a single compact child off the path, to see whether that child is
-a tail that rises. Every other child counts as a real node. Later updates
+prefix and a single child off the path, from whichever array holds it, to see
+whether that child is a tail (or a compact form of one) that rises. Every other child counts as a real node. Later updates
 take the words of the walk by what they hold:
 
 * An add into the empty leaf, or into a one-prefix leaf, rewrites it in place
@@ -1095,9 +1106,9 @@ take the words of the walk by what they hold:
 Trims
 ~~~~~
 
-A word holds nothing when it is the all-zero compact word, or a wide word
-with ``child_map`` and ``internal_map`` both 0, which then has all three
-bases 0. Such a word at the end of its parent's array is cut off the array
+A word holds nothing when it is the all-zero compact word, a compact form of
+it, or a wide word with ``compact_form``, ``child_map`` and ``internal_map``
+all 0, which then has all three bases 0. Such a word at the end of its parent's array is cut off the array
 instead of being kept. The parent ``P`` is a wide node or a root chunk, and a
 trim never reads past the array of ``P``'s chunk. The positions cut are
 cleared in ``child_map`` (and ``compact_map`` for compact children), the
@@ -1152,8 +1163,9 @@ dropped.
 A cleanup is a delete of the same prefix with no completion. When the deepest
 node on its path holds nothing, the cleanup removes that word from its parent
 as a delete removes a tail, in canonical shape. When that is refused it runs
-in the in-place form, which can only trim the word, so a cleanup never goes
-back into the queue for lack of room. A key whose prefix has been added
+in the in-place form, which allocates nothing and only trims the word or
+writes its parent as a compact form, so a cleanup never goes back into the
+queue for lack of room. A key whose prefix has been added
 again, whose path ends in a word that holds something, or whose in-place form
 trims and rewrites nothing is dropped, as is one whose reads meet a parity
 error.
@@ -1328,7 +1340,10 @@ commit and the release of the old result array (11), 23 slots, or 7 plus the
 move's 24 when its one-word array is moved back. A compact stop node that
 keeps a prefix takes 2 walk slots, at most one sibling read, the commit and
 the release of the single words below it, as a chain that collapses to a tail
-(24). Without a trim the worst is 15 + 7 + 24 = 46.
+(24). A node in a wide slot that becomes a compact form allocates nothing: a
+wide node that becomes a tail form over 18 single words and a two-word child
+array takes 2 walk slots, one sibling read, the commit and releases of 18 and
+11 slots, 33 in all. Without a trim the worst is therefore 15 + 33 = 48.
 
 A trim in place happens only when the stop node holds nothing, and then these
 costs exclude each other:

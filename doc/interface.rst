@@ -746,8 +746,7 @@ node, that is, in the canonical shape, when a route of length 68 or more has
 the same first 68 bits as the destination address, unless that route is the
 only route of length 62 or more with the same first 62 bits and is at most
 /86. It also recirculates when a route delete that ran in place (see Command
-outcomes) left a word on its path below the depth-10 node, or left the
-depth-10 node (or a node above it) wide where the canonical shape has a tail.
+outcomes) left a word on its path below the depth-10 node.
 
 A recirculating IPv6 walk of the update engine counts in the envelope as a
 recirculated lookup.

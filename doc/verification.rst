@@ -701,160 +701,195 @@ update_slot_worst          the worst shape of every row of the slot table
 
 Allocator in full memories and on the large list:
 
-============================ ==================================================
-Test                         Case
-============================ ==================================================
-fill_delete_root             two root prefixes in each VRF and family, added to
-                             the first NO_MEMORY of the root pool, then every
-                             route deleted, the first prefix of each root first
-fill_delete_wide             depth-1 wide nodes of two /16 children, 64 and 58
-                             to a root chunk in turn, added to the first
-                             NO_MEMORY of wide S1, then every route deleted
-fill_delete_compact          /16 tails below depth-1 wide nodes, 64 and 58 to a
-                             node in turn, to the first NO_MEMORY of compact
-                             S2, then every route deleted
-fill_delete_result           root prefixes, 64 results (63 in chunks 0 and 3)
-                             and 58 to a root chunk in turn, to the first
-                             NO_MEMORY of the result RAM, then every route
-                             deleted
-fill_delete_member           groups of 64 and 6 members in turn to the first
-                             NO_MEMORY of the member RAM, then every group
-                             emptied and every route deleted
-slots_large_list             three 64-member rewrites back to back in a member
-                             RAM laid out with three large free blocks, the
-                             first from the large head and the second with its
-                             old block between two large free blocks; then the
-                             worst route update shape of
-                             ``slots_worst_shape`` in two VRFs beside helper
-                             arrays that leave a block on the large list of
-                             wide S1, compact S1 and compact S2 and no
-                             size-list block that the shape's array there
-                             would take first, added and deleted in pairs for
-                             eight rounds, compact S2 split in place in the
-                             first four and its head popped in the last four:
-                             ``MAX_UPDATE_SLOTS`` against 128 and 46
-alloc_churn                  four runs, each after a reset: 24 random IPv4 /8s
-                             in VRF 3, then adds of IPv6 /127s at random
-                             addresses and IPv4 /14s below the /8s in equal
-                             parts, alone until compact S2 holds 70% of its
-                             words and then with a delete of a held /127 or
-                             /14 in 32% of the commands, to the first
-                             NO_MEMORY. It must name compact S2 (memory 13)
-                             and find at least 85% of its depth in use, and
-                             every delete must complete OK
-alloc_churn_wide             as ``alloc_churn`` for wide S1 (memory 2), with
-                             IPv4 /14s at random /8s of VRFs 3 to 6 and no /8
-                             routes. A /8 with one /14 is a tail in compact
-                             S1, and one with two or more is a wide node, so
-                             the wide arrays of the 16 root chunks grow and
-                             shrink
-alloc_churn_16,              ``alloc_churn`` and ``alloc_churn_wide`` with 16
-alloc_churn_wide_16          runs (``+runs``, 4 by default), in ``make
-                             test-long`` only
-delete_full                  the adds of ``alloc_churn`` below ten /8s to the
-                             sixth NO_MEMORY, then 150 deletes of a /14 below
-                             the /8 with the most /14s and below the second in
-                             turn, each followed by an add. Every delete must
-                             complete OK, and its prefix is looked up
-slots_release_count          a 64-member ECMP write of group 100, a rewrite of
-                             it alone, then the rewrite again with the first
-                             write of group 101 accepted right behind its
-                             completion. The two ``LAST_UPDATE_SLOTS`` counts
-                             must add up to the slots seen, and the second
-                             must exceed that of the first write alone,
-                             because the rewrite's release runs in it
-delete_in_place_words        IPv4 and IPv6 tails below wide depth-1 nodes, a
-                             depth-2 wide node of three prefixes and the nodes
-                             of ``fill_delete_compact`` to its first NO_MEMORY,
-                             then pairs of /19s that take the last single words
-                             of compact S2. A delete whose walk meets a tail
-                             word with bad parity must complete PARITY (detail
-                             13) with the word and OCCUPANCY unchanged. Deletes
-                             of tails and of two prefixes of the depth-2 wide
-                             node must complete OK with OCCUPANCY of compact S2
-                             and wide S2 unchanged, deletes of routes below the
-                             words left complete NOT_FOUND, and adds into and
-                             below the empty leaves (a tail, and an IPv6 /64
-                             that needs a chain) complete OK without a word of
-                             compact S2. Once two-word arrays have been freed,
-                             the delete of a node's last tail beside an empty
-                             leaf must remove the node and its array. Each
-                             changed prefix is looked up at both edges and one
-                             address outside each
-delete_move_back             wide nodes of 63 results in pass 1 and pass 2,
-                             then root prefixes to the first NO_MEMORY of the
-                             result RAM, then 16 rounds of a delete from each
-                             wide node and from two 64-result root chunks,
-                             with lookups in half the cycles. Every delete
-                             must complete OK, with ``LAST_UPDATE_SLOTS`` at
-                             most 111 for a wide node and for a root
-                             chunk, OCCUPANCY of the result RAM less by the
-                             words the array lost, and the gap holding the
-                             reserve once the block is idle. Then a word of a
-                             root chunk's array is given bad parity, and a
-                             delete from it must complete PARITY (detail 22)
-                             with OCCUPANCY and the gap unchanged, and after
-                             the repair the same delete must complete OK
-delete_trim_end              a covering /2 and a root chunk of 64 IPv4 /16
-                             tails in VRF 40, then helper root chunks of
-                             tails in ten VRFs, grown in turn to the first
-                             NO_MEMORY of compact S1, which must leave no
-                             block of 63 words. The 63 tails below the top one
-                             are deleted in a random order, each completing
-                             OK in place with OCCUPANCY of compact S1
-                             unchanged, and the walker must then find 63
-                             empty leaves. The delete of the top tail must
-                             complete OK within ``1 + 63 + 1 + 11 = 76``
-                             slots (walk, trim reads, commit and the release
-                             of the block), clear the chunk's children and
-                             compact base, and lower OCCUPANCY by 64. During
-                             the deletes, lookups in a fifth of the cycles use
-                             only the chunk's addresses, and every removed
-                             prefix is looked up at its edges and inside
-delete_depth11_recirc        two random IPv6 /62s in VRF 9, each with a /70, a
-                             /71 and a /72 at random in 30 of its 64 /68s, so
-                             that each /62 is a wide depth-10 node over 30
-                             wide depth-11 nodes. Then the /14s of
-                             ``alloc_churn_wide``, one at a time, to the sixth
-                             NO_MEMORY, and the three routes of the 6th, 13th,
-                             20th and 27th /68 of each /62 deleted, all OK.
-                             With the block idle, one lookup below an emptied
-                             /68 every 80 cycles, 32 in all, must take 34
-                             cycles, and the same lookups in 776 of every
-                             1,000 cycles for 20,000 cycles must leave
-                             ``STALL_CYCLES`` unchanged. The add count and
-                             OCCUPANCY of wide S1 at the sixth NO_MEMORY are
-                             printed as figures
-delete_tail_collapse_recirc  a random IPv6 /62 in VRF 9 with a /75 and an /80
-                             below two of its /68s, the /75 in the higher one,
-                             and the /60 above the /62. The /62 is then a wide
-                             depth-10 node over two tails, and the /60 keeps
-                             its depth-9 parent a chain, which the /80 alone
-                             (24 bits past offset 56) would make a tail in
-                             place. In VRF 10, wide depth-9 nodes over arrays
-                             of /64 tails are grown in turn to the first
-                             NO_MEMORY of compact S10, and a /64 is then added
-                             below each /56 tail of VRFs 10 to 18, one word of
-                             compact S10 each, until three in a row are
-                             refused and that allocator has neither gap nor
-                             listed block. The delete of the /75 must complete
-                             OK. Its canonical shape makes the /62 a tail of
-                             18 bits in compact S10, so lookups below the /68
-                             of the /80, offered as in
-                             ``delete_depth11_recirc``, must take 34 cycles
-                             and leave ``STALL_CYCLES`` unchanged. The count
-                             of single words is printed as a figure
-delete_refused_s10_recirc    a random IPv6 /62 in VRF 9 holding a /64, with a
-                             /100 and an /80 below two of its /68s, the /100
-                             in the lower one, so that the /62 is a wide
-                             depth-10 node over a chain and a tail. Compact
-                             S10 is filled as in
-                             ``delete_tail_collapse_recirc``, and the delete
-                             of the /100 must complete OK. Its canonical shape
-                             makes the /62 a chain in compact S10, so lookups
-                             below the /68 of the /100 are judged as in
-                             ``delete_depth11_recirc``
-============================ ==================================================
+============================== ==================================================
+Test                           Case
+============================== ==================================================
+fill_delete_root               two root prefixes in each VRF and family, added to
+                               the first NO_MEMORY of the root pool, then every
+                               route deleted, the first prefix of each root first
+fill_delete_wide               depth-1 wide nodes of two /16 children, 64 and 58
+                               to a root chunk in turn, added to the first
+                               NO_MEMORY of wide S1, then every route deleted
+fill_delete_compact            /16 tails below depth-1 wide nodes, 64 and 58 to a
+                               node in turn, to the first NO_MEMORY of compact
+                               S2, then every route deleted
+fill_delete_result             root prefixes, 64 results (63 in chunks 0 and 3)
+                               and 58 to a root chunk in turn, to the first
+                               NO_MEMORY of the result RAM, then every route
+                               deleted
+fill_delete_member             groups of 64 and 6 members in turn to the first
+                               NO_MEMORY of the member RAM, then every group
+                               emptied and every route deleted
+slots_large_list               three 64-member rewrites back to back in a member
+                               RAM laid out with three large free blocks, the
+                               first from the large head and the second with its
+                               old block between two large free blocks; then the
+                               worst route update shape of
+                               ``slots_worst_shape`` in two VRFs beside helper
+                               arrays that leave a block on the large list of
+                               wide S1, compact S1 and compact S2 and no
+                               size-list block that the shape's array there
+                               would take first, added and deleted in pairs for
+                               eight rounds, compact S2 split in place in the
+                               first four and its head popped in the last four:
+                               ``MAX_UPDATE_SLOTS`` against 128 and 46
+alloc_churn                    four runs, each after a reset: 24 random IPv4 /8s
+                               in VRF 3, then adds of IPv6 /127s at random
+                               addresses and IPv4 /14s below the /8s in equal
+                               parts, alone until compact S2 holds 70% of its
+                               words and then with a delete of a held /127 or
+                               /14 in 32% of the commands, to the first
+                               NO_MEMORY. It must name compact S2 (memory 13)
+                               and find at least 85% of its depth in use, and
+                               every delete must complete OK
+alloc_churn_wide               as ``alloc_churn`` for wide S1 (memory 2), with
+                               IPv4 /14s at random /8s of VRFs 3 to 6 and no /8
+                               routes. A /8 with one /14 is a tail in compact
+                               S1, and one with two or more is a wide node, so
+                               the wide arrays of the 16 root chunks grow and
+                               shrink
+alloc_churn_16,                ``alloc_churn`` and ``alloc_churn_wide`` with 16
+alloc_churn_wide_16            runs (``+runs``, 4 by default), in ``make
+                               test-long`` only
+delete_full                    the adds of ``alloc_churn`` below ten /8s to the
+                               sixth NO_MEMORY, then 150 deletes of a /14 below
+                               the /8 with the most /14s and below the second in
+                               turn, each followed by an add. Every delete must
+                               complete OK, and its prefix is looked up
+slots_release_count            a 64-member ECMP write of group 100, a rewrite of
+                               it alone, then the rewrite again with the first
+                               write of group 101 accepted right behind its
+                               completion. The two ``LAST_UPDATE_SLOTS`` counts
+                               must add up to the slots seen, and the second
+                               must exceed that of the first write alone,
+                               because the rewrite's release runs in it
+delete_in_place_words          IPv4 and IPv6 tails below wide depth-1 nodes, a
+                               depth-2 wide node of four prefixes and the nodes
+                               of ``fill_delete_compact`` to its first NO_MEMORY,
+                               then pairs of /19s that take the last single words
+                               of compact S2. A delete whose walk meets a tail
+                               word with bad parity must complete PARITY (detail
+                               13) with the word and OCCUPANCY unchanged. Deletes
+                               of tails and of two prefixes of the depth-2 wide
+                               node must complete OK with OCCUPANCY of compact S2
+                               and wide S2 unchanged (the first of the two keeps
+                               the node wide with its result array rebuilt, the
+                               second leaves it a leaf form and gives its
+                               two-word result array back), deletes of routes
+                               below the words left complete NOT_FOUND, and adds
+                               into and
+                               below the empty leaves (a tail, and an IPv6 /64
+                               that needs a chain) complete OK without a word of
+                               compact S2. Once two-word arrays have been freed,
+                               the delete of a node's last tail beside an empty
+                               leaf must remove the node and its array. Each
+                               changed prefix is looked up at both edges and one
+                               address outside each
+delete_move_back               wide nodes of 63 results in pass 1 and pass 2,
+                               then root prefixes to the first NO_MEMORY of the
+                               result RAM, then 16 rounds of a delete from each
+                               wide node and from two 64-result root chunks,
+                               with lookups in half the cycles. Every delete
+                               must complete OK, with ``LAST_UPDATE_SLOTS`` at
+                               most 111 for a wide node and for a root
+                               chunk, OCCUPANCY of the result RAM less by the
+                               words the array lost, and the gap holding the
+                               reserve once the block is idle. Then a word of a
+                               root chunk's array is given bad parity, and a
+                               delete from it must complete PARITY (detail 22)
+                               with OCCUPANCY and the gap unchanged, and after
+                               the repair the same delete must complete OK
+delete_trim_end                a covering /2 and a root chunk of 64 IPv4 /16
+                               tails in VRF 40, then helper root chunks of
+                               tails in ten VRFs, grown in turn to the first
+                               NO_MEMORY of compact S1, which must leave no
+                               block of 63 words. The 63 tails below the top one
+                               are deleted in a random order, each completing
+                               OK in place with OCCUPANCY of compact S1
+                               unchanged, and the walker must then find 63
+                               empty leaves. The delete of the top tail must
+                               complete OK within ``1 + 63 + 1 + 11 = 76``
+                               slots (walk, trim reads, commit and the release
+                               of the block), clear the chunk's children and
+                               compact base, and lower OCCUPANCY by 64. During
+                               the deletes, lookups in a fifth of the cycles use
+                               only the chunk's addresses, and every removed
+                               prefix is looked up at its edges and inside
+delete_depth11_recirc          two random IPv6 /62s in VRF 9, each with a /70, a
+                               /71 and a /72 at random in 30 of its 64 /68s, so
+                               that each /62 is a wide depth-10 node over 30
+                               wide depth-11 nodes. Then the /14s of
+                               ``alloc_churn_wide``, one at a time, to the sixth
+                               NO_MEMORY, and the three routes of the 6th, 13th,
+                               20th and 27th /68 of each /62 deleted, all OK.
+                               With the block idle, one lookup below an emptied
+                               /68 every 80 cycles, 32 in all, must take 34
+                               cycles, and the same lookups in 776 of every
+                               1,000 cycles for 20,000 cycles must leave
+                               ``STALL_CYCLES`` unchanged. The add count and
+                               OCCUPANCY of wide S1 at the sixth NO_MEMORY are
+                               printed as figures
+delete_tail_collapse_recirc    a random IPv6 /62 in VRF 9 with a /75 and an /80
+                               below two of its /68s, the /75 in the higher one,
+                               and the /60 above the /62. The /62 is then a wide
+                               depth-10 node over two tails, and the /60 keeps
+                               its depth-9 parent a chain, which the /80 alone
+                               (24 bits past offset 56) would make a tail in
+                               place. In VRF 10, wide depth-9 nodes over arrays
+                               of /64 tails are grown in turn to the first
+                               NO_MEMORY of compact S10, and a /64 is then added
+                               below each /56 tail of VRFs 10 to 18, one word of
+                               compact S10 each, until three in a row are
+                               refused and that allocator has neither gap nor
+                               listed block. The delete of the /75 must complete
+                               OK. Its canonical shape makes the /62 a tail of
+                               18 bits in compact S10, so lookups below the /68
+                               of the /80, offered as in
+                               ``delete_depth11_recirc``, must take 34 cycles
+                               and leave ``STALL_CYCLES`` unchanged. The count
+                               of single words is printed as a figure
+delete_refused_s10_recirc      a random IPv6 /62 in VRF 9 holding a /64, with a
+                               /100 and an /80 below two of its /68s, the /100
+                               in the lower one, so that the /62 is a wide
+                               depth-10 node over a chain and a tail. Compact
+                               S10 is filled as in
+                               ``delete_tail_collapse_recirc``, and the delete
+                               of the /100 must complete OK. Its canonical shape
+                               makes the /62 a chain in compact S10, so lookups
+                               below the /68 of the /100 are judged as in
+                               ``delete_depth11_recirc``
+delete_compact_form_depth10    below a random IPv6 /56 in VRF 9, four depth-10
+                               nodes made wide by three routes each (one to be
+                               left a tail, one a leaf, and two a chain whose
+                               kept child lies below and above the removed one
+                               in a shared two-word array), a tail below a
+                               depth-9 chain and a depth-20 node of three
+                               prefixes. Compact S10 is filled as in
+                               ``delete_tail_collapse_recirc``. Each delete
+                               must complete OK and leave its node in its own
+                               word as a compact form of the expected kind, with
+                               the OCCUPANCY of its stage's RAMs unchanged, its
+                               children's compact RAM lower by the words
+                               released and the result RAM lower by its old
+                               array. Every route is then looked up at both
+                               edges, one bit past each, inside and at random,
+                               lookups one every 80 cycles must take 34 cycles
+                               (55 only where the routes make them recirculate)
+                               and 776 in 1,000 cycles for 20,000 cycles must
+                               leave ``STALL_CYCLES`` unchanged. Adds into each
+                               form follow (a result replaced and a tail grown
+                               into a chain, both left compact forms, then one
+                               that makes the node wide in the same word), with
+                               the lookups and the walker run again
+delete_compact_form_depth5     as ``delete_compact_form_depth10`` at depth 5
+                               (four nodes below a wide depth-4 IPv6 node and a
+                               tail below a depth-4 chain), with compact S5 full
+delete_compact_form_depth1_11  as ``delete_compact_form_depth10`` with compact
+                               S1 full: four IPv4 depth-1 nodes in root chunk 1
+                               beside two compact children, an IPv6 depth-1
+                               tail, and four depth-11 nodes (pass 2) below a
+                               wide depth-10 node
+============================== ==================================================
 
 In the five fill cases every route delete and every empty must complete OK.
 Deletes are sent one at a time while lookups are offered in a fifth of the
@@ -1491,6 +1526,14 @@ in_place_empty_leaf,         a route delete in a full compact S2 that leaves
 in_place_ipv6,               the empty leaf (IPv4 or IPv6) or keeps a wide
 in_place_wide_kept           node, with no word of compact S2 taken
 in_place_not_found           a delete of a route below such a word
+walk_compact_form            the walker finds a compact form in a wide slot
+in_place_compact_form_tail,  a route delete run in place that leaves a node
+in_place_compact_form_leaf,  of a wide slot as a compact form of that kind
+in_place_compact_form_chain
+compact_form_kept_child      a chain form whose kept child keeps its word and
+                             the rest of its array released
+add_compact_form_stays,      an add into a compact form that leaves it a
+add_compact_form_wide        compact form, or makes it a wide node in place
 add_into_empty_leaf,         an add into the empty leaf, or below it as a
 add_below_empty_leaf,        tail or as a chain, in a full compact S2
 add_chain_below_empty_leaf

@@ -155,7 +155,7 @@
         "delete_full": list = '{"status_NO_MEMORY", "ordered_in_flight", "churn_add_ipv4", "churn_add_ipv6", "churn_delete"};
         "delete_in_place_words":
           list = '{"status_NO_MEMORY", "ordered_in_flight", "in_place_empty_leaf", "in_place_ipv6", "in_place_wide_kept",
-                   "in_place_not_found", "walk_empty_leaf", "in_place_leaf_form", "add_into_empty_leaf",
+                   "in_place_not_found", "walk_empty_leaf", "in_place_compact_form_leaf", "add_into_empty_leaf",
                    "add_below_empty_leaf", "add_chain_below_empty_leaf", "sibling_empty_leaf", "status_PARITY",
                    "in_place_parity_unchanged"};
         "delete_move_back":

@@ -216,7 +216,7 @@
     kept_step(route_delete(id(), 1'b0, PlaceVrf, 17, ipv4(102, 4, 0, 0)), StOk, "in_place_wide_kept");
     expect_words(2, wide, "wide S2 after the first delete from the depth-2 wide node");
     expect_words(ResultIndex, results, "result RAM after the first delete from the depth-2 wide node");
-    kept_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(102, 4, 0, 0)), StOk, "in_place_leaf_form");
+    kept_step(route_delete(id(), 1'b0, PlaceVrf, 16, ipv4(102, 4, 0, 0)), StOk, "in_place_compact_form_leaf");
     expect_words(2, wide, "wide S2 after the second delete from the depth-2 wide node");
     expect_words(ResultIndex, results - 2, "result RAM after the second delete from the depth-2 wide node");
     look_around(PlaceVrf, 1'b0, 18, ipv4(102, 4, 0, 0));

@@ -131,7 +131,7 @@ module tb #(
 
   function automatic int unsigned width_of(input int unsigned mem);
     if (mem == 0) return 999;
-    if (mem <= 10) return 249;
+    if (mem <= 10) return WideWordWidth;
     if (mem <= 20) return 49;
     if (mem == 21) return 30;
     return 28;
