@@ -1125,9 +1125,8 @@ otherwise.
        S4 holds some 1,600 free single words, and array adds there are refused
        at about 12% use.
      - high
-     - Not fixed. Single words carry no key, so no compactor can move them.
-       The limit is stated, and random churn, which reuses single words, is
-       measured by ``make alloc-model``.
+     - Not fixed. Single words carry no key, so no compactor can move them,
+       and a further revision must state the limit with its figure.
      - none
    * - DR-109
      - A node that an in-place delete turns into a chain may keep a child

@@ -807,6 +807,12 @@ next section.
 Each row comes from one run of `make pnr` with `PNR_THREADS=2` and of `make equiv` on the same units,
 on the commit below.
 
+- Compact forms changed the trie stages (the wide RAM's word is 252 bits, one wider, and a compact
+  form read from it goes to the compact decoder), the wide RAM tiles of S1 and the trie updater's
+  walk, plan, spine, blocks and build. None of these was laid out again: their rows below are of the
+  commits named, on the RTL before that change. The stage's synthesis estimate (`make synth-stage`,
+  Stage 1) is +80.0 ps after the change against +48.7 ps on the commit before it, the same worst path.
+
 - Every unit that passed before, but those named below: laid out again with the minimum output delay
   of -20 ps on commits b763eed to 08027cb, which hold their RTL as it stands, and proven again. Most figures are the same
   to the last digit as with +20 ps. The ACL first-match encoders lost 40 ps of hold slack, still met.
@@ -1049,7 +1055,13 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   with 16 VRFs and 76.3% to 87.8% with 8. The compactor finds the parents of the arrays it moves by
   reading every live word of the parent memories, which in the shipped result RAM would hold route
   commands for some 0.5 s a pass. None of the designs reviewed meets 85% in a 512-word memory whose
-  arrays grow by copy to 40 words or more.
+  arrays grow by copy to 40 words or more. A further design gives every child array of two words or more a
+  header with its parent's key, so that a compactor can walk to the parent of any block it moves,
+  holds route adds to a reserve, and raises the wide RAMs of 512 words to 1,536. It was reviewed in
+  three revisions (design review DR-99 to DR-108 and DR-114 to DR-131) and is not built: each review
+  showed faults, among them waits of a command for the compactor that never end, staging room kept as
+  a count rather than a run, and header words that push four memories of the capacity derivation past
+  85%.
 - The shipped figure is measured on the allocator alone, not through the command port, because a
   top-level fill of a shipped memory would take days of simulation. `make alloc-fill` runs the
   allocator's unit testbench in the shipped configuration on compact S2, the memory that fails first
@@ -1075,18 +1087,20 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 - A word that a delete run in place leaves below a depth-10 node keeps IPv6 lookups into it
   recirculating until a later update removes it (interface, Rate and no-stall envelope), so such words
   can take recirculating traffic past the envelope that the routes alone give (design review DR-69).
-  The same holds below a depth-10 node that an in-place delete leaves wide where the canonical shape
-  has a tail (DR-96). `tb/delete_depth11_recirc` builds two depth-10 nodes over 30 wide depth-11
-  nodes each, fills wide S1 and empties eight of the 60: the lookups below them take 55 cycles instead
-  of 34, and 776 lookups in 1,000 cycles stall for 7,605 of 20,000 cycles (both simulators). It is
-  listed in `dv/known_failures.txt`. `tb/delete_tail_collapse_recirc` (DR-96) and
-  `tb/delete_refused_s10_recirc` (DR-98) fill compact S10 to its last free word behind one depth-10
-  node whose delete must leave it a tail or a chain there. The delete runs in place and keeps the
-  node wide, over its last child or over the empty leaf it leaves, and the lookups below take 55
-  cycles and stall for the same 7,605 cycles (both simulators). Both are listed as known failures. Keeping room in S1 for these deletes was reviewed and not
-  adopted (DR-95, DR-97, DR-98): the room is spent by the first such delete and putting it back
-  costs up to 166 slots for the delete, and in the reduced configuration's wide S1 of 512 words the
-  room cannot be kept together with the 85% target above.
+  Such words now come only from the shrink of an array that a delete cannot get for lack of room
+  (DR-95). `tb/delete_depth11_recirc` builds two depth-10 nodes over 30 wide depth-11 nodes each,
+  fills wide S1 and empties eight of the 60: the lookups below them take 55 cycles instead of 34, and
+  776 lookups in 1,000 cycles stall for 7,605 of 20,000 cycles (both simulators). It is listed in
+  `dv/known_failures.txt`. A node of a wide slot that a delete run in place leaves a tail, leaf or
+  chain is now written as a compact form in its own word (architecture, Node formats and Route
+  delete), so `tb/delete_tail_collapse_recirc` (DR-96) and `tb/delete_refused_s10_recirc` (DR-98)
+  pass, with lookups at 34 cycles and no stall cycle, as do `tb/delete_compact_form_depth1_11`,
+  `tb/delete_compact_form_depth5` and `tb/delete_compact_form_depth10`. Keeping room for the shrinks
+  was reviewed in four designs (DR-95, DR-97, DR-99 to DR-108 and DR-114 to DR-131), none of which
+  is built: a reserve in S1 alone is spent by the first such delete and cannot be kept in 512 words
+  together with the 85% target, and the designs that compact the node RAMs so that the reserve always
+  holds a free run each left faults open in review (a compactor that waits for itself, stranded staging
+  room, header words that the capacity derivation does not hold).
 - The size class still holds the rule by which a listed block, or the large list's head and second
   block, holds an ordinary request's reserve. No memory uses it now: the node RAMs, the root pool and
   the member RAM keep no reserve, and the result RAM holds its reserve in the gap alone. The logic is
