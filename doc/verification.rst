@@ -1689,7 +1689,12 @@ which is then written from the specification. A survivor that is equivalent
 to the design is left out of the table. Both waivers are of equivalent
 mutants, with the reason in the row.
 
-The table has 109 rows. ``make mutants`` on commit b317259 ran the 80 rows
+The table has 107 rows. Compact forms changed lines of the trie stage and
+the trie updater: rows whose text moved now name its new line (row 69 names
+the package, where its function moved), and the two rows whose lines changed
+(the blocks' next state after a release and the in-place decision of
+``pnj_update_shape``, rows 103 and 107 as they were) were removed, so the
+rows after them moved up. ``make mutants`` on commit b317259 ran the 80 rows
 it had then: 78 were killed and 2 waived, in 8.97 CPU minutes summed over the
 ``.time`` files of the rows. The 62 rows of commit 2f57196 took 6.30 CPU
 minutes in a run beside it, one job each, at a load average of 16 to 22 on
@@ -1697,17 +1702,17 @@ eight cores, so the 18 rows added since cost 2.7 CPU minutes, and the checks
 added to the unit testbenches for them cost no measurable time in the older
 rows.
 
-Rows 98 to 109 are on the in-place delete, the trims, the move back of the
+Rows 98 to 107 are on the in-place delete, the trims, the move back of the
 result RAM, the cleanup queue and the result RAM's gap reserve. Nine were
 drawn by ``dv/mutants/draw`` from the lines of that logic alone, given as
 copies of the files with every other line blank, so that the rows keep the
 real line numbers. Three were written by hand, one of them in place of a
 drawn row that did not build. On commit c52a8d2 each was run alone as its
 target ``build/mutants/N.status``, with two jobs: all 12 were killed, in 1.68
-CPU minutes. The row that drops the stop node from the in-place decision of
-``pnj_update_shape`` survived the trie updater testbench until the testbench
-gained the emptied wide node and the check on the allocations of a delete run
-in place. The 13 older rows of that testbench were run again with it: 12
+CPU minutes. The row that dropped the stop node from the in-place decision of
+``pnj_update_shape`` (removed since) survived the trie updater testbench
+until the testbench gained the emptied wide node and the check on the
+allocations of a delete run in place. The 13 older rows of that testbench were run again with it: 12
 are still killed, and the waived one survives as before.
 
 Gate-level test
