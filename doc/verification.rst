@@ -1689,12 +1689,13 @@ which is then written from the specification. A survivor that is equivalent
 to the design is left out of the table. Both waivers are of equivalent
 mutants, with the reason in the row.
 
-The table has 107 rows. Compact forms changed lines of the trie stage and
-the trie updater: rows whose text moved now name its new line (row 69 names
-the package, where its function moved), and the two rows whose lines changed
-(the blocks' next state after a release and the in-place decision of
-``pnj_update_shape``, rows 103 and 107 as they were) were removed, so the
-rows after them moved up. ``make mutants`` on commit b317259 ran the 80 rows
+The table has 106 rows. Compact forms changed lines of the trie stage and
+the trie updater: rows whose text moved now name its new line, and three rows
+whose lines left their files or changed were removed (the depth of a prefix
+length in ``pnj_update_plan``, whose function moved to the package, the
+blocks' next state after a release and the in-place decision of
+``pnj_update_shape``, rows 69, 103 and 107 as they were), so the rows after
+them moved up. ``make mutants`` on commit b317259 ran the 80 rows
 it had then: 78 were killed and 2 waived, in 8.97 CPU minutes summed over the
 ``.time`` files of the rows. The 62 rows of commit 2f57196 took 6.30 CPU
 minutes in a run beside it, one job each, at a load average of 16 to 22 on
@@ -1702,7 +1703,7 @@ eight cores, so the 18 rows added since cost 2.7 CPU minutes, and the checks
 added to the unit testbenches for them cost no measurable time in the older
 rows.
 
-Rows 98 to 107 are on the in-place delete, the trims, the move back of the
+Rows 97 to 106 are on the in-place delete, the trims, the move back of the
 result RAM, the cleanup queue and the result RAM's gap reserve. Nine were
 drawn by ``dv/mutants/draw`` from the lines of that logic alone, given as
 copies of the files with every other line blank, so that the rows keep the

@@ -1106,7 +1106,7 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   the member RAM keep no reserve, and the result RAM holds its reserve in the gap alone. The logic is
   constant in every instance and was not removed, to keep the change small.
 - The mutation rows on the in-place delete, the trims, the move back, the cleanup queue and the
-  result RAM's gap reserve (rows 98 to 107, and row 97, which puts back the old order of sources) are
+  result RAM's gap reserve (rows 97 to 106, and row 96, which puts back the old order of sources) are
   all killed by unit testbenches or `tb/alloc_churn`, so no row shows what the top-level delete cases
   catch on their own. The cleanup queue never holds more than one key, so no test reaches its bound
   or the drop of a key that finds it full, and no row was written there.
