@@ -809,9 +809,14 @@ on the commit below.
 
 - Compact forms changed the trie stages (the wide RAM's word is 252 bits, one wider, and a compact
   form read from it goes to the compact decoder), the wide RAM tiles of S1 and the trie updater's
-  walk, plan, spine, blocks and build. None of these was laid out again: their rows below are of the
-  commits named, on the RTL before that change. The stage's synthesis estimate (`make synth-stage`,
-  Stage 1) is +80.0 ps after the change against +48.7 ps on the commit before it, the same worst path.
+  walk, plan, spine, blocks and build. The two wide tiles of S1 and the updater's blocks and build
+  were laid out again on commit abe5e00, which holds their RTL as it stands, with `PNR_THREADS=2`,
+  and proven equal to their RTL (`make equiv`); all four pass, and under the budgets of S1 the tiles
+  keep +175.0 ps (full tile) and +443.0 ps (last tile) of setup slack at WC. The stages and the
+  updater's walk and plan, which did not pass before, were not laid out again, so their rows are of
+  the commits named, on the RTL before that change. The stage's synthesis estimate (`make
+  synth-stage`, Stage 1) is +80.0 ps after the change against +48.7 ps on the commit before it, the
+  same worst path.
 
 - Every unit that passed before, but those named below: laid out again with the minimum output delay
   of -20 ps on commits b763eed to 08027cb, which hold their RTL as it stands, and proven again. Most figures are the same
@@ -919,8 +924,8 @@ placement, so its minutes count the second part alone.
 | `pnj_update_decode` | 7,601 | 0 | 2,100 | +403.8 | +49.3 | +935.6 | +18.3 | 0 | 1 | proven | `make pnr` |
 | `pnj_update_walk` | 94,653 | 0 | 45,936 | +224.5 | +42.9 | +596.2 | +21.8 | 0 | 7 | proven | `make pnr` |
 | `pnj_update_plan` | 50,825 | 0 | 12,294 | +114.8 | +66.9 | +641.9 | +20.7 | 0 | 3 | proven | `make pnr` |
-| `pnj_update_blocks` | 10,691 | 0 | 2,496 | +183.9 | +26.5 | +667.5 | +14.1 | 0 | 1 | proven | `make pnr` |
-| `pnj_update_build` | 24,683 | 0 | 12,909 | +35.3 | +33.0 | +541.5 | +23.7 | 0 | 2 | proven | `make pnr` |
+| `pnj_update_blocks` | 11,403 | 0 | 2,600 | +195.4 | +26.6 | +664.4 | +14.2 | 0 | 2 | proven | `make pnr` |
+| `pnj_update_build` | 24,648 | 0 | 12,958 | +24.6 | +38.7 | +536.6 | +27.5 | 0 | 3 | proven | `make pnr` |
 | `pnj_update_host` | 29,508 | 0 | 24,591 | +435.3 | +64.5 | +945.4 | +17.1 | 0 | 1 | proven | `make pnr` |
 | `pnj_update_acl_scan` | 32,710 | 0 | 13,865 | +240.2 | +73.8 | +1020.3 | +33.4 | 0 | 2 | proven | `make pnr` |
 | `pnj_update_acl_stream` | 30,566 | 0 | 11,812 | +24.2 | +90.3 | +917.9 | +41.7 | 0 | 1 | proven | `make pnr` |
@@ -950,8 +955,8 @@ placement, so its minutes count the second part alone.
 | `pnj_update_acl` | 13,515 | 0, and 2 blocks | 44,607 | +32.2 | +97.0 | +773.3 | +27.3 | 0 | 1 | proven | `make pnr` |
 | `pnj_ram_tile_s1c` | 3,086 | 8 | 48,974 | +1109.2 | +446.9 | +1445.5 | +212.0 | 0 | 1 | proven, from any start | `make pnr` |
 | `pnj_ram_tile_s1c_last` | 724 | 2 | 12,312 | +1471.9 | +224.6 | +1612.6 | +103.6 | 0 | 1 | proven, from any start | `make pnr` |
-| `pnj_ram_tile_s1w` | 4,510 | 4 | 22,028 | +1493.2 | +106.1 | +1621.9 | +48.8 | 0 | 1 | proven, from any start | `make pnr` |
-| `pnj_ram_tile_s1w_last` | 1,957 | 1 | 8,244 | +1511.5 | +160.6 | +1633.2 | +73.6 | 0 | 1 | proven, from any start | `make pnr` |
+| `pnj_ram_tile_s1w` | 4,639 | 4 | 22,028 | +1489.0 | +122.1 | +1620.9 | +56.7 | 0 | 2 | proven, from any start | `make pnr` |
+| `pnj_ram_tile_s1w_last` | 1,699 | 1 | 8,244 | +1579.7 | +91.1 | +1666.2 | +42.3 | 0 | 2 | proven, from any start | `make pnr` |
 | `pnj_ram_tile_root` | 49,855 | 16 | 155,786 | +327.0 | +1105.4 | +937.0 | +573.9 | 0 | 6 | proven, from any start | `make pnr` |
 | `pnj_ram_tile_root_last` | 15,525 | 8 | 78,047 | +1093.5 | +475.1 | +1441.4 | +227.4 | 0 | 1 | proven, from any start | `make pnr` |
 | `pnj_trie_root_shipped` | 485,956 after global routing | 0, and 10 blocks | 2,612,013 | -6268.9 after global routing (missed) | not timed | not timed | +0.1 after global routing | not routed, 33,086 after 4 optimization passes | stopped in detailed routing | not run | `make pnr` |
