@@ -88,8 +88,6 @@ module pnj_update_plan
   logic         [LenWidth-1:0] pair_len_q;
   result_t                     pair_result_q;
 
-
-
   // command set-up
   addr_t                       cmd_key;
   depth_t                      cmd_dx;
@@ -284,8 +282,6 @@ module pnj_update_plan
   assign slot_fmt = (final_kind == KindNone) ? FmtNone :
       ((final_kind == KindWide) || keep_slot) ? FmtWide : FmtCompact;
 
-
-
   // command id, the vrf entry's own flags and the upper bits of a return are not needed here
   logic unused_inputs;
   assign unused_inputs = ^{k_tail.kind, k_tail.pad, cmd_i.cmd_id, vrf_i.root_valid, vrf_i.pad};
@@ -327,7 +323,6 @@ module pnj_update_plan
       default: ;
     endcase
   end
-
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
