@@ -48,7 +48,7 @@ package pnj_pkg;
 
   // memory word widths, free mark excluded, parity excluded
   localparam int unsigned RootWordWidth = 999;
-  localparam int unsigned WideWordWidth = 250;
+  localparam int unsigned WideWordWidth = 251;
   localparam int unsigned CompactWordWidth = 49;
   localparam int unsigned ResultWordWidth = 2 * ResultWidth;
   localparam int unsigned MemberWordWidth = 2 * NextHopWidth;
@@ -275,6 +275,7 @@ package pnj_pkg;
   // with compact_form set the low bits hold a compact word and the rest are 0
   typedef struct packed {
     logic compact_form;
+    logic vacant_compact;
     logic [63:0] child_map;
     logic [63:0] compact_map;
     logic [62:0] internal_map;
