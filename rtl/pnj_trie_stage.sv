@@ -368,6 +368,12 @@ module pnj_trie_stage
   `PNJ_ASSERT(
       copy_same_memory_a,
       (maint_wr_wide || maint_wr_compact) && slot_i.op.wr_src != WsrcFifo |-> copy_source_wide == maint_wr_wide)
+  `PNJ_ASSERT(
+      vacant_no_child_a,
+      follow_q && !read_word.perr && read_wide_q && !compact_form && !wide_word.child_map[chunk_q] |-> slot_d.next.fmt == FmtNone)
+  `PNJ_ASSERT(
+      child_format_a,
+      follow_q && !read_word.perr && read_wide_q && !compact_form && wide_word.child_map[chunk_q] |-> slot_d.next.fmt == (wide_word.compact_map[chunk_q] ? FmtCompact : FmtWide))
   `PNJ_ASSERT(ret_pulse_a, ret_valid_q |-> out_kind_q == SlotMaint)
   `PNJ_ASSERT(perr_pulse_a, perr_valid_q |-> out_kind_q == SlotLookup && out_slot_q.perr)
 

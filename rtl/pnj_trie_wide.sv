@@ -17,39 +17,53 @@ module pnj_trie_wide
 
   logic                child_hit;
   logic                compact_hit;
-  logic [HeapBits-1:0] child_bits;
+  logic [HeapBits-1:0] compact_bits;
+  logic [HeapBits-1:0] wide_bits;
   logic                unused_below;
   logic                unused_form;
-  ptr_t                child_base;
-  ptr_t                child_ptr;
+  ptr_t                compact_ptr;
+  ptr_t                wide_ptr;
   logic [  Stride-1:0] on_path;
   logic [HeapBits-1:0] result_mask;
 
   // child address
   assign child_hit = node_i.child_map[chunk_i];
   assign compact_hit = node_i.compact_map[chunk_i];
-  // position 63 is below no chunk value, so its bit never counts and the count fits six bits
-  assign child_bits = HeapBits'(node_i.child_map & below_i &
-                                (compact_hit ? node_i.compact_map : ~node_i.compact_map));
+  // A vacant position (compact_map set, child_map clear) has no child but keeps a word in the
+  // array that vacant_compact names. Both arrays are counted from the word alone and the hit picks
+  // one sum, which keeps the position's mux off the count. Position 63 is below no chunk value, so
+  // its bit never counts and the count fits six bits.
+  assign compact_bits = HeapBits'(node_i.compact_map & (node_i.child_map |
+                                                        {Positions{node_i.vacant_compact}}) & below_i);
+  assign wide_bits = HeapBits'((node_i.child_map ^ node_i.compact_map) &
+                               ~(node_i.compact_map & {Positions{node_i.vacant_compact}}) & below_i);
   assign unused_below = below_i[Positions-1];
   // the stage sends a compact form to the compact decoder instead
   assign unused_form = node_i.compact_form;
-  assign child_base = compact_hit ? node_i.compact_base : node_i.wide_base;
 
   pnj_trie_count #(
       .Width   (HeapBits),
       .SumWidth(PtrWidth)
-  ) u_child_count (
-      .bits_i(child_bits),
-      .base_i(child_base),
-      .sum_o (child_ptr)
+  ) u_compact_count (
+      .bits_i(compact_bits),
+      .base_i(node_i.compact_base),
+      .sum_o (compact_ptr)
+  );
+
+  pnj_trie_count #(
+      .Width   (HeapBits),
+      .SumWidth(PtrWidth)
+  ) u_wide_count (
+      .bits_i(wide_bits),
+      .base_i(node_i.wide_base),
+      .sum_o (wide_ptr)
   );
 
   always_comb begin
     next_o = '{fmt: FmtNone, ptr: '0};
     if (child_hit) begin
       next_o.fmt = compact_hit ? FmtCompact : FmtWide;
-      next_o.ptr = child_ptr;
+      next_o.ptr = compact_hit ? compact_ptr : wide_ptr;
     end
   end
 
