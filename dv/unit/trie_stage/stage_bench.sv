@@ -104,6 +104,10 @@ module stage_bench
     CovFormTailFull,
     CovFormTailMiss,
     CovFormWalk,
+    CovVacantCompact,
+    CovVacantWide,
+    CovVacantCompactCount,
+    CovVacantWideCount,
     CovCount
   } cov_e;
 
@@ -236,8 +240,11 @@ module stage_bench
       return compact_form_word(CompactWordWidth'(random_compact_node()));
     end
     node.compact_form = 1'b0;
+    node.vacant_compact = 1'($urandom_range(1));
     node.child_map = random_map($urandom_range(5));
     node.compact_map = node.child_map & random_map($urandom_range(5));
+    // one node in four has vacant positions
+    if ($urandom_range(3) == 0) node.compact_map |= ~node.child_map & random_map($urandom_range(4));
     node.internal_map = 63'(random_map($urandom_range(5)));
     node.wide_base = ptr_t'($urandom());
     node.compact_base = ptr_t'($urandom());
@@ -436,8 +443,15 @@ module stage_bench
         int unsigned count;
         is_compact = node.compact_map[chunk];
         count = 0;
+        // a vacant word below counts in the array that vacant_compact names
         for (int unsigned pos = 0; pos < chunk; pos++) begin
-          if (node.child_map[pos] && node.compact_map[pos] == is_compact) count++;
+          if (node.child_map[pos] && node.compact_map[pos] == is_compact) begin
+            count++;
+          end else if (!node.child_map[pos] && node.compact_map[pos] &&
+                       node.vacant_compact == is_compact) begin
+            count++;
+            cov[is_compact?CovVacantCompactCount : CovVacantWideCount]++;
+          end
         end
         result.next.fmt = is_compact ? FmtCompact : FmtWide;
         result.next.ptr = (is_compact ? node.compact_base : node.wide_base) + ptr_t'(count);
@@ -445,6 +459,8 @@ module stage_bench
         if (32'((is_compact ? node.compact_base : node.wide_base) & 63) + count > 63) begin
           cov[CovChildCarry]++;
         end
+      end else if (node.compact_map[chunk]) begin
+        cov[node.vacant_compact?CovVacantCompact : CovVacantWide]++;
       end else begin
         cov[CovNoChild]++;
       end
@@ -825,8 +841,8 @@ module stage_bench
     slot = random_maint_slot();
     slot.op.rd_en = 1'b1;
     slot.op.rd_mem = ($urandom_range(1) == 0) ? WideMem : CompactMem;
-    slot.op.rd_addr = ptr_t
-        '($urandom_range((slot.op.rd_mem == WideMem) ? WideDepth - 1 : CompactDepth - 1));
+    slot.op.rd_addr =
+        ptr_t'($urandom_range((slot.op.rd_mem == WideMem) ? WideDepth - 1 : CompactDepth - 1));
     return slot;
   endfunction
 
@@ -852,7 +868,7 @@ module stage_bench
     walk_pct = 10;
     aim_pct = 60;
     foreach (cov[i]) cov[i] = 0;
-    wdata   = '0;
+    wdata = '0;
     slot_in = '0;
     seed = run_seed();
     void'($urandom(seed * 97 + Stage));
@@ -921,6 +937,7 @@ module stage_bench
       addr = ptr_t'($urandom_range(WideDepth - 1));
       value = wide_node_t'(random_wide_node());
       value.compact_form = 1'b0;
+      value.vacant_compact = 1'b0;
       value.child_map = random_map(4);
       value.compact_map = value.child_map & random_map($urandom_range(5));
       value.internal_map = 63'(random_map(4));
@@ -1062,6 +1079,107 @@ module stage_bench
     form_lookups('0);
   endtask
 
+  // positions of one array with vacant words among them, the others children of both arrays
+  function automatic wide_node_t vacant_node(
+      input bit vacant_compact, input logic [Positions-1:0] vacant,
+      input logic [Positions-1:0] compact_children, input logic [Positions-1:0] wide_children);
+    /* verilator no_inline_task */
+    wide_node_t node;
+    node = '0;
+    node.vacant_compact = vacant_compact;
+    node.child_map = compact_children | wide_children;
+    node.compact_map = compact_children | vacant;
+    node.internal_map = 63'(random_map(3));
+    node.wide_base = ptr_t'(carry_base(PtrWidth));
+    node.compact_base = ptr_t'(carry_base(PtrWidth));
+    node.result_base = rptr_t'($urandom());
+    return node;
+  endfunction
+
+  // expected index of a child, counted from the rules of the node format
+  function automatic ptr_t expected_child(input wide_node_t node, input int unsigned pos);
+    /* verilator no_inline_task */
+    logic [Positions-1:0] vacant;
+    logic [Positions-1:0] members;
+    int unsigned count;
+    vacant = ~node.child_map & node.compact_map;
+    if (node.compact_map[pos]) begin
+      members = (node.child_map & node.compact_map) | (node.vacant_compact ? vacant : '0);
+    end else begin
+      members = (node.child_map & ~node.compact_map) | (node.vacant_compact ? '0 : vacant);
+    end
+    count = 0;
+    for (int unsigned below = 0; below < pos; below++) count += members[below];
+    return (node.compact_map[pos] ? node.compact_base : node.wide_base) + ptr_t'(count);
+  endfunction
+
+  // Lookups at every chunk of nodes with vacant positions first, last and between children of
+  // both arrays, for either array. The next node is checked here from the rules and again by the
+  // reference model at the output.
+  task automatic vacant_lookups();
+    logic [Positions-1:0] vacant[4];
+    logic [Positions-1:0] compact_children[4];
+    logic [Positions-1:0] wide_children[4];
+    vacant[0] = 64'h8000_0000_0000_0001;
+    compact_children[0] = 64'h0000_0000_0000_0f00;
+    wide_children[0] = 64'h0000_00f0_0000_0000;
+    vacant[1] = 64'h0000_0100_0010_0000;
+    compact_children[1] = 64'h0000_0a00_00a0_0002;
+    wide_children[1] = 64'h4000_0400_0005_0000;
+    vacant[2] = 64'h5555_0000_0000_aaaa;
+    compact_children[2] = 64'h0000_ff00_0000_0000;
+    wide_children[2] = 64'h2222_00ff_ffff_5555;
+    vacant[3] = 64'h0000_0000_0000_0001;
+    compact_children[3] = 64'h7fff_ffff_ffff_fffe;
+    wide_children[3] = 64'h0;
+    for (int unsigned shape = 0; shape < 4; shape++) begin
+      for (int unsigned kind = 0; kind < 2; kind++) begin
+        wide_node_t node;
+        ptr_t addr;
+        node = vacant_node(kind[0], vacant[shape], compact_children[shape], wide_children[shape]);
+        addr = ptr_t'($urandom_range(WideDepth - 1));
+        program_q.push_back(write_item(1'b1, addr, word_t'(node)));
+        drain();
+        for (int unsigned mode = 0; mode < 3; mode++) begin
+          if (mode == 0 && Stage > Ipv4Depth) continue;
+          for (int unsigned chunk = 0; chunk < Positions; chunk++) begin
+            slot_t slot;
+            slot_t want;
+            bit read;
+            bit read_wide;
+            ptr_t read_addr;
+            logic [TailBits-1:0] window;
+            mword_t word;
+            int unsigned position;
+            ptr_t expected;
+            window = TailBits'($urandom());
+            window[TailBits-1-:Stride] = Stride'(chunk);
+            slot = form_lookup(addr, mode, window);
+            // an IPv4 key past its last bit reads zeros, so the position is taken from the key
+            position = 0;
+            for (int unsigned k = 0; k < Stride; k++) begin
+              position = (position << 1) | 32'(abit(slot.key, offset_of(depth_of(slot)) + k));
+            end
+            model_follow(slot, want, read, read_wide, read_addr, word);
+            expected = expected_child(node, position);
+            if (!node.child_map[position]) begin
+              if (want.next.fmt != FmtNone) begin
+                fail($sformatf("model leaves at position %0d", position));
+              end
+            end else if (want.next.ptr != expected ||
+                         want.next.fmt != (node.compact_map[position] ? FmtCompact : FmtWide)) begin
+              fail($sformatf("model child at position %0d differs from the format rules", position
+                   ));
+            end
+            lookup_q.push_back(slot);
+            while (lookup_q.size() > 8) @(posedge clk_i);
+          end
+        end
+        drain();
+      end
+    end
+  endtask
+
   task automatic random_traffic(input int unsigned cycles);
     int unsigned start;
     start = cycle;
@@ -1092,7 +1210,7 @@ module stage_bench
         item_t item;
         int unsigned addr;
         bit spaced;
-        addr = $urandom_range(depth - 2);
+        addr   = $urandom_range(depth - 2);
         spaced = ($urandom_range(1) == 0);
         program_q.push_back(read_item(wide, addr, 1'b1));
         program_q.push_back(read_item(wide, addr + 1, 1'b1));
@@ -1144,12 +1262,12 @@ module stage_bench
   endtask
 
   // copies planned ahead of their checks, two at most in flight
-  bit          job_wide   [2];
-  bit          job_insert [2];
-  int unsigned job_rank   [2];
-  int unsigned job_target [2];
-  int unsigned job_words  [2];
-  mword_t      job_want   [2][MaxArray + 1];
+  bit          job_wide  [2];
+  bit          job_insert[2];
+  int unsigned job_rank  [2];
+  int unsigned job_target[2];
+  int unsigned job_words [2];
+  mword_t      job_want  [2] [MaxArray + 1];
 
   function automatic int unsigned old_index(input bit insert, input int unsigned rank,
                                             input int unsigned index);
@@ -1263,12 +1381,17 @@ module stage_bench
         mword_t got;
         got = job_wide[job] ? wide_model[job_target[job]+k] : compact_model[job_target[job]+k];
         if (got != job_want[job][k]) begin
-          fail($sformatf("copy word %0d of %0d (insert %0d rank %0d) is wrong", k,
-                         job_words[job], job_insert[job], job_rank[job]));
+          fail($sformatf(
+               "copy word %0d of %0d (insert %0d rank %0d) is wrong",
+               k,
+               job_words[job],
+               job_insert[job],
+               job_rank[job]
+               ));
         end
       end
       for (int unsigned k = 0; k < job_words[job]; k++)
-        program_q.push_back(read_item(job_wide[job], job_target[job] + k, 1'b0));
+      program_q.push_back(read_item(job_wide[job], job_target[job] + k, 1'b0));
     end
     maint_pct = 100;
     while (program_q.size() != 0) @(posedge clk_i);
@@ -1280,7 +1403,7 @@ module stage_bench
                             input int unsigned rank, input bit back_to_back);
     int unsigned epoch;
     epoch = resets;
-    maint_pct  = back_to_back ? 100 : 40;
+    maint_pct = back_to_back ? 100 : 40;
     lookup_pct = back_to_back ? 0 : 60;
     plan_copy(0, wide, insert, size, rank, $urandom_range(9) == 0);
     check_copies(1, epoch);
@@ -1293,7 +1416,7 @@ module stage_bench
                            input bit interleave);
     int unsigned epoch;
     epoch = resets;
-    maint_pct  = 0;
+    maint_pct = 0;
     lookup_pct = 0;
     plan_copy(0, wide0, insert0, size0, rank0, poison);
     plan_copy(1, wide1, insert1, size1, rank1, 1'b0);
@@ -1304,7 +1427,7 @@ module stage_bench
 
   // inserts and removes at both ends of 8- and 64-entry arrays
   task automatic copy_ends();
-    int unsigned sizes[4] = '{7, 8, 63, 64};
+    int unsigned sizes [4] = '{7, 8, 63, 64};
     int unsigned count;
     count = 0;
     foreach (sizes[i]) begin
@@ -1380,6 +1503,7 @@ module stage_bench
     sweep_chunks();
     carry_bases();
     compact_forms();
+    vacant_lookups();
 
     random_traffic(RandomCycles);
 
