@@ -571,8 +571,10 @@ PNR_PARAMS_pnj_alloc_class := -GDepth=331776 -GBanked=1 -GReserve=0 -GReserveExt
 # parameters
 PNR_PARAMS_pnj_ram_tile_s1c := -GKind=0 -GRows=4 -GColumns=2 -GWidth=51 -GSelectWidth=2 -GIndexWidth=5
 PNR_PARAMS_pnj_ram_tile_s1c_last := -GKind=0 -GRows=1 -GColumns=2 -GWidth=51 -GSelectWidth=2 -GIndexWidth=5
-PNR_PARAMS_pnj_ram_tile_s1w := -GKind=1 -GRows=4 -GColumns=1 -GWidth=252 -GSelectWidth=2 -GIndexWidth=4
-PNR_PARAMS_pnj_ram_tile_s1w_last := -GKind=1 -GRows=1 -GColumns=1 -GWidth=252 -GSelectWidth=2 -GIndexWidth=4
+# a wide tile stores the node with its free mark and parity
+WIDE_TILE_WIDTH := $(shell awk '/WideWordWidth = / { sub(";", "", $$NF); print $$NF + 2 }' rtl/pnj_pkg.sv)
+PNR_PARAMS_pnj_ram_tile_s1w := -GKind=1 -GRows=4 -GColumns=1 -GWidth=$(WIDE_TILE_WIDTH) -GSelectWidth=2 -GIndexWidth=4
+PNR_PARAMS_pnj_ram_tile_s1w_last := -GKind=1 -GRows=1 -GColumns=1 -GWidth=$(WIDE_TILE_WIDTH) -GSelectWidth=2 -GIndexWidth=4
 PNR_PARAMS_pnj_ram_tile_root := -GKind=1 -GRows=4 -GColumns=4 -GWidth=1001 -GSelectWidth=2 -GIndexWidth=4
 PNR_PARAMS_pnj_ram_tile_root_last := -GKind=1 -GRows=2 -GColumns=4 -GWidth=1001 -GSelectWidth=2 -GIndexWidth=4
 PNR_PARAMS_pnj_trie_root_shipped := -GReduced=0
