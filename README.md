@@ -227,7 +227,7 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Maintenance slots of one host update, most seen at full size | none set (derived: 71) | 71 | `make host-fill` |
 | Cycles of one host update, every slot taken at once (read latency 6 cycles) | none set (derived: 116) | 116 | `make host-fill` (every_slot) |
 | Setup slack of the whole block (full size) at 575 MHz | 0 or more | +1.6 ps by the layout estimate on commit 52af01c (+18.8 ps on commit ef1aad0) | `make synth` |
-| Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +80.0 ps (commit 468c786), +62.9 ps (commit ef1aad0, `make build/synth/pnj_trie_stage.log`), +44.1 ps (commit d64cbe1) | `make synth-stage` |
+| Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +73.9 ps with vacant positions (commit f827b3c), +80.0 ps (commit 468c786), +62.9 ps (commit ef1aad0, `make build/synth/pnj_trie_stage.log`), +44.1 ps (commit d64cbe1) | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +5.4 ps (commit d64cbe1) | `make synth-stage` |
 | Setup slack of the root stage (full size) after routing, WC, its RAM tiles as blocks | 0 or more | -2,296.2 ps (missed, commit d39c528) | `make pnr` |
 | Setup slack of one stride-6 stage (S1, full size) after routing, WC, its RAM tiles as blocks | 0 or more | -2,846.7 ps (missed, commit 8c704aa), -3,660.5 ps (missed, commit bff19f2) | `make pnr` |
