@@ -737,6 +737,7 @@
   `include "pnj_tb_large_tests.svh"
   `include "pnj_tb_delete_tests.svh"
   `include "pnj_tb_form_tests.svh"
+  `include "pnj_tb_vacancy_tests.svh"
   `include "pnj_tb_refill_tests.svh"
 
   task run_alloc_test(string name, output bit known);
@@ -761,6 +762,10 @@
       "delete_compact_form_depth1_11": test_delete_compact_form_depth1_11();
       "delete_compact_form_depth5": test_delete_compact_form_depth5();
       "delete_compact_form_depth10": test_delete_compact_form_depth10();
+      "delete_depth11_compact_recirc": test_delete_depth11_compact_recirc();
+      "vacancy_add_back": test_vacancy_add_back();
+      "vacancy_trim": test_vacancy_trim();
+      "vacancy_conflict": test_vacancy_conflict();
       "lost_words_close": test_lost_words_close();
       "alloc_refill_release": test_alloc_refill_release();
       "root_chunk_switch": test_root_chunk_switch();

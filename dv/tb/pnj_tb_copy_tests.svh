@@ -88,7 +88,7 @@
     if (!child_map[position] || compact_map[position]) return 1'b0;
     mem = 2;
     addr = root.wide_base + walker.popcount_range(child_map & ~compact_map, 64 * chunk, position);
-    if (!port.read_word(mem, addr, word) || word[249]) return 1'b0;
+    if (!port.read_word(mem, addr, word) || word[pnj_walker::CompactFormBit]) return 1'b0;
     a.compact_base = int'(word[38:20]);
     a.wide_base = int'(word[57:39]);
     a.result_base = int'(word[19:0]);

@@ -173,6 +173,18 @@
                    "trim_end_whole_array"};
         "delete_depth11_recirc":
           list = '{"status_NO_MEMORY", "ordered_in_flight", "churn_add_ipv4", "delete_removes_node", "depth11_emptied"};
+        "delete_depth11_compact_recirc":
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "delete_removes_node", "depth11_emptied",
+                   "walk_vacant_compact"};
+        "vacancy_add_back":
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "depth11_emptied", "walk_vacant_wide", "walk_vacant_compact",
+                   "add_vacant_compact_full", "add_vacant_wide_full", "add_vacant_compact_room", "add_vacant_wide_room",
+                   "add_vacant_tail", "add_vacant_wide_node"};
+        "vacancy_trim":
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "depth11_emptied", "walk_vacant_wide", "trim_vacant_words"};
+        "vacancy_conflict":
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "depth11_emptied", "walk_vacant_wide", "walk_empty_leaf",
+                   "vacancy_conflict_kept"};
         "delete_tail_collapse_recirc":
           list = '{"status_NO_MEMORY", "ordered_in_flight", "delete_removes_node", "depth10_tail_refused"};
         "delete_refused_s10_recirc":

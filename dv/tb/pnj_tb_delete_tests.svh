@@ -127,7 +127,7 @@
     void'(port.read_word(1, root, word));
     node = int'(word[156+19+:19]);
     void'(port.read_word(2, node, word));
-    if (word[249]) begin
+    if (word[pnj_walker::CompactFormBit]) begin
       env.fail($sformatf("backdoor: word %0d of wide S1 holds a compact form, not the wide node of 100.0.0.0/8", node));
       return;
     end
@@ -722,6 +722,25 @@
                          stalls_after - stalls_before, where, counted));
   endtask
 
+  // the /14s of alloc_churn_wide, one at a time, to the sixth NO_MEMORY
+  task deep_wide_fill(string name);
+    int index = walker.alloc_index(WideS1);
+    int words;
+    bit ready;
+    churn_base = env.cpl_checked;
+    while (churn_no_memory < 6 && !env.abort) begin
+      churn_next(ready);
+      if (ready && churn_pending.size() == 0 && churn_no_memory < 6) churn_send_add(churn_draw(1'b1));
+    end
+    if (env.abort) return;
+    occupancy_of(index, words);
+    figure({name, "_adds"}, $sformatf("%0d", churn_sent), "none");
+    figure({name, "_wide_s1"}, $sformatf("%0d of %0d words (%0.1f%%)", words, alloc_depth(index),
+                                         0.1 * real'(occupancy_percent(words, index))), "none");
+    env.note($sformatf("first NO_MEMORY in memory %0d after %0d adds, %0d adds OK; wide S1 %s", churn_first_memory,
+                       churn_first_commands, churn_adds_ok, free_space(index)));
+  endtask
+
   task test_delete_depth11_recirc();
     route_t routes[$];
     logic [127:0] parents[2];
@@ -729,9 +748,7 @@
     int index = walker.alloc_index(WideS1);
     int depth10;
     int depth11;
-    int words;
     int status;
-    bit ready;
     churn_setup(0);
 
     // 30 of the 64 /68s below each /62, each with a /70, a /71 and a /72, in increasing order
@@ -765,19 +782,8 @@
       return;
     end
 
-    // /14s one at a time to the sixth NO_MEMORY
-    churn_base = env.cpl_checked;
-    while (churn_no_memory < 6 && !env.abort) begin
-      churn_next(ready);
-      if (ready && churn_pending.size() == 0 && churn_no_memory < 6) churn_send_add(churn_draw(1'b1));
-    end
+    deep_wide_fill("delete_depth11_recirc");
     if (env.abort) return;
-    occupancy_of(index, words);
-    figure("delete_depth11_recirc_adds", $sformatf("%0d", churn_sent), "none");
-    figure("delete_depth11_recirc_wide_s1", $sformatf("%0d of %0d words (%0.1f%%)", words, alloc_depth(index),
-                                                      0.1 * real'(occupancy_percent(words, index))), "none");
-    env.note($sformatf("first NO_MEMORY in memory %0d after %0d adds, %0d adds OK; wide S1 %s", churn_first_memory,
-                       churn_first_commands, churn_adds_ok, free_space(index)));
 
     // the 6th, 13th, 20th and 27th depth-11 node of each /62 emptied
     walker.port.clear_refusals();

@@ -96,6 +96,7 @@ package pnj_tb_pkg;
   localparam int NumMem = 78;
   localparam int NumAlloc = 23;
   localparam int MaxBlock = 64;
+  localparam int WideWordWidth = 251;
   localparam int SweepWords = 8192;
 
   localparam int RouteWhole = 129;

@@ -110,12 +110,15 @@ class pnj_tests;
     if (walker.walk_short_leaves > 0) env.scenarios.hit("walk_one_prefix_leaf");
     if (walker.walk_bare_chains > 0) env.scenarios.hit("walk_chain_without_prefix");
     if (walker.walk_compact_forms > 0) env.scenarios.hit("walk_compact_form");
-    env.note($sformatf("walk %s: %0d ipv4 and %0d ipv6 routes, %0d nodes, %0d wide for compact, %0d in place (%0d empty leaves, %0d one-prefix leaves, %0d chains without a prefix), %0d compact forms (%0d leaves, %0d chains, %0d tails), %0d errors",
+    if (walker.vacancy_total(1'b0) > 0) env.scenarios.hit("walk_vacant_wide");
+    if (walker.vacancy_total(1'b1) > 0) env.scenarios.hit("walk_vacant_compact");
+    env.note($sformatf("walk %s: %0d ipv4 and %0d ipv6 routes, %0d nodes, %0d wide for compact, %0d in place (%0d empty leaves, %0d one-prefix leaves, %0d chains without a prefix), %0d compact forms (%0d leaves, %0d chains, %0d tails), %0d vacant positions in %0d nodes (%0d wide, %0d compact), %0d errors",
                        when, walker.walk_prefixes[0], walker.walk_prefixes[1], walker.walk_nodes,
                        walker.walk_wide_for_compact, walker.walk_in_place, walker.walk_empty_leaves,
                        walker.walk_short_leaves, walker.walk_bare_chains, walker.walk_compact_forms,
                        walker.walk_compact_form_kinds[0], walker.walk_compact_form_kinds[1],
-                       walker.walk_compact_form_kinds[2], walker.walk_errors));
+                       walker.walk_compact_form_kinds[2], walker.walk_vacancies.size(), walker.walk_vacant_nodes,
+                       walker.vacancy_total(1'b0), walker.vacancy_total(1'b1), walker.walk_errors));
   endtask
 
   // one reset in the traffic between these two calls, at a cycle within span of the first, unless +no_mid_reset

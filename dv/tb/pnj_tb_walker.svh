@@ -14,7 +14,10 @@ class pnj_walker;
   localparam int FmtRoot = 4;
 
   // a wide word with this bit set holds a compact word in bits 48:0
-  localparam int CompactFormBit = 249;
+  localparam int CompactFormBit = WideWordWidth - 1;
+
+  // vacant positions keep their words in the compact array when set
+  localparam int VacantCompactBit = WideWordWidth - 2;
 
   typedef struct {
     int vrf;
@@ -39,6 +42,20 @@ class pnj_walker;
     bit in_place;
   } walk_node_t;
 
+  // a vacant position: the node's depth, position and word, and the word the position keeps
+  typedef struct {
+    int vrf;
+    bit family;
+    int depth;
+    int position;
+    logic [127:0] path;
+    int node_mem;
+    int node_addr;
+    bit compact;
+    int mem;
+    int addr;
+  } walk_vacancy_t;
+
   int walk_words[NumMem];
   int walk_prefixes[2];
   int walk_nodes;
@@ -49,11 +66,15 @@ class pnj_walker;
   int walk_bare_chains;
   int walk_compact_forms;
   int walk_compact_form_kinds[4];
+  int walk_vacant_wide[21];
+  int walk_vacant_compact[21];
+  int walk_vacant_nodes;
   int walk_errors;
   bit walk_claimed[longint];
   walk_item_t walk_queue[$];
   walk_item_t walk_seen[$];
   walk_node_t walk_tree[$];
+  walk_vacancy_t walk_vacancies[$];
   logic [1023:0] walk_bad_words[$];
 
   function int stage_of(int depth);
@@ -80,7 +101,7 @@ class pnj_walker;
 
   function int stored_width(int mem);
     if (mem == 1) return 1001;
-    if (mem >= 2 && mem <= 11) return 252;
+    if (mem >= 2 && mem <= 11) return WideWordWidth + 2;
     if (mem >= 12 && mem <= 21) return 51;
     if (mem == 22 || mem == 24) return 32;
     return 0;
@@ -215,6 +236,7 @@ class pnj_walker;
     end
 
     if (internal_map[0]) walk_fail({what, ": heap index 1 set in the root"});
+    if ((compact_map & ~child_map) != '0) walk_fail({what, ": compact_map bit without a child, a vacant position in the root"});
     for (int h = 2; h < 256; h++) begin
       if (internal_map[h-1]) begin
         int c = (h - 1) >> 6;
@@ -271,14 +293,19 @@ class pnj_walker;
       logic [63:0] child_map = word[248:185];
       logic [63:0] compact_map = word[184:121];
       logic [63:0] internal_map = {1'b0, word[120:58]};
+      logic [63:0] vacant = compact_map & ~child_map;
+      bit vacant_compact = word[VacantCompactBit];
+      logic [63:0] compact_words = (child_map & compact_map) | (vacant_compact ? vacant : '0);
+      logic [63:0] wide_words = (child_map & ~compact_map) | (vacant_compact ? '0 : vacant);
       int wide_base = int'(word[57:39]);
       int compact_base = int'(word[38:20]);
       int result_base = int'(word[19:0]);
       node = new_node(item.parent, item.depth, FmtWide);
       walk_seen[seen].format = FmtWide;
-      if (leaf_depth && child_map != 0) walk_fail({what, ": children below the last depth"});
-      claim_range(wide_mem(next), wide_base, popcount_range(256'(child_map & ~compact_map), 0, 64), what);
-      claim_range(compact_mem(next), compact_base, popcount_range(256'(child_map & compact_map), 0, 64), what);
+      if (leaf_depth && (child_map | compact_map) != 0) walk_fail({what, ": children or vacant positions below the last depth"});
+      if (vacant_compact && vacant == 0) walk_fail({what, ": vacant_compact set with no vacant position"});
+      claim_range(wide_mem(next), wide_base, popcount_range(256'(wide_words), 0, 64), what);
+      claim_range(compact_mem(next), compact_base, popcount_range(256'(compact_words), 0, 64), what);
       claim_results(result_base, popcount_range(256'(internal_map), 0, 64), what);
       for (int h = 1; h < 64; h++) begin
         if (internal_map[h-1]) begin
@@ -287,18 +314,36 @@ class pnj_walker;
                        read_result(result_base + popcount_range(256'(internal_map), 0, h - 1)), node);
         end
       end
-      if (!leaf_depth) begin
-        for (int p = 0; p < 64; p++) begin
-          if (child_map[p]) begin
-            if (compact_map[p])
-              enqueue(item.vrf, item.family, item.depth + 1, compact_mem(next),
-                      compact_base + popcount_range(256'(child_map & compact_map), 0, p),
-                      place(item.path, item.family, offset, 6, p), node);
-            else
-              enqueue(item.vrf, item.family, item.depth + 1, wide_mem(next),
-                      wide_base + popcount_range(256'(child_map & ~compact_map), 0, p),
-                      place(item.path, item.family, offset, 6, p), node);
-          end
+      if (leaf_depth) return;
+
+      // a vacant position keeps its word, which is counted but never read
+      if (vacant != 0) walk_vacant_nodes++;
+      for (int p = 0; p < 64; p++) begin
+        if (vacant[p]) begin
+          walk_vacancy_t v;
+          v.vrf = item.vrf;
+          v.family = item.family;
+          v.depth = item.depth;
+          v.position = p;
+          v.path = place(item.path, item.family, offset, 6, p);
+          v.node_mem = item.mem;
+          v.node_addr = item.addr;
+          v.compact = vacant_compact;
+          v.mem = vacant_compact ? compact_mem(next) : wide_mem(next);
+          v.addr = vacant_compact ? compact_base + popcount_range(256'(compact_words), 0, p)
+                                  : wide_base + popcount_range(256'(wide_words), 0, p);
+          walk_vacancies.push_back(v);
+          if (vacant_compact) walk_vacant_compact[item.depth+1]++;
+          else walk_vacant_wide[item.depth+1]++;
+        end else if (child_map[p]) begin
+          if (compact_map[p])
+            enqueue(item.vrf, item.family, item.depth + 1, compact_mem(next),
+                    compact_base + popcount_range(256'(compact_words), 0, p),
+                    place(item.path, item.family, offset, 6, p), node);
+          else
+            enqueue(item.vrf, item.family, item.depth + 1, wide_mem(next),
+                    wide_base + popcount_range(256'(wide_words), 0, p),
+                    place(item.path, item.family, offset, 6, p), node);
         end
       end
       return;
@@ -400,6 +445,10 @@ class pnj_walker;
     walk_bare_chains = 0;
     walk_compact_forms = 0;
     walk_compact_form_kinds = '{0, 0, 0, 0};
+    walk_vacant_wide = '{default: 0};
+    walk_vacant_compact = '{default: 0};
+    walk_vacant_nodes = 0;
+    walk_vacancies.delete();
     walk_prefixes = '{0, 0};
     foreach (walk_words[i]) walk_words[i] = 0;
     walk_claimed.delete();
@@ -457,6 +506,21 @@ class pnj_walker;
                             walk_words[mem]));
     end
   endtask
+
+  function int vacancy_total(bit compact);
+    int total = 0;
+    for (int depth = 0; depth < 21; depth++) total += compact ? walk_vacant_compact[depth] : walk_vacant_wide[depth];
+    return total;
+  endfunction
+
+  // index in walk_vacancies of the vacant position on a prefix's path below the node at depth, or -1
+  function int vacancy_at(int vrf, bit family, int depth, logic [127:0] prefix);
+    foreach (walk_vacancies[i])
+      if (walk_vacancies[i].vrf == vrf && walk_vacancies[i].family == family && walk_vacancies[i].depth == depth &&
+          walk_vacancies[i].path == prefix_mask(prefix, offset_of(depth) + 6, family))
+        return i;
+    return -1;
+  endfunction
 
   function real trie_bits();
     real bits = 0;
