@@ -76,6 +76,11 @@ and it reports words per memory and bits per prefix. In place of the
 canonical format it accepts the words that a route delete run in place leaves
 (a wide node, a leaf with fewer than two prefixes, a chain without a prefix of
 its own) and every node above one of them, and counts each such node by kind.
+A vacant position of a wide node is taken as a position without a child. Its
+word is counted in the array that ``vacant_compact`` names, at the index the
+node format gives, and is never read. The walker counts vacant positions per
+depth and array, and fails a root word with a vacant position, a node below
+the last depth with one, and a node with ``vacant_compact`` set and none.
 
 Table generator
 ---------------
@@ -907,6 +912,64 @@ delete_compact_form_depth1_11  as ``delete_compact_form_depth10`` with compact
                                beside two compact children, an IPv6 depth-1
                                tail, and four depth-11 nodes (pass 2) below a
                                wide depth-10 node
+delete_depth11_compact_recirc  as ``delete_depth11_recirc`` with a single /70
+                               below each of the 30 /68s of each /62, so that the
+                               depth-11 nodes are tails in compact S1. Compact S1
+                               is filled as in ``delete_compact_form_depth1_11``
+                               until it can serve no word, and the /70s of the
+                               6th, 13th, 20th and 27th /68 of each /62 are
+                               deleted, each completing OK with OCCUPANCY of
+                               compact S1 unchanged. The walker must find each of
+                               the eight positions vacant in the compact array
+                               and no other vacant position in the two /62s, and
+                               lookups below them are judged as in
+                               ``delete_depth11_recirc``
+vacancy_add_back               a /62 in VRF 9 with 30 wide depth-11 children and
+                               a /62 with 8 tails of a /70. Wide S1 is filled as
+                               in ``delete_depth11_recirc`` and the 2nd and 4th
+                               wide children are emptied, then compact S1 is
+                               filled as in ``delete_compact_form_depth1_11`` and
+                               the 3rd and 6th tails are emptied, and the walker
+                               must find each position vacant in its own array.
+                               With S1 full, the /70 added back at the 3rd tail
+                               must complete OK, and the routes of the 2nd wide
+                               child, added back in order, may complete
+                               NO_MEMORY, which ends them. Compact S1 is then
+                               given room by deleting tails from the top of the
+                               largest array of the fill, and wide S1 by emptying
+                               the top wide children of the first /62, until each
+                               can serve a copy of the array concerned with one
+                               more word. Every add at the other two positions
+                               and at what is left of the first must then
+                               complete OK. After the adds at each position the
+                               walker must find it vacant as before when its
+                               first add was refused, and otherwise not vacant,
+                               with a wide word of wide S1 once a wide child has
+                               its three routes back and a tail of compact S1 for
+                               a tail. Every route of both /62s is looked up at
+                               both edges, one bit past each and inside
+vacancy_trim                   a /62 in VRF 9 with 30 wide depth-11 children,
+                               wide S1 filled as in ``delete_depth11_recirc``,
+                               and the 28th and 29th children emptied, which the
+                               walker must find vacant. Emptying the 30th must
+                               then cut it and the two vacant words below it: no
+                               vacant position is left, the wide array of the /62
+                               keeps its base and is 3 words shorter, and
+                               OCCUPANCY of wide S1 is lower by 3
+vacancy_conflict               a /62 in VRF 9 with 30 wide depth-11 children and
+                               4 tails of a /70. With wide S1 filled as in
+                               ``delete_depth11_recirc`` the 6th wide child is
+                               emptied, and its position must be left vacant in
+                               the wide array. Compact S1 is then filled as in
+                               ``delete_compact_form_depth1_11`` and the 2nd tail
+                               is emptied. The node must keep its vacant
+                               position, and the tail's position must keep its
+                               word as the empty leaf in the compact array,
+                               because the node already holds a vacant position
+                               of the other array. With the block idle, 32
+                               lookups one every 80 cycles below the vacant
+                               position must take 34 cycles, and 32 below the
+                               empty leaf must recirculate and take 55
 lost_words_close               helper VRFs leave three or more blocks on the
                                size-2 lists of wide S1, compact S1 and compact
                                S2 and on the lists of four and three words of
@@ -1520,6 +1583,8 @@ Cover points
 * words left by an in-place delete (a wide node in place of a compact one,
   the empty leaf, a one-prefix leaf, a chain without a prefix), their trim
   and their cleanup
+* vacant positions of the wide and of the compact array, adds at them with
+  S1 full and with room, their trim and their cleanup
 * every status but UNSUPPORTED, and every malformed reason
 * parity error in every memory, by a lookup and by an update
 * ECMP member at index 0 and at count-1, count 1 and 64
@@ -1600,6 +1665,18 @@ in_place_ipv6,               the empty leaf (IPv4 or IPv6) or keeps a wide
 in_place_wide_kept           node, with no word of compact S2 taken
 in_place_not_found           a delete of a route below such a word
 walk_compact_form            the walker finds a compact form in a wide slot
+walk_vacant_wide,            the walker finds a vacant position whose word is
+walk_vacant_compact          in the wide or in the compact array
+add_vacant_K_full,           a route add at a vacant position of array K
+add_vacant_K_room            (``wide`` or ``compact``) with S1 full, or after
+                             room was made, judged by the walk after it
+add_vacant_tail,             such adds leaving a tail of compact S1, or a wide
+add_vacant_wide_node         word of wide S1, at the position
+trim_vacant_words            a trim that cuts the top child of an array with
+                             the vacant words below it
+vacancy_conflict_kept        a tail emptied in place below a node with vacant
+                             positions of the wide array, kept as the empty
+                             leaf
 in_place_compact_form_tail,  a route delete run in place that leaves a node
 in_place_compact_form_leaf,  of a wide slot as a compact form of that kind
 in_place_compact_form_chain
