@@ -956,6 +956,19 @@ vacancy_trim                   a /62 in VRF 9 with 30 wide depth-11 children,
                                vacant position is left, the wide array of the /62
                                keeps its base and is 3 words shorter, and
                                OCCUPANCY of wide S1 is lower by 3
+vacancy_cleanup                a /62 in VRF 9 with 12 tails of a /70. Compact S1
+                               is filled as in ``delete_compact_form_depth1_11``
+                               and the 4th and 7th tails are emptied, which the
+                               walker must find vacant in the compact array.
+                               Tails are then deleted from the top of the largest
+                               array of the fill until compact S1 can serve a
+                               copy of the /62's compact array with one more
+                               word, and the 10th tail is deleted. Once the block
+                               is idle after the cleanups, no vacant position may
+                               be left in the /62, its compact array must hold
+                               its 9 tails alone, and OCCUPANCY of compact S1
+                               must read the words the walker finds less its
+                               vacant words
 vacancy_conflict               a /62 in VRF 9 with 30 wide depth-11 children and
                                4 tails of a /70. With wide S1 filled as in
                                ``delete_depth11_recirc`` the 6th wide child is
@@ -1674,6 +1687,8 @@ add_vacant_tail,             such adds leaving a tail of compact S1, or a wide
 add_vacant_wide_node         word of wide S1, at the position
 trim_vacant_words            a trim that cuts the top child of an array with
                              the vacant words below it
+vacancy_cleaned              no vacant word left after a delete under its node
+                             and the cleanups, once the memory had room
 vacancy_conflict_kept        a tail emptied in place below a node with vacant
                              positions of the wide array, kept as the empty
                              leaf

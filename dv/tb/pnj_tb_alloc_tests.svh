@@ -766,6 +766,7 @@
       "vacancy_add_back": test_vacancy_add_back();
       "vacancy_trim": test_vacancy_trim();
       "vacancy_conflict": test_vacancy_conflict();
+      "vacancy_cleanup": test_vacancy_cleanup();
       "lost_words_close": test_lost_words_close();
       "alloc_refill_release": test_alloc_refill_release();
       "root_chunk_switch": test_root_chunk_switch();

@@ -182,6 +182,8 @@
                    "add_vacant_tail", "add_vacant_wide_node"};
         "vacancy_trim":
           list = '{"status_NO_MEMORY", "ordered_in_flight", "depth11_emptied", "walk_vacant_wide", "trim_vacant_words"};
+        "vacancy_cleanup":
+          list = '{"status_NO_MEMORY", "ordered_in_flight", "depth11_emptied", "walk_vacant_compact", "vacancy_cleaned"};
         "vacancy_conflict":
           list = '{"status_NO_MEMORY", "ordered_in_flight", "depth11_emptied", "walk_vacant_wide", "walk_empty_leaf",
                    "vacancy_conflict_kept"};

@@ -537,3 +537,43 @@
     vacancy_latency("vacancy_conflict_leaf", "the empty leaf", below, 55);
     check_counters();
   endtask
+
+  // a /62 of 12 tails whose 4th and 7th are emptied with compact S1 full. Once the fill has made room, the
+  // 10th is deleted, and after the cleanups no vacant word is left: OCCUPANCY of compact S1 is what the
+  // walker finds without vacant words, and the compact array of the /62 holds its 9 tails alone.
+  task test_vacancy_cleanup();
+    int index = walker.alloc_index(CompactS1);
+    int need;
+    int words;
+    bit full;
+    bit ok;
+    vacancy_setup();
+    vacancy_add_node(12, 0);
+    vacancy_load();
+    if (!vacancy_shape()) return;
+    vacancy_compact_fill("vacancy_cleanup", full);
+    if (!full) return;
+    vacancy_empty(0, 3, ok);
+    vacancy_empty(0, 6, ok);
+    place_walk("with two vacant positions");
+    ok = vacancy_expect(0, 3, 1, "with compact S1 full");
+    ok &= vacancy_expect(0, 6, 1, "with compact S1 full");
+    if (!ok) return;
+
+    vacancy_compact_room(vacancy_array(0, 1'b1) + 1);
+    vacancy_empty(0, 9, ok);
+    env.auto_lookups = 0;
+    settle();
+    deep_engine_idle();
+    walk_check("after the delete and its cleanups");
+    need = walker.walk_words[CompactS1] - walker.vacancy_total(1'b1);
+    occupancy_of(index, words);
+    env.note($sformatf("after the cleanups: %0d vacant positions in the /62, a compact array of %0d words, OCCUPANCY[%0d] %0d, %0d without vacant words",
+                       vacancy_count(0, -1), vacancy_array(0, 1'b1), index, words, need));
+    if (vacancy_count(0, -1) != 0 || vacancy_array(0, 1'b1) != 9 || words != need)
+      env.fail($sformatf("after the cleanups: %0d vacant positions, a compact array of %0d words and OCCUPANCY[%0d] %0d; 0, 9 and %0d expected",
+                         vacancy_count(0, -1), vacancy_array(0, 1'b1), index, words, need));
+    else env.scenarios.hit("vacancy_cleaned");
+    vacancy_look();
+    check_counters();
+  endtask
