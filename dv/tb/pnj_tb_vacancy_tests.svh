@@ -434,9 +434,10 @@
     vacancy_add_back(0, wide_first, 1'b0, "add_vacant_wide_full", first_added);
     vacancy_look();
 
-    // room in both memories, then the other two positions and the rest of the first wide child
-    vacancy_compact_room(vacancy_array(1, 1'b1) + 1);
+    // room in both memories, then the other two positions and the rest of the first wide child. Wide S1
+    // goes first, so that the top children emptied there cannot move into compact S1.
     vacancy_wide_room(0, wide_second);
+    vacancy_compact_room(vacancy_array(1, 1'b1) + 1);
     vacancy_add_back(1, tail_second, 1'b1, "add_vacant_compact_room", added);
     vacancy_add_back(0, wide_second, 1'b1, "add_vacant_wide_room", added);
     if (first_added < 3) vacancy_add_back(0, wide_first, 1'b1, "add_vacant_wide_room", added);
