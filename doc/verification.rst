@@ -934,15 +934,15 @@ vacancy_add_back               a /62 in VRF 9 with 30 wide depth-11 children and
                                With S1 full, the /70 added back at the 3rd tail
                                must complete OK, and the routes of the 2nd wide
                                child, added back in order, may complete
-                               NO_MEMORY, which ends them. Compact S1 is then
-                               given room by deleting tails from the top of the
-                               largest array of the fill, and wide S1 by emptying
-                               the top wide children of the first /62, until each
-                               can serve a copy of the array concerned with one
-                               more word. Every add at the other two positions
-                               and at what is left of the first must then
-                               complete OK. After the adds at each position the
-                               walker must find it vacant as before when its
+                               NO_MEMORY, which ends them. Wide S1 is then given
+                               room by emptying the top wide children of the
+                               first /62, and compact S1 by deleting tails from
+                               the top of the largest array of the fill, until
+                               each can serve a copy of the array concerned with
+                               one more word. Every add at the other two
+                               positions and at what is left of the first must
+                               then complete OK. After the adds at each position
+                               the walker must find it vacant as before when its
                                first add was refused, and otherwise not vacant,
                                with a wide word of wide S1 once a wide child has
                                its three routes back and a tail of compact S1 for
