@@ -34,7 +34,7 @@
   // stored width less one, from the macro map
   function int parity_bit(int mem);
     if (mem == 1) return 1000;
-    if (mem >= 2 && mem <= 11) return 251;
+    if (mem >= 2 && mem <= 11) return WideWordWidth + 1;
     if (mem >= 12 && mem <= 21) return 50;
     if (mem == 22) return 31;
     if (mem == 24) return 29;
