@@ -248,14 +248,17 @@ arrays, so no root array holds more than 64 entries. Chunk 0 holds heap
 indices 2 to 64 (63 results) and chunk 3 holds 193 to 255 (63 results).
 Chunks 1 and 2 hold 64 each.
 
-Wide node, 250 bits, in the wide RAM of S1 to S10:
+Wide node, 251 bits, in the wide RAM of S1 to S10:
 
 =================== ========== ==============================================
 Field               Bits       Content
 =================== ========== ==============================================
-compact_form        249        0 (see below)
+compact_form        250        0 (see below)
+vacant_compact      249        vacant positions hold words of the compact
+                               array (1) or of the wide array (0)
 child_map           248:185    bit ``p`` set when chunk value ``p`` has a child
-compact_map         184:121    bit ``p`` set when that child is compact
+compact_map         184:121    bit ``p`` set when that child is compact, or
+                               when ``p`` is vacant
 internal_map        120:58     bit ``h-1`` for heap index ``h`` (1 to 63)
 wide_base           57:39      address of the wide-child array, next stage
 compact_base        38:20      address of the compact-child array, next stage
@@ -309,7 +312,7 @@ may reach past bit 67, so an IPv6 lookup can end in pass 1 on a prefix longer
 than /67. A tail ends the walk.
 
 A word of the wide RAM with ``compact_form`` set is a compact form: bits
-48:0 hold a compact word (leaf, chain or tail) and bits 248:49 are 0. Only a
+48:0 hold a compact word (leaf, chain or tail) and bits 249:49 are 0. Only a
 route delete run in place writes one (see `Route delete`_). A stage decodes
 it exactly as the same word read from its compact RAM, while the parent's
 maps count it as a wide child.
@@ -318,11 +321,18 @@ Addressing
 ~~~~~~~~~~
 
 In a wide node a child at position ``p`` is compact when
-``compact_map[p]`` is set. A compact child is at
-``compact_base + popcount(child_map & compact_map & ((1<<p)-1))`` in the next
-stage's compact RAM, and a wide child at
-``wide_base + popcount(child_map & ~compact_map & ((1<<p)-1))`` in its wide
-RAM. The prefix with heap index ``h`` has result index
+``compact_map[p]`` is set. A position with ``child_map[p]`` clear and
+``compact_map[p]`` set is vacant. It has no child, so a lookup ends its walk
+there, but it keeps a word in the array that ``vacant_compact`` names, and
+that word counts in the index of every child above it in that array. With
+``v = ~child_map & compact_map``, ``k = vacant_compact`` and
+``below = (1<<p)-1``, a compact child is at
+``compact_base + popcount(((child_map & compact_map) | (k ? v : 0)) & below)``
+in the next stage's compact RAM, and a wide child at
+``wide_base + popcount(((child_map & ~compact_map) | (k ? 0 : v)) & below)``
+in its wide RAM. Only a route delete run in place makes a position vacant
+(see `Route delete`_), and the root never has one. A word written without a
+vacant position has ``vacant_compact`` 0. The prefix with heap index ``h`` has result index
 ``result_base + popcount(internal_map & ((1<<(h-1))-1))``. In the root the
 counts run only over the bits of chunk ``c`` below the position, from the
 chunk's own bases.
@@ -1082,8 +1092,41 @@ empty leaf matches nothing, and ``pos`` 0 never matches, so a leaf or chain
 matches only what it still holds. A compact form answers as the same word in
 the parent's compact array would, so a lookup ends in pass 1 wherever the
 canonical shape has a tail. A wide node may be left with no result and no
-child. A lookup that reaches the empty leaf below depth 10 still
+child.
+
+When ``S`` is left holding nothing and no trim cuts it (see `Trims`_), its
+parent ``P`` is a wide node (not the root, not a compact form), and ``P``
+has no vacant position or its ``vacant_compact`` names the array that holds
+``S``, then ``S`` is not written. ``P`` is rewritten in place with the
+position of ``S`` vacant (``child_map`` bit clear, ``compact_map`` bit set,
+``vacant_compact`` naming that array), and that write is the commit. The
+words below ``S`` and its old result array are released as they would be,
+and the word of ``S`` stays in ``P``'s array. The slot count is that of the
+write of ``S`` it replaces. A lookup at that position then ends at ``P``, so
+it leaves in pass 1 when ``P`` is a depth-10 node. Where ``P`` is the root,
+or already has vacant positions in the other array, ``S`` is written in place
+as above, and a lookup that reaches the empty leaf below depth 10 still
 recirculates.
+
+Inside the trie updater a vacant position reads as a child holding nothing
+of its array's kind: the emptied wide word (all fields 0) in the wide array,
+the empty leaf in the compact array. Where the walk or a trim scan would take
+that word from the RAM, it takes the empty word instead, so the word's
+content, which is what it held when the position became vacant, is never
+interpreted and its parity never counts. The sibling read takes a vacant
+position as absent. A wide node whose children are all vacant and which holds
+no prefix does not hold nothing, because its vacant words still belong to
+its arrays. Every wide word that the updater writes, in place or in a copy,
+keeps each vacant position off the update's path as it was. The position on
+the path becomes an ordinary child when the update leaves something there,
+and leaves both maps when the plan removes its word. When the commit of a
+plan would be the in-place write of the word at a vacant position (an add
+into it), that word is written ahead of the commit as a build write, which no
+lookup can reach, and ``P`` rewritten in place with the position made an
+ordinary child is the commit, one slot more than the add would take
+otherwise. ``vacant_compact`` is cleared in a word that keeps no vacant
+position. A cleanup whose in-place form would only make an already vacant
+position vacant rewrites nothing and drops its key.
 
 The plan inspects only the words of the walk, the words read by a trim
 (below) and the one sibling that a step reads when its node is left with no
@@ -1107,11 +1150,13 @@ Trims
 ~~~~~
 
 A word holds nothing when it is the all-zero compact word, a compact form of
-it, or a wide word with ``compact_form``, ``child_map`` and ``internal_map``
-all 0, which then has all three bases 0. Such a word at the end of its parent's array is cut off the array
+it, a wide word with ``compact_form``, ``child_map``, ``compact_map`` and
+``internal_map`` all 0, which then has all three bases 0, or the word of a
+vacant position of ``P``. Such a word at the end of its parent's array is cut off the array
 instead of being kept. The parent ``P`` is a wide node or a root chunk, and a
 trim never reads past the array of ``P``'s chunk. The positions cut are
-cleared in ``child_map`` (and ``compact_map`` for compact children), the
+cleared in ``child_map`` (and ``compact_map`` for compact children and vacant
+positions), the
 array's base is written 0 when nothing is left of it, and the words from the
 first one cut to the end of the old array are released as one block. No
 other child moves, because every count runs over lower positions only.
@@ -1663,10 +1708,10 @@ Memory              Width   Depth     Banks Macros                   Bits
 =================== ======= ========= ===== ======================== =========
 VRF table           32      8,192     1     4 x 2048x39              262,144
 root pool           1,001   9,728     1     152 x 256x256            9,737,728
-wide S1             252     29,184    2     114 x 256x256            7,354,368
-wide S2             252     22,016    2     86 x 256x256             5,548,032
-wide S3             252     9,728     2     38 x 256x256             2,451,456
-wide S4 to S10      252     512 each  2     2 x 256x256 each         903,168
+wide S1             253     29,184    2     114 x 256x256            7,383,552
+wide S2             253     22,016    2     86 x 256x256             5,570,048
+wide S3             253     9,728     2     38 x 256x256             2,461,184
+wide S4 to S10      253     512 each  2     2 x 256x256 each         906,752
 compact S1          51      331,776   2     324 x 2048x39            16,920,576
 compact S2          51      110,592   2     108 x 2048x39            5,640,192
 compact S3          51      331,776   2     324 x 2048x39            16,920,576
@@ -1695,7 +1740,7 @@ The side RAM of the reorder buffer holds the kind, tag, family and hash of
 every slot with its maintenance op, because the next-hop resolver makes its
 group and member accesses in sequence order. Its 105-bit word takes two
 register files side by side. The ECMP member RAM is one bank, since no slot
-reads and writes it together. The stored bits come to about 78.4 Mbit, of
+reads and writes it together. The stored bits come to about 78.5 Mbit, of
 which the trie, result and root memories are 72.0 Mbit. The compact RAMs use
 two 39-bit macros for a 51-bit word and leave a third of their macro bits
 unused, which is the largest waste in the map.

@@ -48,6 +48,10 @@ specification and the RTL, of the proposed registered handshakes of the
 allocator's blocks (end of this document), and DR-139 is a fault found while
 its registered acknowledge of lost-word reports was built. Only that
 acknowledge is built.
+DR-140 is the fault of the depth-11 words that deletes run in place leave in
+the arrays of depth-10 nodes, and DR-141 to DR-143 come from a review, on
+the specification and the change alone, of its fix, vacant positions in wide
+nodes.
 Each fault was fixed in the plan as stated, except where the table says
 otherwise.
 
@@ -1409,6 +1413,57 @@ otherwise.
        the proposal is not.
      - ``tb/lost_words_close`` and ``unit/alloc`` (the exact cycle is not
        reached by either)
+   * - DR-140
+     - Two depth-10 nodes of VRF 9 each hold 30 wide depth-11 children of a
+       /70, a /71 and a /72, and wide S1 is filled by IPv4 /14 adds to its
+       sixth NO_MEMORY. The deletes of the three routes of eight of the
+       children run in place and leave the emptied words inside the two
+       30-word arrays, so lookups below them recirculate (55 cycles, not 34)
+       and lookups in 77.6% of cycles stall for some 7,600 of 20,000 cycles.
+     - high
+     - Vacant positions (architecture, Addressing and Route delete): the
+       delete makes the emptied child's position vacant in its wide parent,
+       so no lookup reaches the word that stays in the array. A parent that
+       already has vacancies in its other array keeps the old form.
+     - ``tb/delete_depth11_recirc``, ``tb/delete_depth11_compact_recirc``,
+       ``tb/vacancy_add_back``, ``tb/vacancy_trim``, ``tb/vacancy_cleanup``,
+       ``tb/vacancy_conflict``, ``unit/trie_stage``
+   * - DR-141
+     - A vacant word that keeps the stale content it held counts as a child
+       in the shape of its parent. With ``P`` holding prefix ``A`` and tails
+       at positions 3, 5 and 7, the in-place delete of 3 and canonical
+       deletes of 5 and 7 make ``P`` a chain over the word of 3, and a lookup
+       of the deleted route at 3 returns its result. Counted as a child, a
+       vacancy also keeps a tail from rising into a depth-10 node, so its
+       lookups recirculate where the canonical table ends them in pass 1.
+     - high
+     - The stale word is removed: the in-place form writes ``S`` as the
+       empty word of its array, as before, as the commit, and rewrites ``P``
+       with the position vacant after it, so a chain or copy that takes the
+       word takes an empty one. Vacant positions still count as children
+       that hold nothing in shape decisions, as empty words in arrays always
+       have, so the tail that cannot rise is not fixed.
+     - ``unit/update_trie``; the tail that cannot rise: none
+   * - DR-142
+     - A wide node at depth 11 whose last real child and prefix go while its
+       compact array holds only vacancies is written with no child, no
+       prefix and two vacant positions. It is not counted as holding
+       nothing, so no cleanup or trim removes it from its depth-10 parent,
+       and lookups into it recirculate.
+     - medium
+     - Not fixed. Counting such a word as holding nothing needs its vacant
+       words released with it, which the in-place form does not do today.
+     - none
+   * - DR-143
+     - A vacant word that keeps bad parity is taken by every later copy of
+       its array, so each update that copies the array completes PARITY.
+     - medium
+     - Fixed with DR-141: the vacant word is written with good parity as the
+       empty word. A parity error that strikes it later is met by copies as
+       one in any other word is.
+     - ``tb/update_parity_copy`` covers copies of words with bad parity in
+       general; no case injects into a vacant word
+
 
 Proposed change: registered handshakes of the allocator's blocks
 ----------------------------------------------------------------

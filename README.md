@@ -303,7 +303,7 @@ netlist was run. The tool reported 1,977 register bits as constant, and its regi
 | Macros | 1,413 (943 x 2048x39, 462 x 256x256, 8 x 128x64 register file) |
 | Macro area | 4,436,259 um2 |
 | Total cell area | 4,648,522 um2 |
-| Macro bits | 105.7 Mbit, which hold the 78.4 Mbit of stored words of the macro map |
+| Macro bits | 105.7 Mbit, which hold the 78.5 Mbit of stored words of the macro map |
 | Worst setup slack, layout estimate | +1.6 ps |
 | Worst setup slack, netlist before buffer repair | -11,204.5 ps |
 
