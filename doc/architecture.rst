@@ -330,9 +330,11 @@ that word counts in the index of every child above it in that array. With
 ``compact_base + popcount(((child_map & compact_map) | (k ? v : 0)) & below)``
 in the next stage's compact RAM, and a wide child at
 ``wide_base + popcount(((child_map & ~compact_map) | (k ? 0 : v)) & below)``
-in its wide RAM. Only a route delete run in place makes a position vacant
-(see `Route delete`_), and the root never has one. A word written without a
-vacant position has ``vacant_compact`` 0. The prefix with heap index ``h`` has result index
+in its wide RAM. The root never has a vacant position. The trie updater
+writes none yet: every wide word that it writes has ``compact_map`` within
+``child_map`` and ``vacant_compact`` 0, so the lookups of S1 to S10 decode
+vacant positions that no update makes (see the design review, Proposed
+change: vacant positions). The prefix with heap index ``h`` has result index
 ``result_base + popcount(internal_map & ((1<<(h-1))-1))``. In the root the
 counts run only over the bits of chunk ``c`` below the position, from the
 chunk's own bases.
@@ -1092,41 +1094,8 @@ empty leaf matches nothing, and ``pos`` 0 never matches, so a leaf or chain
 matches only what it still holds. A compact form answers as the same word in
 the parent's compact array would, so a lookup ends in pass 1 wherever the
 canonical shape has a tail. A wide node may be left with no result and no
-child.
-
-When ``S`` is left holding nothing and no trim cuts it (see `Trims`_), its
-parent ``P`` is a wide node (not the root, not a compact form), and ``P``
-has no vacant position or its ``vacant_compact`` names the array that holds
-``S``, then ``S`` is not written. ``P`` is rewritten in place with the
-position of ``S`` vacant (``child_map`` bit clear, ``compact_map`` bit set,
-``vacant_compact`` naming that array), and that write is the commit. The
-words below ``S`` and its old result array are released as they would be,
-and the word of ``S`` stays in ``P``'s array. The slot count is that of the
-write of ``S`` it replaces. A lookup at that position then ends at ``P``, so
-it leaves in pass 1 when ``P`` is a depth-10 node. Where ``P`` is the root,
-or already has vacant positions in the other array, ``S`` is written in place
-as above, and a lookup that reaches the empty leaf below depth 10 still
+child. A lookup that reaches the empty leaf below depth 10 still
 recirculates.
-
-Inside the trie updater a vacant position reads as a child holding nothing
-of its array's kind: the emptied wide word (all fields 0) in the wide array,
-the empty leaf in the compact array. Where the walk or a trim scan would take
-that word from the RAM, it takes the empty word instead, so the word's
-content, which is what it held when the position became vacant, is never
-interpreted and its parity never counts. The sibling read takes a vacant
-position as absent. A wide node whose children are all vacant and which holds
-no prefix does not hold nothing, because its vacant words still belong to
-its arrays. Every wide word that the updater writes, in place or in a copy,
-keeps each vacant position off the update's path as it was. The position on
-the path becomes an ordinary child when the update leaves something there,
-and leaves both maps when the plan removes its word. When the commit of a
-plan would be the in-place write of the word at a vacant position (an add
-into it), that word is written ahead of the commit as a build write, which no
-lookup can reach, and ``P`` rewritten in place with the position made an
-ordinary child is the commit, one slot more than the add would take
-otherwise. ``vacant_compact`` is cleared in a word that keeps no vacant
-position. A cleanup whose in-place form would only make an already vacant
-position vacant rewrites nothing and drops its key.
 
 The plan inspects only the words of the walk, the words read by a trim
 (below) and the one sibling that a step reads when its node is left with no
@@ -1150,13 +1119,11 @@ Trims
 ~~~~~
 
 A word holds nothing when it is the all-zero compact word, a compact form of
-it, a wide word with ``compact_form``, ``child_map``, ``compact_map`` and
-``internal_map`` all 0, which then has all three bases 0, or the word of a
-vacant position of ``P``. Such a word at the end of its parent's array is cut off the array
+it, or a wide word with ``compact_form``, ``child_map`` and ``internal_map``
+all 0, which then has all three bases 0. Such a word at the end of its parent's array is cut off the array
 instead of being kept. The parent ``P`` is a wide node or a root chunk, and a
 trim never reads past the array of ``P``'s chunk. The positions cut are
-cleared in ``child_map`` (and ``compact_map`` for compact children and vacant
-positions), the
+cleared in ``child_map`` (and ``compact_map`` for compact children), the
 array's base is written 0 when nothing is left of it, and the words from the
 first one cut to the end of the old array are released as one block. No
 other child moves, because every count runs over lower positions only.

@@ -51,7 +51,7 @@ acknowledge is built.
 DR-140 is the fault of the depth-11 words that deletes run in place leave in
 the arrays of depth-10 nodes, and DR-141 to DR-143 come from a review, on
 the specification and the change alone, of its fix, vacant positions in wide
-nodes.
+nodes (end of this document). Only the lookup side of that change is built.
 Each fault was fixed in the plan as stated, except where the table says
 otherwise.
 
@@ -1421,13 +1421,14 @@ otherwise.
        30-word arrays, so lookups below them recirculate (55 cycles, not 34)
        and lookups in 77.6% of cycles stall for some 7,600 of 20,000 cycles.
      - high
-     - Vacant positions (architecture, Addressing and Route delete): the
-       delete makes the emptied child's position vacant in its wide parent,
-       so no lookup reaches the word that stays in the array. A parent that
-       already has vacancies in its other array keeps the old form.
+     - Vacant positions (Proposed change: vacant positions): the delete
+       makes the emptied child's position vacant in its wide parent, so no
+       lookup reaches the word that stays in the array. The node format and
+       the lookups of S1 to S10 are built; the trie updater's part is not, so
+       the fault stands.
      - ``tb/delete_depth11_recirc``, ``tb/delete_depth11_compact_recirc``,
        ``tb/vacancy_add_back``, ``tb/vacancy_trim``, ``tb/vacancy_cleanup``,
-       ``tb/vacancy_conflict``, ``unit/trie_stage``
+       ``tb/vacancy_conflict`` (known failures), ``unit/trie_stage``
    * - DR-141
      - A vacant word that keeps the stale content it held counts as a child
        in the shape of its parent. With ``P`` holding prefix ``A`` and tails
@@ -1437,13 +1438,13 @@ otherwise.
        vacancy also keeps a tail from rising into a depth-10 node, so its
        lookups recirculate where the canonical table ends them in pass 1.
      - high
-     - The stale word is removed: the in-place form writes ``S`` as the
-       empty word of its array, as before, as the commit, and rewrites ``P``
-       with the position vacant after it, so a chain or copy that takes the
-       word takes an empty one. Vacant positions still count as children
-       that hold nothing in shape decisions, as empty words in arrays always
-       have, so the tail that cannot rise is not fixed.
-     - ``unit/update_trie``; the tail that cannot rise: none
+     - Adopted in the proposal, not built: the in-place form writes ``S`` as
+       the empty word of its array, as today, as the commit, and rewrites
+       ``P`` with the position vacant after it, so a chain or copy that takes
+       the word takes an empty one. Vacant positions would still count as
+       children that hold nothing in shape decisions, as empty words in
+       arrays do today, so the tail that cannot rise stays open.
+     - none yet
    * - DR-142
      - A wide node at depth 11 whose last real child and prefix go while its
        compact array holds only vacancies is written with no child, no
@@ -1458,11 +1459,10 @@ otherwise.
      - A vacant word that keeps bad parity is taken by every later copy of
        its array, so each update that copies the array completes PARITY.
      - medium
-     - Fixed with DR-141: the vacant word is written with good parity as the
-       empty word. A parity error that strikes it later is met by copies as
-       one in any other word is.
-     - ``tb/update_parity_copy`` covers copies of words with bad parity in
-       general; no case injects into a vacant word
+     - Adopted with DR-141, not built: the vacant word is written with good
+       parity as the empty word. A parity error that strikes it later is met
+       by copies as one in any other word is.
+     - none yet
 
 
 Proposed change: registered handshakes of the allocator's blocks
@@ -1556,3 +1556,40 @@ Questions for the review
   architecture (Slot cost of a route update) or ``MAX_UPDATE_SLOTS``.
 * The allocator's formal tasks (``alloc/lists``, ``alloc/answer``), whose
   fixed start counts cycles that this change moves.
+
+Proposed change: vacant positions
+---------------------------------
+
+This change mends DR-140 without room in the node RAMs. A wide node marks a
+position vacant with ``child_map`` clear and ``compact_map`` set, and its new
+bit ``vacant_compact`` names the array that holds the vacant word. The format
+and the lookups of S1 to S10 are built (architecture, Node formats and
+Addressing). The trie updater's part, below, is not built, so no update
+writes a vacant position yet.
+
+#. In the in-place form of a route delete, when the stop node ``S`` is left
+   holding nothing, no trim cuts it and its parent ``P`` is a wide node that
+   has no vacant position or has them in the array of ``S``, ``S`` is written
+   as the empty word of its array as today and that write is the commit.
+   ``P`` is then rewritten in place with the position of ``S`` vacant. Where
+   ``P`` is the root or has vacancies in the other array, the form stays as
+   today.
+#. The updater reads a vacant position as a child that holds nothing of its
+   array's kind. A walk slot is to follow a vacant position into its word,
+   which always holds the empty word, so that the walk returns it as today.
+   The built lookups of S1 to S10 end a walk slot at a vacant position as
+   they end a lookup, so this needs a change in the stages as well.
+#. Every wide word that the updater writes keeps each vacant position off
+   its path as it was. The position on the path becomes an ordinary child
+   when the update leaves something there, and leaves both maps when the
+   plan removes its word. ``vacant_compact`` is cleared where no vacancy is
+   left.
+#. When the commit of a plan would be the in-place write of the word at a
+   vacant position, that word is written ahead of the commit, and ``P``
+   rewritten in place with the position made an ordinary child is the
+   commit.
+#. A cleanup whose in-place form would only make an already vacant position
+   vacant rewrites nothing and drops its key.
+
+The walk that follows vacant positions and the ordering of rule 1 answer
+DR-141 and DR-143. DR-142 stays open in this form.

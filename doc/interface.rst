@@ -746,11 +746,7 @@ node, that is, in the canonical shape, when a route of length 68 or more has
 the same first 68 bits as the destination address, unless that route is the
 only route of length 62 or more with the same first 62 bits and is at most
 /86. It also recirculates when a route delete that ran in place (see Command
-outcomes) left a word holding no route on its path below the depth-10 node.
-Such a delete leaves the position of that word vacant in the depth-10 node,
-so that no lookup reaches it, except where the depth-10 node already has
-vacant positions in its other child array (wide or compact). Only then does
-the word stay on the path.
+outcomes) left a word on its path below the depth-10 node.
 
 A recirculating IPv6 walk of the update engine counts in the envelope as a
 recirculated lookup.
