@@ -303,7 +303,7 @@ netlist was run. The tool reported 1,977 register bits as constant, and its regi
 | Macros | 1,413 (943 x 2048x39, 462 x 256x256, 8 x 128x64 register file) |
 | Macro area | 4,436,259 um2 |
 | Total cell area | 4,648,522 um2 |
-| Macro bits | 105.7 Mbit, which hold the 78.5 Mbit of stored words of the macro map |
+| Macro bits | 105.7 Mbit, which hold the 78.4 Mbit of stored words of the macro map |
 | Worst setup slack, layout estimate | +1.6 ps |
 | Worst setup slack, netlist before buffer repair | -11,204.5 ps |
 
@@ -1120,6 +1120,14 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
 
 ## Known issues
 
+- Missed target: the first NO_MEMORY under random insert and delete churn comes below 85% of the
+  memory that fails. The best figures are 84.9% of compact S2 (`tb/alloc_fill`, seed 1), 68.6% to
+  79.3% of wide S1 (`tb/alloc_churn_wide` and its 16-run form) and, in the shipped configuration, a
+  42-word array refused in wide S4 at 74.8% in the random one-sided memory case (`make
+  figures-full`). The allocator did not change in this version, so these figures stand. Moving live
+  arrays together was designed in four revisions (design review DR-92 to DR-94, DR-99 to DR-108 and
+  DR-114 to DR-131) and none is built, for the reasons below. The miss is recorded here after those
+  attempts.
 - Under insert and delete churn in the reduced configuration the first NO_MEMORY, always in compact
   S2, came at 84.9%, 89.5%, 87.8%, 88.6%, 85.2% and 89.6% occupancy with seeds 1 to 6 of
   `tb/alloc_fill` in the simulator of `make figures` (commit 8ff4f8a). Seed 1 misses the 85% target
@@ -1182,6 +1190,16 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   `tb/fill_delete_result` (`make test-long`) passed in the team simulator with seeds 1 and 2 on commits
   ac736ef, before the trim, and d867ab0, with it. `make test-long` on commit 34d84f9 passed it in both simulators with seeds 1 and 2, with the
   other long cases but the 16-run wide churn, whose four runs fail as listed.
+- The wide node has a `vacant_compact` bit and the lookups of S1 to S10 decode vacant positions
+  (architecture, Node formats and Addressing), but the trie updater writes none, so the fault below
+  stands. The updater's part was reviewed (design review DR-140 to DR-143, Proposed change: vacant
+  positions) and is not built. `tb/delete_depth11_compact_recirc` shows the fault with compact
+  depth-11 children (55 cycles and 7,605 stall cycles, as the wide case), and it and
+  `tb/vacancy_add_back`, `tb/vacancy_trim`, `tb/vacancy_cleanup` and `tb/vacancy_conflict`, which
+  check vacant positions at the top level, are listed in `dv/known_failures.txt`. Review finding
+  DR-142 (a wide node left holding only vacant positions) stays open in the proposal, and
+  `tb/vacancy_cleanup` expects vacant words to be reclaimed once room comes back, which the proposal
+  gives no rule for.
 - A word that a delete run in place leaves below a depth-10 node keeps IPv6 lookups into it
   recirculating until a later update removes it (interface, Rate and no-stall envelope), so such words
   can take recirculating traffic past the envelope that the routes alone give (design review DR-69).
