@@ -226,7 +226,7 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Host routes held at the first TABLE_FULL, reduced size (1,024 entries), seeds 1 and 2 | at least 820 | 900 to 932 | `make test` (unit/host_fill) |
 | Maintenance slots of one host update, most seen at full size | none set (derived: 71) | 71 | `make host-fill` |
 | Cycles of one host update, every slot taken at once (read latency 6 cycles) | none set (derived: 116) | 116 | `make host-fill` (every_slot) |
-| Setup slack of the whole block (full size) at 575 MHz | 0 or more | +1.6 ps by the layout estimate on commit 52af01c (+18.8 ps on commit ef1aad0) | `make synth` |
+| Setup slack of the whole block (full size) at 575 MHz | 0 or more | +4.8 ps by the layout estimate on commit a60a14b (+1.6 ps on commit 52af01c, +18.8 ps on commit ef1aad0) | `make synth` |
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +73.9 ps with vacant positions (commit f827b3c), +80.0 ps (commit 468c786), +62.9 ps (commit ef1aad0, `make build/synth/pnj_trie_stage.log`), +44.1 ps (commit d64cbe1) | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +5.4 ps (commit d64cbe1) | `make synth-stage` |
 | Setup slack of the root stage (full size) after routing, WC, its RAM tiles as blocks | 0 or more | -2,296.2 ps (missed, commit d39c528) | `make pnr` |
@@ -286,15 +286,16 @@ lists the macros of every RAM (`syn/macro_table.py`) and the register bits that 
 is not part of CI, because the run takes some 15 minutes on two threads and 8.5 GB. The commands and the run's
 own figures are in `tools/`.
 
-The last run, on commit 52af01c, met 575 MHz by the layout estimate with 1.6 ps to spare, on a path of
-the trie updater's planner from its step register (`u_plan.step_q`) to the counts of its step logic
-(`u_plan.u_step.counts_q`), which this version did not change. The run on commit ef1aad0 had 18.8 ps,
-with the allocator's paths from the size register of one size class to the wait and larger flags of
-the plan choice worst. On the netlist before the layout's buffer repair the worst slack is
--11,204.5 ps, on nets that fan out to the macro rows of a bank, which placement buffers. The tool's
-own self-check of the netlist ended simulated, not proven, and no equivalence check of the whole
-netlist was run. The tool reported 1,977 register bits as constant, and its register record marks
-6,010 register bits removed as constant and 2,813 as unread.
+The last run, on commit a60a14b (the RTL of this version), met 575 MHz by the layout estimate with
+4.8 ps to spare, on a path of the allocator's release from its size register (`u_release.size_q`) to
+its known flag (`rel_known_q`), logic that this version did not change. The run on commit 52af01c had
+1.6 ps, in the trie updater's planner, and the one on commit ef1aad0 18.8 ps, in the allocator's plan
+choice. On the netlist before the layout's buffer repair the worst slack is -11,249.9 ps, on nets that
+fan out to the macro rows of a bank, which placement buffers. The tool's own self-check of the netlist
+ended simulated, not proven, and no equivalence check of the whole netlist was run. The register
+record marks 6,010 register bits removed as constant and 2,814 as unread. The table below is of
+commit 52af01c but for the slack and the macros, which the run on commit a60a14b gave again (1,413
+macros of 105,662,464 bits).
 
 | Figure | Value |
 |---|---|
@@ -304,8 +305,8 @@ netlist was run. The tool reported 1,977 register bits as constant, and its regi
 | Macro area | 4,436,259 um2 |
 | Total cell area | 4,648,522 um2 |
 | Macro bits | 105.7 Mbit, which hold the 78.4 Mbit of stored words of the macro map |
-| Worst setup slack, layout estimate | +1.6 ps |
-| Worst setup slack, netlist before buffer repair | -11,204.5 ps |
+| Worst setup slack, layout estimate | +4.8 ps (commit a60a14b) |
+| Worst setup slack, netlist before buffer repair | -11,249.9 ps (commit a60a14b) |
 
 The macro list gives five 2048x39 macros for the ECMP member RAM and the two 128x64 register files of
 the reorder buffer's side RAM, as the macro map has them. The run took 1,124 s of CPU on eight
@@ -808,7 +809,7 @@ column, and is laid out for every instance with those parameters.
 | `pnj_update_acl` | | ACL rule updater, its rule write and delete sequencing, with the scan and stream as blocks | 0, and 2 blocks |
 | `pnj_ram_tile_s1c` | `Kind = 0`, `Rows = 4`, `Columns = 2`, `Width = 51`, `SelectWidth = 2`, `IndexWidth = 5` | full tile of S1's compact RAM (20 of 21 a bank), with its row decode, hit, row select and mux, a block of S1 | 8 x 2048x39 |
 | `pnj_ram_tile_s1c_last` | as `pnj_ram_tile_s1c`, `Rows = 1` | last tile of S1's compact RAM, one a bank, a block of S1 | 2 x 2048x39 |
-| `pnj_ram_tile_s1w` | `Kind = 1`, `Rows = 4`, `Columns = 1`, `Width = 252`, `SelectWidth = 2`, `IndexWidth = 4` | full tile of S1's wide RAM (14 of 15 a bank), a block of S1 | 4 x 256x256 |
+| `pnj_ram_tile_s1w` | `Kind = 1`, `Rows = 4`, `Columns = 1`, `Width = 253`, `SelectWidth = 2`, `IndexWidth = 4` | full tile of S1's wide RAM (14 of 15 a bank), a block of S1 | 4 x 256x256 |
 | `pnj_ram_tile_s1w_last` | as `pnj_ram_tile_s1w`, `Rows = 1` | last tile of S1's wide RAM, one a bank, a block of S1 | 1 x 256x256 |
 | `pnj_ram_tile_root` | `Kind = 1`, `Rows = 4`, `Columns = 4`, `Width = 1001`, `SelectWidth = 2`, `IndexWidth = 4` | full tile of the root pool (9 of 10), a block of the shipped root stage | 16 x 256x256 |
 | `pnj_ram_tile_root_last` | as `pnj_ram_tile_root`, `Rows = 2` | last tile of the root pool, a block of the shipped root stage | 8 x 256x256 |
@@ -869,6 +870,11 @@ next section.
 Each row comes from one run of `make pnr` with `PNR_THREADS=2` and of `make equiv` on the same units,
 on the commit below.
 
+- The `vacant_compact` bit makes the wide RAM's word 253 bits stored. The two wide tiles of S1 were
+  laid out again on commit a60a14b, which holds their RTL as it stands, by `make pnr
+  UNITS="pnj_ram_tile_s1w_last pnj_ram_tile_s1w" PNR_THREADS=3`, and proven equal to their RTL
+  (`make equiv`). Both pass, and under the budgets of S1 they keep +161.9 ps (full tile) and +486.1 ps
+  (last tile) of setup slack at WC.
 - Compact forms changed the trie stages (the wide RAM's word is 252 bits, one wider, and a compact
   form read from it goes to the compact decoder), the wide RAM tiles of S1 and the trie updater's
   walk, plan, spine, blocks and build. The two wide tiles of S1 and the updater's blocks and build
@@ -1048,8 +1054,8 @@ S3 and S5 to S10, and the result RAM) have new figures, and the others are the s
 | `pnj_update_acl` | 13,515 | 0, and 2 blocks | 44,607 | +32.2 | +97.0 | +773.3 | +27.3 | 0 | 1 | proven | `make pnr` |
 | `pnj_ram_tile_s1c` | 3,086 | 8 | 48,974 | +1109.2 | +446.9 | +1445.5 | +212.0 | 0 | 1 | proven, from any start | `make pnr` |
 | `pnj_ram_tile_s1c_last` | 724 | 2 | 12,312 | +1471.9 | +224.6 | +1612.6 | +103.6 | 0 | 1 | proven, from any start | `make pnr` |
-| `pnj_ram_tile_s1w` | 4,639 | 4 | 22,028 | +1489.0 | +122.1 | +1620.9 | +56.7 | 0 | 2 | proven, from any start | `make pnr` |
-| `pnj_ram_tile_s1w_last` | 1,699 | 1 | 8,244 | +1579.7 | +91.1 | +1666.2 | +42.3 | 0 | 2 | proven, from any start | `make pnr` |
+| `pnj_ram_tile_s1w` | 4,688 | 4 | 22,028 | +1470.8 | +139.2 | +1612.7 | +64.8 | 0 | 1 | proven, from any start | `make pnr` |
+| `pnj_ram_tile_s1w_last` | 1,737 | 1 | 8,244 | +1522.2 | +157.1 | +1634.8 | +72.1 | 0 | 1 | proven, from any start | `make pnr` |
 | `pnj_ram_tile_root` | 15,447 | 16 | 107,546 | +473.7 | +301.6 | +1137.6 | +141.9 | 0 | 4 | proven, from any start | `make pnr` |
 | `pnj_ram_tile_root_last` | 5,929 | 8 | 58,018 | +1293.9 | +100.9 | +1530.5 | +46.4 | 0 | 2 | proven, from any start | `make pnr` |
 | `pnj_trie_root_shipped` | 310,048 | 0, and 10 blocks | 2,200,315 | -2296.2 (missed) | +58.2 | -651.1 (missed) | +24.7 | 0 | about 42 | proven, 10 blocks at their pins | `make pnr` |
@@ -1237,8 +1243,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   builds both shapes on the large list and measured at most 107 and 43 (`make test`, seeds 1 and 2 in
   both simulators, commit 4ce3a30). In its last four rounds the first worst route update of each round
   pops the large head in all three memories of the shape, and those adds took at most 103 slots.
-- The whole block meets 575 MHz by only 1.6 ps by the layout estimate (`make synth` on commit
-  52af01c), in the trie updater's planner, against 18.8 ps in the allocator on commit ef1aad0. Runs on unchanged logic have moved such paths by 40 ps or more, so the
+- The whole block meets 575 MHz by only 4.8 ps by the layout estimate (`make synth` on commit
+  a60a14b), in the allocator's release, against 1.6 ps in the trie updater's planner on commit 52af01c. Runs on unchanged logic have moved such paths by 40 ps or more, so the
   margin of the block is smaller than the change that an edit elsewhere makes to the synthesis
   result. The whole block has not been placed.
 - S1 at its shipped size misses 575 MHz by 2.8 ns once routed with its RAM tiles as blocks, the
