@@ -230,7 +230,7 @@ VRFs. Synthesis figures are the layout-estimate slack at the ASAP7 slow corner.
 | Setup slack of one stride-6 stage (S1, full size) at 575 MHz | 0 or more | +73.9 ps with vacant positions (commit f827b3c), +80.0 ps (commit 468c786), +62.9 ps (commit ef1aad0, `make build/synth/pnj_trie_stage.log`), +44.1 ps (commit d64cbe1) | `make synth-stage` |
 | Setup slack of the root stage (full size) at 575 MHz | 0 or more | +5.4 ps (commit d64cbe1) | `make synth-stage` |
 | Setup slack of the root stage (full size) after routing, WC, its RAM tiles as blocks | 0 or more | -2,296.2 ps (missed, commit d39c528) | `make pnr` |
-| Setup slack of one stride-6 stage (S1, full size) after routing, WC, its RAM tiles as blocks | 0 or more | -2,846.7 ps (missed, commit 8c704aa), -3,660.5 ps (missed, commit bff19f2) | `make pnr` |
+| Setup slack of one stride-6 stage (S1, full size) after routing, WC, its RAM tiles as blocks | 0 or more | -2,221.0 ps (missed, commit a60a14b), -2,846.7 ps (missed, commit 8c704aa), -3,660.5 ps (missed, commit bff19f2) | `make pnr` |
 | Setup slack of the scheduler at 575 MHz | 0 or more | +3.8 ps | `make synth-units` |
 | Setup slack of the next-hop resolver (full size) at 575 MHz | 0 or more | +41.3 ps | `make synth-units` |
 | Setup slack of the recirculation merge and split (`pnj_recirc`) at 575 MHz, commit 9d19678 | 0 or more | +199.2 ps | `make build/synth/pnj_recirc.log` |
@@ -874,7 +874,12 @@ on the commit below.
   laid out again on commit a60a14b, which holds their RTL as it stands, by `make pnr
   UNITS="pnj_ram_tile_s1w_last pnj_ram_tile_s1w" PNR_THREADS=3`, and proven equal to their RTL
   (`make equiv`). Both pass, and under the budgets of S1 they keep +161.9 ps (full tile) and +486.1 ps
-  (last tile) of setup slack at WC.
+  (last tile) of setup slack at WC. S1 with its four tiles was laid out again on the same commit by
+  `make pnr UNITS="pnj_ram_tile_s1c_last pnj_ram_tile_s1c pnj_trie_stage_s1" PNR_THREADS=4`: the two
+  compact tiles pass with the figures of their rows to the last digit, and the stage, 224,184 cells
+  on 3,498,379 um2, was routed with every net routed and no DRC violation, and misses setup by
+  2,221.0 ps at WC and 489.1 ps at BC, with hold met (+60.7 ps and +24.8 ps). Its routed netlist was
+  not proven equal to its RTL.
 - Compact forms changed the trie stages (the wide RAM's word is 252 bits, one wider, and a compact
   form read from it goes to the compact decoder), the wide RAM tiles of S1 and the trie updater's
   walk, plan, spine, blocks and build. The two wide tiles of S1 and the updater's blocks and build
@@ -1247,8 +1252,8 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   a60a14b), in the allocator's release, against 1.6 ps in the trie updater's planner on commit 52af01c. Runs on unchanged logic have moved such paths by 40 ps or more, so the
   margin of the block is smaller than the change that an edit elsewhere makes to the synthesis
   result. The whole block has not been placed.
-- S1 at its shipped size misses 575 MHz by 2.8 ns once routed with its RAM tiles as blocks, the
-  figure of its last layout below. Laid out flat (438 macros on a die of 1.64 by 1.38 mm), it missed
+- S1 at its shipped size misses 575 MHz by 2.2 ns once routed with its RAM tiles as blocks (commit
+  a60a14b, 2.8 ns on commit 8c704aa), the figure of its last layout below. Laid out flat (438 macros on a die of 1.64 by 1.38 mm), it missed
   by 4.8 ns after placement and was not routed, after two attempts (log excerpt in `tools/logs`). The
   worst paths cross the macro field twice within one cycle. A copy write took the word read in the
   cycle before (the copy forward of the stage) and broadcast it to every macro of the other bank, and
