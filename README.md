@@ -1253,7 +1253,7 @@ cycle. Times are wall times with one or two threads on a machine loaded well pas
   margin of the block is smaller than the change that an edit elsewhere makes to the synthesis
   result. The whole block has not been placed.
 - S1 at its shipped size misses 575 MHz by 2.2 ns once routed with its RAM tiles as blocks (commit
-  a60a14b, 2.8 ns on commit 8c704aa), the figure of its last layout below. Laid out flat (438 macros on a die of 1.64 by 1.38 mm), it missed
+  a60a14b, see Layout, Results, and 2.8 ns on commit 8c704aa). Laid out flat (438 macros on a die of 1.64 by 1.38 mm), it missed
   by 4.8 ns after placement and was not routed, after two attempts (log excerpt in `tools/logs`). The
   worst paths cross the macro field twice within one cycle. A copy write took the word read in the
   cycle before (the copy forward of the stage) and broadcast it to every macro of the other bank, and
