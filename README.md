@@ -149,12 +149,15 @@ quotes it after `last line`. Every other failure of a listed test counts, includ
 last line, a time-out, an exit on a signal (code 128 or more) and a failed build. A listed run that
 passes is counted as passed and marked as listed.
 
-`.ci/run` on a fresh clone of commit a5504b6 with an empty HOME and eight jobs took 36.6 minutes and
-286.9 CPU minutes, user and system time, on an eight-core machine with no other job running. By
-target, from `make times`: lint 10 tops clean, test 257.5 CPU minutes (316 jobs, 291 passed, 0 failed,
-the five runs of `dv/known_failures.txt` that CI makes reported as known failures), elab 0.1 (2 tops
-clean), formal 6.1 (10 proofs passed), mutants 22.2 (104 rows killed and 2 waived) and coverage 0.2
-(99.0% of lines and 98.0% of branches after exclusions, 206 of 206 cover points). `.ci/run` on a fresh clone of
+`.ci/run` on a fresh clone of commit a8af35b with an empty HOME and eight jobs took 21.4 minutes and
+169.8 CPU minutes, user and system time, on an eight-core machine with no other job running. By
+target, from `make times`: lint 10 tops clean, test 152.2 CPU minutes (326 jobs, 291 passed, 0 failed,
+the 15 runs of `dv/known_failures.txt` that CI makes reported as known failures), elab 0.0 (2 tops
+clean), formal 3.5 (10 proofs passed), mutants 13.4 (104 rows killed and 2 waived) and coverage 0.1
+(99.0% of lines and 98.0% of branches after exclusions, 206 of 217 cover points, the 11 others waived
+until the trie updater writes vacant positions). The ten runs of the five vacancy cases added in it
+take some 12 CPU minutes. A two-core run of this commit was not made.
+`.ci/run` on a fresh clone of
 commit bf0a209, which has sixteen fewer test jobs, held to two cores of the machine (so `nproc` gave
 2) while other runs used the other six, took 73.3 minutes and 139.6 CPU minutes, inside CI's limit of
 120 minutes: lint 0.4 CPU minutes, test 124.6 (300 jobs, 275 passed, 0 failed, 5 known failures),
