@@ -156,14 +156,14 @@ the 15 runs of `dv/known_failures.txt` that CI makes reported as known failures)
 clean), formal 3.5 (10 proofs passed), mutants 13.4 (104 rows killed and 2 waived) and coverage 0.1
 (99.0% of lines and 98.0% of branches after exclusions, 206 of 217 cover points, the 11 others waived
 until the trie updater writes vacant positions). The ten runs of the five vacancy cases added in it
-take some 12 CPU minutes. A two-core run of this commit was not made.
-`.ci/run` on a fresh clone of
+take some 12 CPU minutes. A two-core run of this commit was not made. `.ci/run` on a fresh clone of
 commit bf0a209, which has sixteen fewer test jobs, held to two cores of the machine (so `nproc` gave
 2) while other runs used the other six, took 73.3 minutes and 139.6 CPU minutes, inside CI's limit of
 120 minutes: lint 0.4 CPU minutes, test 124.6 (300 jobs, 275 passed, 0 failed, 5 known failures),
 elab 0.0, formal 3.7 (10 of 10), mutants 10.7 (95 killed, 2 waived) and coverage 0.1 (98.9% of lines,
 97.9% of branches, 190 of 190 cover points). The runs added since take some 30 CPU minutes by the
-times of that run, so a two-core run of commit a5504b6 would take some 90 minutes; it was not run.
+times of that run, so a two-core run of commit a5504b6 would take some 90 minutes, and the vacancy
+cases add some 12 CPU minutes to that. Neither was run.
 Eight-job runs count more CPU time than two-core ones (171.8 CPU minutes for commit e400593, which
 has four runs more than bf0a209), so their totals do not give the two-core time. The largest jobs are
 the two Verilator builds of the top-level testbench (about 6 CPU minutes each).
