@@ -149,7 +149,7 @@ quotes it after `last line`. Every other failure of a listed test counts, includ
 last line, a time-out, an exit on a signal (code 128 or more) and a failed build. A listed run that
 passes is counted as passed and marked as listed.
 
-`.ci/run` on a fresh clone of commit a8af35b with an empty HOME and eight jobs took 21.4 minutes and
+`.ci/run` on a fresh clone of commit a6083cc with an empty HOME and eight jobs took 21.4 minutes and
 169.8 CPU minutes, user and system time, on an eight-core machine with no other job running. By
 target, from `make times`: lint 10 tops clean, test 152.2 CPU minutes (326 jobs, 291 passed, 0 failed,
 the 15 runs of `dv/known_failures.txt` that CI makes reported as known failures), elab 0.0 (2 tops
