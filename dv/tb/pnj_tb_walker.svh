@@ -66,8 +66,6 @@ class pnj_walker;
   int walk_bare_chains;
   int walk_compact_forms;
   int walk_compact_form_kinds[4];
-  int walk_vacant_wide[21];
-  int walk_vacant_compact[21];
   int walk_vacant_nodes;
   int walk_errors;
   bit walk_claimed[longint];
@@ -333,8 +331,6 @@ class pnj_walker;
           v.addr = vacant_compact ? compact_base + popcount_range(256'(compact_words), 0, p)
                                   : wide_base + popcount_range(256'(wide_words), 0, p);
           walk_vacancies.push_back(v);
-          if (vacant_compact) walk_vacant_compact[item.depth+1]++;
-          else walk_vacant_wide[item.depth+1]++;
         end else if (child_map[p]) begin
           if (compact_map[p])
             enqueue(item.vrf, item.family, item.depth + 1, compact_mem(next),
@@ -445,8 +441,6 @@ class pnj_walker;
     walk_bare_chains = 0;
     walk_compact_forms = 0;
     walk_compact_form_kinds = '{0, 0, 0, 0};
-    walk_vacant_wide = '{default: 0};
-    walk_vacant_compact = '{default: 0};
     walk_vacant_nodes = 0;
     walk_vacancies.delete();
     walk_prefixes = '{0, 0};
@@ -509,7 +503,7 @@ class pnj_walker;
 
   function int vacancy_total(bit compact);
     int total = 0;
-    for (int depth = 0; depth < 21; depth++) total += compact ? walk_vacant_compact[depth] : walk_vacant_wide[depth];
+    foreach (walk_vacancies[i]) if (walk_vacancies[i].compact == compact) total++;
     return total;
   endfunction
 
